@@ -1,0 +1,1341 @@
+// =============================================================================
+// tb_chunk_control.sv : chunk control unit testbench
+// =============================================================================
+
+// The reference model works in int on purpose, so width changes are not flagged here
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+`timescale 1ns / 1ps
+
+module tb_chunk_control;
+
+  import kin_pkg::*;
+  import kin_track_pkg::kin_discard_req_t;
+  import kin_track_pkg::TIME_W;
+  import tb_track_model::*;
+
+  localparam int P = NUM_PORTS;
+  localparam int V = NUM_VCS;
+  localparam int K = NUM_BANKS;
+  localparam int S = P * V;
+  localparam int WATCHDOG = 400_000;
+
+  // ===========================================================================
+  // Clock, reset and the block
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic            [      P-1:0][        V-1:0]                 adm_valid;
+  logic            [      P-1:0][        V-1:0]                 adm_ready;
+  kin_adm_req_t    [      P-1:0][        V-1:0]                 adm_req;
+  logic            [      P-1:0][        V-1:0]                 rsp_valid;
+  kin_adm_rsp_t    [      P-1:0][        V-1:0]                 rsp;
+  logic            [        1:0]                                lookup_valid;
+  logic            [        1:0][  GROUP_W-1:0]                 lookup_group;
+  kin_ctx_t        [        1:0]                                lookup_ctx;
+  logic            [        1:0]                                charge_valid;
+  logic            [        1:0][   BANK_W-1:0]                 charge_bank;
+  logic            [        1:0][  GROUP_W-1:0]                 charge_group;
+  logic            [        1:0][  BEATS_W-1:0]                 charge_beats;
+  logic            [        1:0][ACCOUNT_W-1:0]                 charge_reserve;
+  logic            [        1:0]                                charge_ok;
+  logic                                                         acct_valid;
+  logic            [GROUP_W-1:0]                                acct_group;
+  logic                                                         acct_done;
+  logic                                                         acct_zero;
+  logic                                                         grp_valid;
+  logic                                                         grp_ready;
+  kin_grp_op_t                                                  grp_op;
+  logic                                                         grp_done;
+  kin_cmd_status_e                                              grp_status;
+  kin_landing_t    [      P-1:0][        V-1:0][LAND_SLOTS-1:0] landing;
+  logic                                                         stop_valid;
+  logic                                                         stop_group;
+  logic            [ENTRY_W-1:0]                                stop_entry;
+  logic            [      P-1:0]                                late_valid;
+  logic            [      P-1:0][  ENTRY_W-1:0]                 late_entry;
+  logic            [      P-1:0]                                final_valid;
+  logic            [      P-1:0][  ENTRY_W-1:0]                 final_entry;
+  logic            [        1:0]                                cand_valid;
+  kin_chunk_t      [        1:0]                                cand;
+  logic                                                         withdraw_valid;
+  logic            [ENTRY_W-1:0]                                withdraw_entry;
+  logic                                                         res_start_valid;
+  logic            [ENTRY_W-1:0]                                res_start_entry;
+  logic                                                         res_done_valid;
+  logic            [ENTRY_W-1:0]                                res_done_entry;
+  logic                                                         reduce_hold;
+  logic                                                         reduce_idle;
+  logic            [        1:0]                                job_valid;
+  logic            [        1:0]                                job_ready;
+  kin_job_t        [        1:0]                                job;
+  logic            [        1:0]                                job_done_valid;
+  logic            [        1:0][  ENTRY_W-1:0]                 job_done_entry;
+  logic                                                         cancel_valid;
+  logic                                                         cancel_group;
+  logic            [ENTRY_W-1:0]                                cancel_entry;
+  logic                                                         busy_query_valid;
+  logic            [GROUP_W-1:0]                                busy_query_group;
+  logic                                                         busy;
+  logic            [      K-1:0]                                free_valid;
+  logic            [      K-1:0]                                free_ready;
+  kin_free_req_t   [      K-1:0]                                free_req;
+  logic            [      K-1:0]                                free_done_valid;
+  logic            [      K-1:0][  ENTRY_W-1:0]                 free_done_entry;
+  kin_drop_event_t [        1:0]                                adm_event;
+  kin_error_t      [        1:0]                                error;
+  logic                                                         result_final;
+  logic                                                         timeout;
+
+  kin_chunk_control u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_adm_valid       (adm_valid),
+      .o_adm_ready       (adm_ready),
+      .i_adm_req         (adm_req),
+      .o_rsp_valid       (rsp_valid),
+      .o_rsp             (rsp),
+      .o_lookup_valid    (lookup_valid),
+      .o_lookup_group    (lookup_group),
+      .i_lookup_ctx      (lookup_ctx),
+      .o_charge_valid    (charge_valid),
+      .o_charge_bank     (charge_bank),
+      .o_charge_group    (charge_group),
+      .o_charge_beats    (charge_beats),
+      .o_charge_reserve  (charge_reserve),
+      .i_charge_ok       (charge_ok),
+      .o_acct_valid      (acct_valid),
+      .o_acct_group      (acct_group),
+      .i_acct_done       (acct_done),
+      .i_acct_zero       (acct_zero),
+      .i_grp_valid       (grp_valid),
+      .o_grp_ready       (grp_ready),
+      .i_grp_op          (grp_op),
+      .o_grp_done        (grp_done),
+      .o_grp_status      (grp_status),
+      .i_landing         (landing),
+      .o_stop_valid      (stop_valid),
+      .o_stop_group      (stop_group),
+      .o_stop_entry      (stop_entry),
+      .i_late_valid      (late_valid),
+      .i_late_entry      (late_entry),
+      .i_final_valid     (final_valid),
+      .i_final_entry     (final_entry),
+      .o_cand_valid      (cand_valid),
+      .o_cand            (cand),
+      .o_withdraw_valid  (withdraw_valid),
+      .o_withdraw_entry  (withdraw_entry),
+      .i_res_start_valid (res_start_valid),
+      .i_res_start_entry (res_start_entry),
+      .i_res_done_valid  (res_done_valid),
+      .i_res_done_entry  (res_done_entry),
+      .o_reduce_hold     (reduce_hold),
+      .i_reduce_idle     (reduce_idle),
+      .o_job_valid       (job_valid),
+      .i_job_ready       (job_ready),
+      .o_job             (job),
+      .i_job_done_valid  (job_done_valid),
+      .i_job_done_entry  (job_done_entry),
+      .o_cancel_valid    (cancel_valid),
+      .o_cancel_group    (cancel_group),
+      .o_cancel_entry    (cancel_entry),
+      .o_busy_query_valid(busy_query_valid),
+      .o_busy_query_group(busy_query_group),
+      .i_busy            (busy),
+      .o_free_valid      (free_valid),
+      .i_free_ready      (free_ready),
+      .o_free_req        (free_req),
+      .i_free_done_valid (free_done_valid),
+      .i_free_done_entry (free_done_entry),
+      .o_adm_event       (adm_event),
+      .o_error           (error),
+      .o_result_final    (result_final),
+      .o_timeout         (timeout)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+  int unsigned  cycle = 0;
+  int unsigned  reset_cycle = 0;
+  int unsigned  errors = 0;
+  int unsigned  charge_ok_pct = 100;
+  int unsigned  job_ready_pct = 100;
+  bit           auto_sequencer = 1;
+
+  kin_ctx_t     ctx_table                [      NUM_GROUPS];
+
+  // Per-stream requests waiting, and decisions expected
+  kin_adm_req_t send_q                   [               S] [$];
+  m_out_t       expect_q                 [               S] [$];
+  kin_adm_req_t answered_q               [               S] [$];
+
+  // Reference tracker
+  m_entry_t     resolved                 [int];
+  m_entry_t     last_view                [int];
+  int           last_time                [int];
+
+  // Counts
+  int unsigned  n_rsp = 0;
+  int unsigned  n_reason                 [NUM_DROP_REASONS];
+  int unsigned  n_cand = 0;
+  int unsigned  n_jobs = 0;
+  int unsigned  n_frees_result = 0;
+  int unsigned  n_expect_free_result = 0;
+  int unsigned  n_timeouts = 0;
+  int unsigned  n_releases = 0;
+  int unsigned  n_discards = 0;
+  int unsigned  n_stops = 0;
+  int           stored_once              [string];
+  int           released_once            [string];
+
+  task automatic fail(input string why);
+    $display("TEST FAILED: %s (cycle %0d)", why, cycle);
+    errors++;
+    $fatal(1, "TEST FAILED: %s", why);
+  endtask
+
+  function automatic kin_ctx_t make_ctx(int unsigned group, int unsigned children, bit root,
+                                        int unsigned epoch, int unsigned timeout_units);
+    kin_ctx_t ctx;
+    ctx              = '0;
+    ctx.state        = GS_ACTIVE;
+    ctx.epoch        = EPOCH_W'(epoch);
+    ctx.children     = NCHILD_W'(children);
+    ctx.opcode       = OP_SUM;
+    ctx.dtype        = DT_FP32;
+    ctx.root         = root;
+    ctx.parent_port  = EXT_PORT_W'((group * 7 + 3) % 64);
+    ctx.parent_child = CHILD_W'(group % 32);
+    ctx.reserve      = ACCOUNT_W'(16);
+    ctx.timeout      = TIMEOUT_W'(timeout_units);
+    for (int child = 0; child < MAX_CHILDREN; child++) begin
+      ctx.child_port[child] = EXT_PORT_W'((group + child * 5) % 64);
+    end
+    return ctx;
+  endfunction
+
+  function automatic kin_adm_req_t make_req(int unsigned group, int unsigned seq,
+                                            int unsigned child, kin_kind_e kind, int unsigned count,
+                                            int unsigned stream);
+    kin_adm_req_t req;
+    kin_ctx_t     ctx;
+    ctx          = ctx_table[group];
+    req          = '0;
+    req.port     = PORT_W'(stream / V);
+    req.vc       = 1'(stream % V);
+    req.kind     = 2'(kind);
+    req.opcode   = 2'(ctx.opcode);
+    req.dtype    = 3'(ctx.dtype);
+    req.group    = GROUP_W'(group);
+    req.epoch    = ctx.epoch;
+    req.seq      = SEQ_W'(seq);
+    req.child    = CHILD_W'(child);
+    req.count    = COUNT_W'(count);
+    req.beats    = (kind == KIND_ACK) ? '0 : count_to_beats(COUNT_W'(count), 3'(ctx.dtype));
+    req.ext_port = (kind == KIND_RESULT) ? ctx.parent_port : ctx.child_port[child];
+    return req;
+  endfunction
+
+  function automatic int unsigned stream_of(int unsigned child, kin_kind_e kind);
+    return (child % P) * V + ((kind == KIND_RESULT) ? 1 : 0);
+  endfunction
+
+  // ===========================================================================
+  // Behavioural neighbours
+  // ===========================================================================
+  // Context lookups answer two cycles updated the request
+  logic [1:0][GROUP_W-1:0] lookup_d1, lookup_d2;
+  // Charge answers two cycles updated the charge
+  logic [1:0] charge_d1, charge_d2;
+  // Sequencer: chunks given, start and done times
+  typedef struct {
+    int unsigned entry;
+    int unsigned start_at;
+    int unsigned done_at;
+    bit          started;
+  } seq_job_t;
+  seq_job_t seq_q[$];
+  // Replicator: accepted jobs finish updated a delay
+  typedef struct {
+    int unsigned lane;
+    int unsigned entry;
+    int unsigned done_at;
+  } rep_job_t;
+  rep_job_t    rep_q[$];
+  kin_job_t    jobs_seen[$];
+  // Banks: free requests finish updated a delay
+  typedef struct {
+    int unsigned bank;
+    int unsigned entry;
+    int unsigned done_at;
+  } free_job_t;
+  free_job_t free_q[$];
+  kin_free_req_t frees_seen[$];
+  // Events to the ports
+  int unsigned late_q[P][$];
+  int unsigned final_q[P][$];
+  int unsigned busy_query_at = 0;
+  int unsigned acct_at = 0;
+
+  function automatic int unsigned jobs_of_group(int unsigned group);
+    int unsigned count = 0;
+    foreach (rep_q[index]) if (rep_q[index].entry / 8 == group) count++;
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Reference model step, at the write stage of each lane
+  // ===========================================================================
+  typedef struct {
+    bit           valid;
+    int           op;
+    int unsigned  entry;
+    int unsigned  seq;
+    int unsigned  epoch;
+    kin_adm_req_t req;
+  } seen_op_t;
+
+  seen_op_t          op_hist          [2] [8];
+  kin_ctx_t          ctx_hist         [2] [8];
+  bit          [1:0] room_hist        [2] [8];
+  bit                abort_hist       [8];
+  int unsigned       now_hist         [8];
+  bit                charge_hist      [2] [8];
+  m_out_t            out_pending      [2];
+  bit                out_pending_valid[2];
+  int unsigned       out_entry        [2];
+  seen_op_t          out_op           [2];
+  m_entry_t          out_word         [2];
+  kin_ctx_t          out_ctx          [2];
+
+  function automatic int unsigned tb_now();
+    // The block counts from the first rising edge after reset, one cycle before the first sample
+    return ((cycle - reset_cycle + 1) / 1024) % 8192;
+  endfunction
+
+  function automatic string key_of(int unsigned entry, int unsigned seq, int unsigned child);
+    return $sformatf("%0d/%0d/%0d", entry, seq, child);
+  endfunction
+
+  task automatic model_step(input int lane, input bit ok);
+    seen_op_t           op;
+    kin_ctx_t           ctx;
+    m_entry_t           view;
+    m_entry_t           prior;
+    m_entry_t           updated;
+    m_out_t             out;
+    bit          [31:0] own;
+    bit          [31:0] mask;
+    bit                 granted;
+    bit                 state_write;
+    bit                 stored_write;
+    bit                 count_write;
+    bit                 own_set;
+    bit                 advanced;
+    m_entry_t           v0;
+    int unsigned        entry;
+
+    op = op_hist[lane][6];
+    ctx = ctx_hist[lane][3];
+    out_pending_valid[lane] = 0;
+    if (!op.valid) return;
+
+    entry = op.entry;
+    if (!resolved.exists(entry)) begin
+      resolved[entry] = '{
+          seq: 0,
+          state: M_DONE,
+          seen: 0,
+          stored: 0,
+          count_valid: 0,
+          count: 0,
+          epoch: 0,
+          start: 0
+      };
+    end
+    prior = resolved[entry];
+    // Operations two cycles apart on one entry see the older decision with its
+    // charge taken as granted
+    if (last_time.exists(entry) && (cycle - last_time[entry]) <= 2) view = last_view[entry];
+    else view = prior;
+
+    v0 = view;
+    out = m_decide(
+        m_op_e'(op.op),
+        op.req,
+        op.seq,
+        op.epoch,
+        ctx,
+        entry / 8,
+        entry % 8,
+        now_hist[2],
+        abort_hist[2],
+        room_hist[lane][2],
+        view
+    );
+    last_view[entry] = view;
+    last_time[entry] = cycle;
+
+    if (out.charge != charge_hist[lane][2]) fail($sformatf("lane %0d charge mismatch", lane));
+
+    own = 32'd1 << op.req.child;
+    mask = m_mask(ctx.children);
+    granted = out.charge && ok;
+    own_set = out.charge || (m_op_e'(op.op) == MOP_PORT && op.req.kind == 2'(KIND_ACK) &&
+                             out.reason == DROP_NONE);
+    advanced = m_op_e'(op.op) == MOP_RELEASE && v0.seq == op.seq &&
+        v0.state inside {M_FINAL, M_DONE};
+    case (m_op_e'(op.op))
+      MOP_PORT: begin
+        state_write  = out.write || (op.req.kind == 2'(KIND_ACK) && out.reason == DROP_NONE &&
+                                     view.state == M_DONE);
+        stored_write = 0;
+        count_write = 0;
+      end
+      MOP_RES_START: begin
+        state_write  = (v0.state == M_ISSUED);
+        stored_write = (v0.state == M_ISSUED) && ctx.root;
+        count_write  = 0;
+      end
+      MOP_FINAL: begin
+        state_write  = (v0.state == M_OVERWRITE);
+        stored_write = state_write;
+        count_write  = 0;
+      end
+      MOP_RELEASE, MOP_DISCARD_END, MOP_INIT: begin
+        state_write  = advanced || (m_op_e'(op.op) == MOP_INIT) ||
+            (m_op_e'(op.op) == MOP_DISCARD_END && v0.state == M_DISCARD);
+        stored_write = state_write;
+        count_write = state_write;
+      end
+      MOP_LATE: begin
+        state_write  = !out.stop_only;
+        stored_write = 0;
+        count_write  = 0;
+      end
+      MOP_SWEEP: begin
+        state_write  = out.timeout;
+        stored_write = 0;
+        count_write  = 0;
+      end
+      default: begin
+        state_write  = 0;
+        stored_write = 0;
+        count_write  = 0;
+      end
+    endcase
+
+    updated       = view;
+    updated.state = state_write ? view.state : prior.state;
+    if (!stored_write) updated.stored = prior.stored | ((own_set && (!out.charge || ok)) ? own : 0);
+    if (!count_write && !granted) begin
+      updated.count_valid = prior.count_valid;
+      updated.count       = prior.count;
+    end
+    if (granted && prior.state == M_COLLECT && (updated.stored & mask) == mask) begin
+      updated.state = M_ISSUED;
+      out.cand    = 1;
+    end
+    if (out.charge) begin
+      out.reason = ok ? DROP_NONE : DROP_NO_SPACE;
+      out.write  = ok;
+    end
+    resolved[entry] = updated;
+
+    // Invariants: one stored contribution per child and sequence, one release per sequence
+    if (granted) begin
+      string key = key_of(entry, updated.seq, op.req.child);
+      if (stored_once.exists(key)) fail($sformatf("contribution %s stored twice", key));
+      stored_once[key] = 1;
+    end
+    if (m_op_e'(op.op) == MOP_DISCARD_END && v0.state == M_DISCARD) begin
+      for (int child = 0; child < 32; child++) stored_once.delete(key_of(entry, prior.seq, child));
+    end
+    if (advanced) begin
+      string key = $sformatf("%0d/%0d", entry, prior.seq);
+      if (released_once.exists(key)) fail($sformatf("sequence %s released twice", key));
+      released_once[key] = 1;
+      n_releases++;
+    end
+    if (out.free_result) n_expect_free_result++;
+
+    out_pending[lane]       = out;
+    out_pending_valid[lane] = 1;
+    out_entry[lane]         = entry;
+    out_op[lane]            = op;
+    out_word[lane]          = updated;
+    out_ctx[lane]           = ctx;
+    if (m_op_e'(op.op) == MOP_PORT) begin
+      expect_q[op.req.port*V+op.req.vc].push_back(out);
+      answered_q[op.req.port*V+op.req.vc].push_back(op.req);
+    end
+  endtask
+
+  // Lane results one cycle updated the write stage
+  task automatic check_lane(input int lane);
+    m_out_t out;
+    logic cand_v, final_v, timeout_v, free_v, disc_v, rel_v, probe_v;
+    logic [1:0] job_v;
+    kin_job_t [1:0] lane_job;
+    kin_discard_req_t disc;
+    out = out_pending[lane];
+    case (lane)
+      0: begin
+        cand_v    = u_dut.u_tracker.g_lane[0].u_lane.o_cand_valid;
+        final_v   = u_dut.u_tracker.g_lane[0].u_lane.o_result_final;
+        timeout_v = u_dut.u_tracker.g_lane[0].u_lane.o_timeout;
+        free_v    = u_dut.u_tracker.g_lane[0].u_lane.o_free_valid;
+        disc_v    = u_dut.u_tracker.g_lane[0].u_lane.o_discard_valid;
+        rel_v     = u_dut.u_tracker.g_lane[0].u_lane.o_release_valid;
+        probe_v   = u_dut.u_tracker.g_lane[0].u_lane.o_probe_valid;
+        job_v     = u_dut.u_tracker.g_lane[0].u_lane.o_job_valid;
+        lane_job  = u_dut.u_tracker.g_lane[0].u_lane.o_job;
+        disc      = u_dut.u_tracker.g_lane[0].u_lane.o_discard;
+      end
+      default: begin
+        cand_v    = u_dut.u_tracker.g_lane[1].u_lane.o_cand_valid;
+        final_v   = u_dut.u_tracker.g_lane[1].u_lane.o_result_final;
+        timeout_v = u_dut.u_tracker.g_lane[1].u_lane.o_timeout;
+        free_v    = u_dut.u_tracker.g_lane[1].u_lane.o_free_valid;
+        disc_v    = u_dut.u_tracker.g_lane[1].u_lane.o_discard_valid;
+        rel_v     = u_dut.u_tracker.g_lane[1].u_lane.o_release_valid;
+        probe_v   = u_dut.u_tracker.g_lane[1].u_lane.o_probe_valid;
+        job_v     = u_dut.u_tracker.g_lane[1].u_lane.o_job_valid;
+        lane_job  = u_dut.u_tracker.g_lane[1].u_lane.o_job;
+        disc      = u_dut.u_tracker.g_lane[1].u_lane.o_discard;
+      end
+    endcase
+    if (!out_pending_valid[lane]) begin
+      if (cand_v || final_v || timeout_v || free_v || disc_v || rel_v || job_v != 0)
+        fail($sformatf("lane %0d result without an operation", lane));
+      return;
+    end
+    if (cand_v !== out.cand)
+      fail($sformatf("lane %0d candidate %0d, expected %0d", lane, cand_v, out.cand));
+    if (final_v !== out.result_final) fail($sformatf("lane %0d result final mismatch", lane));
+    if (timeout_v !== out.timeout) fail($sformatf("lane %0d timeout mismatch", lane));
+    if (free_v !== out.free_result) fail($sformatf("lane %0d result free mismatch", lane));
+    if (disc_v !== out.discard) fail($sformatf("lane %0d discard mismatch", lane));
+    if (disc_v && disc.stop_only !== out.stop_only)
+      fail($sformatf("lane %0d stop-only mismatch", lane));
+    if (rel_v !== out.release_op) fail($sformatf("lane %0d release mismatch", lane));
+    if (probe_v !== (m_op_e'(out_op[lane].op) == MOP_PROBE)) fail("probe mismatch");
+    if (job_v[0] !== out.job_up || job_v[1] !== out.job_down)
+      fail($sformatf("lane %0d jobs %b, expected %b%b", lane, job_v, out.job_down, out.job_up));
+    if (job_v[0] && lane_job[0].kind != out.job_up_kind) fail("upward job kind");
+    if (job_v[1] && lane_job[1].kind != out.job_down_kind) fail("downward job kind");
+    for (int up = 0; up < 2; up++) begin
+      if (job_v[up]) begin
+        if (lane_job[up].entry != out_entry[lane]) fail("job entry");
+        if (lane_job[up].seq != SEQ_W'(out_word[lane].seq)) fail("job sequence");
+        if (lane_job[up].epoch != EPOCH_W'(out_word[lane].epoch)) fail("job epoch");
+        if (lane_job[up].count != COUNT_W'(out_word[lane].count)) fail("job count");
+        if (lane_job[up].bank != BANK_W'(m_result_child(
+                out_entry[lane] % 8, out_entry[lane] / 8, out_ctx[lane].children
+            )))
+          fail("job bank");
+        if (up == 1 && out.job_down_kind == JOB_REPLAY && lane_job[1].child != CHILD_W'(out.job_child))
+          fail("replay child");
+        if (up == 0 && lane_job[0].child != out_ctx[lane].parent_child) fail("upward job child");
+      end
+    end
+    if (cand_v) begin
+      kin_chunk_t c;
+      c = (lane == 0) ? cand[0] : cand[1];
+      if (c.entry != out_entry[lane] || c.seq != SEQ_W'(out_word[lane].seq) ||
+          c.count != COUNT_W'(out_word[lane].count) || c.children != out_ctx[lane].children ||
+          c.root != out_ctx[lane].root ||
+          c.result_bank != BANK_W'(m_result_child(
+              out_entry[lane] % 8, out_entry[lane] / 8, out_ctx[lane].children
+          )))
+        fail("candidate fields");
+    end
+  endtask
+
+  // ===========================================================================
+  // Traffic agents
+  // ===========================================================================
+  typedef struct {
+    bit          active;
+    int unsigned children;
+    bit          root;
+    int unsigned start;
+    int unsigned next_seq;
+    int unsigned delivered;
+    int unsigned chunks;
+    int unsigned count[int];
+    bit          final_seen[int];
+  } group_t;
+
+  group_t       groups          [NUM_GROUPS];
+  int unsigned  junk_pct = 0;
+  int unsigned  dup_pct = 0;
+  int unsigned  ack_pct = 100;
+  int unsigned  partial_pct = 0;
+  int unsigned  result_q_at     [         $];
+  kin_adm_req_t result_q        [         $];
+  int unsigned  n_multicast = 0;
+  int unsigned  n_up = 0;
+
+  task automatic send(input kin_adm_req_t req);
+    send_q[req.port*V+req.vc].push_back(req);
+  endtask
+
+  task automatic send_chunk(input int unsigned group, input int unsigned seq);
+    int unsigned count;
+    int unsigned order [$];
+    count = 1 + $urandom_range(0, 1023);
+    groups[group].count[seq] = count;
+    for (int child = 0; child < int'(groups[group].children); child++) order.push_back(child);
+    order.shuffle();
+    foreach (order[index]) begin
+      kin_adm_req_t req;
+      if ($urandom_range(0, 99) < partial_pct && index == 0) continue;
+      req = make_req(
+          group,
+          seq,
+          order[index],
+          KIND_CONTRIB,
+          count,
+          stream_of(
+              order[index], KIND_CONTRIB
+          ) + 2 * $urandom_range(
+              0, 1) * 0
+      );
+      if ($urandom_range(0, 99) < junk_pct) begin
+        send(req);
+        case ($urandom_range(
+            0, 5
+        ))
+          0: req.epoch = req.epoch + 1;
+          1: req.ext_port = req.ext_port + 1;
+          2: req.seq = req.seq - 8;
+          3: req.seq = req.seq + 8;
+          4: req.count = req.count + 1;
+          default: req.group = req.group ^ 10'h200;
+        endcase
+      end
+      send(req);
+      if ($urandom_range(0, 99) < dup_pct) send(req);
+    end
+  endtask
+
+  // A job the replicator took: deliver results and answer like the far side
+  task automatic on_job(input kin_job_t j);
+    int unsigned group = j.entry / 8;
+    n_jobs++;
+    if (j.kind == JOB_MULTICAST) begin
+      n_multicast++;
+      // Results may become final out of order, the window follows the oldest
+      if (groups[group].active) begin
+        groups[group].final_seen[j.seq] = 1;
+        while (groups[group].final_seen.exists(
+            16'(groups[group].delivered)
+        )) begin
+          groups[group].delivered++;
+        end
+      end
+      for (int child = 0; child < int'(groups[group].children); child++) begin
+        if ($urandom_range(0, 99) < ack_pct) begin
+          send(make_req(group, j.seq, child, KIND_ACK, j.count, stream_of(child, KIND_ACK)));
+        end
+      end
+    end else if (j.kind == JOB_UP || j.kind == JOB_RESEND) begin
+      kin_adm_req_t req;
+      n_up++;
+      req = make_req(group, j.seq, ctx_table[group].parent_child, KIND_RESULT, j.count,
+                     (j.seq % P) * V + 1);
+      result_q.push_back(req);
+      result_q_at.push_back(cycle + 20 + $urandom_range(0, 20));
+    end
+  endtask
+
+  // Keep every agent inside its window
+  task automatic pump_groups();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (groups[group].active && groups[group].next_seq < groups[group].start + groups[group].chunks &&
+          groups[group].next_seq < groups[group].delivered + CHUNK_WINDOW) begin
+        send_chunk(group, groups[group].next_seq);
+        groups[group].next_seq++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // One cycle: drive updated the falling edge, sample just prior the rising one
+  // ===========================================================================
+  kin_grp_op_t     grp_pending        [$];
+  int unsigned     grp_done_count = 0;
+  kin_cmd_status_e last_status;
+  int unsigned     n_cancel_group = 0;
+  int unsigned     n_stop_group = 0;
+  int unsigned     n_hold = 0;
+  int unsigned     n_busy_query = 0;
+  int unsigned     n_acct = 0;
+  int unsigned     n_free_mode        [3];
+  int unsigned     n_withdraw = 0;
+  int unsigned     busy_group = 0;
+  bit              answer_busy = 0;
+
+  task automatic drive();
+    for (int stream = 0; stream < S; stream++) begin
+      adm_valid[stream/V][stream%V] = (send_q[stream].size() != 0);
+      adm_req[stream/V][stream%V]   = (send_q[stream].size() != 0) ? send_q[stream][0] : '0;
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      lookup_ctx[lane] = ctx_table[lookup_d2[lane]];
+      charge_ok[lane]  = charge_d2[lane];
+    end
+
+    res_start_valid = 1'b0;
+    res_done_valid  = 1'b0;
+    foreach (seq_q[index]) begin
+      if (!seq_q[index].started && seq_q[index].start_at <= cycle && !res_start_valid) begin
+        res_start_valid = 1'b1;
+        res_start_entry = ENTRY_W'(seq_q[index].entry);
+        seq_q[index].started = 1;
+      end
+    end
+    foreach (seq_q[index]) begin
+      if (seq_q[index].started && seq_q[index].done_at <= cycle && !res_done_valid &&
+          !(res_start_valid && res_start_entry == ENTRY_W'(seq_q[index].entry))) begin
+        res_done_valid = 1'b1;
+        res_done_entry = ENTRY_W'(seq_q[index].entry);
+        seq_q.delete(index);
+        break;
+      end
+    end
+    reduce_idle = (seq_q.size() == 0);
+
+    for (int lane = 0; lane < 2; lane++) begin
+      job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct);
+      job_done_valid[lane] = 1'b0;
+      job_done_entry[lane] = '0;
+      foreach (rep_q[index]) begin
+        if (rep_q[index].lane == lane && rep_q[index].done_at <= cycle) begin
+          job_done_valid[lane] = 1'b1;
+          job_done_entry[lane] = ENTRY_W'(rep_q[index].entry);
+          rep_q.delete(index);
+          break;
+        end
+      end
+    end
+
+    for (int bank = 0; bank < K; bank++) begin
+      free_ready[bank]      = ($urandom_range(0, 99) < 80);
+      free_done_valid[bank] = 1'b0;
+      free_done_entry[bank] = '0;
+      foreach (free_q[index]) begin
+        if (free_q[index].bank == bank && free_q[index].done_at <= cycle) begin
+          free_done_valid[bank] = 1'b1;
+          free_done_entry[bank] = ENTRY_W'(free_q[index].entry);
+          free_q.delete(index);
+          break;
+        end
+      end
+    end
+
+    busy      = answer_busy;
+    acct_done = (acct_at != 0 && acct_at == cycle);
+    acct_zero = 1'b1;
+
+    for (int port = 0; port < P; port++) begin
+      late_valid[port]  = (late_q[port].size() != 0);
+      late_entry[port]  = (late_q[port].size() != 0) ? ENTRY_W'(late_q[port].pop_front()) : '0;
+      final_valid[port] = (final_q[port].size() != 0);
+      final_entry[port] = (final_q[port].size() != 0) ? ENTRY_W'(final_q[port].pop_front()) : '0;
+    end
+
+    grp_valid = (grp_pending.size() != 0);
+    grp_op    = (grp_pending.size() != 0) ? grp_pending[0] : '0;
+
+    for (int index = 0; index < result_q.size(); index++) begin
+      if (result_q_at[index] <= cycle) begin
+        send(result_q[index]);
+        result_q.delete(index);
+        result_q_at.delete(index);
+        break;
+      end
+    end
+  endtask
+
+  task automatic sample ();
+    // Requests taken
+    for (int stream = 0; stream < S; stream++) begin
+      if (adm_valid[stream/V][stream%V] && adm_ready[stream/V][stream%V]) begin
+        void'(send_q[stream].pop_front());
+      end
+    end
+
+    // Operation history for the reference model
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int age = 7; age > 0; age--) begin
+        op_hist[lane][age]     = op_hist[lane][age-1];
+        ctx_hist[lane][age]    = ctx_hist[lane][age-1];
+        room_hist[lane][age]   = room_hist[lane][age-1];
+        charge_hist[lane][age] = charge_hist[lane][age-1];
+      end
+      op_hist[lane][0].valid = u_dut.u_admission.o_op_valid[lane];
+      op_hist[lane][0].op    = int'(u_dut.u_admission.o_op[lane].op);
+      op_hist[lane][0].entry = u_dut.u_admission.o_op[lane].entry;
+      op_hist[lane][0].seq   = u_dut.u_admission.o_op[lane].seq;
+      op_hist[lane][0].epoch = u_dut.u_admission.o_op[lane].epoch;
+      op_hist[lane][0].req   = u_dut.u_admission.o_op[lane].req;
+      ctx_hist[lane][0]      = lookup_ctx[lane];
+      room_hist[lane][0]     = u_dut.u_admission.o_extra_ok[lane];
+      charge_hist[lane][0]   = charge_valid[lane];
+    end
+    for (int age = 7; age > 0; age--) begin
+      abort_hist[age] = abort_hist[age-1];
+      now_hist[age]   = now_hist[age-1];
+    end
+    abort_hist[0] = u_dut.u_recovery.o_abort_active;
+    now_hist[0]   = tb_now();
+    if (rst_n && u_dut.u_recovery.o_now != TIME_W'(tb_now())) fail("time base");
+
+    // Selected operations enter the lane only from a request that was offered
+    for (int lane = 0; lane < 2; lane++) begin
+      if (op_hist[lane][0].valid && op_hist[lane][0].op == 0) begin
+        int unsigned stream = op_hist[lane][0].req.port * V + op_hist[lane][0].req.vc;
+        if (!adm_ready[stream/V][stream%V]) fail("port operation without a handshake");
+      end
+    end
+
+    // Lane results of the last step, then this step
+    for (int lane = 0; lane < 2; lane++) check_lane(lane);
+    for (int lane = 0; lane < 2; lane++) model_step(lane, charge_ok[lane]);
+
+    // Decisions, in order per stream
+    for (int stream = 0; stream < S; stream++) begin
+      if (rsp_valid[stream/V][stream%V]) begin
+        m_out_t       exp;
+        kin_adm_rsp_t got;
+        got = rsp[stream/V][stream%V];
+        if (expect_q[stream].size() == 0)
+          fail($sformatf("stream %0d: decision not expected", stream));
+        exp = expect_q[stream].pop_front();
+        // A child retransmits what found no space
+        if (answered_q[stream].size() != 0) begin
+          kin_adm_req_t again;
+          again = answered_q[stream].pop_front();
+          if (got.reason == DROP_NO_SPACE) send(again);
+        end
+        if (got.reason != exp.reason || got.write != exp.write || got.overwrite != exp.overwrite ||
+            (got.write && got.bank != BANK_W'(exp.bank)))
+          fail($sformatf(
+               "stream %0d: decision %s write %0d, expected %s write %0d",
+               stream,
+               got.reason.name(),
+               got.write,
+               exp.reason.name(),
+               exp.write
+               ));
+        n_rsp++;
+        n_reason[got.reason]++;
+        if (debug)
+          $display(
+              "%0d stream %0d entry %0d %s write %0d",
+              cycle,
+              stream,
+              got.entry,
+              got.reason.name(),
+              got.write
+          );
+        if (got.write && got.overwrite) begin
+          final_q[stream/V].push_back(got.entry);
+        end
+      end
+    end
+
+    // Candidates to the sequencer
+    for (int lane = 0; lane < 2; lane++) begin
+      if (cand_valid[lane]) begin
+        n_cand++;
+        if (auto_sequencer) begin
+          seq_q.push_back('{entry: cand[lane].entry, start_at: cycle + 8 + $urandom_range(0, 20),
+                          done_at: cycle + 30 + $urandom_range(0, 20), started: 0});
+        end
+      end
+    end
+
+    // Jobs taken by the replicator
+    for (int lane = 0; lane < 2; lane++) begin
+      if (job_valid[lane] && job_ready[lane]) begin
+        kin_job_t j;
+        j = job[lane];
+        if ((lane == 0) != (j.kind inside {JOB_UP, JOB_RESEND, JOB_ACK_UP}))
+          fail("job on the wrong lane");
+        rep_q.push_back('{lane: lane, entry: j.entry, done_at: cycle + 4 + $urandom_range(0, 30)
+                        });
+        jobs_seen.push_back(j);
+        on_job(j);
+      end
+    end
+
+    // Frees taken by the banks; a result is never freed under a job reading it
+    for (int bank = 0; bank < K; bank++) begin
+      if (free_valid[bank] && free_ready[bank]) begin
+        free_q.push_back('{bank: bank, entry: free_req[bank].entry,
+                         done_at: cycle + 3 + $urandom_range(0, 8)});
+        frees_seen.push_back(free_req[bank]);
+        n_free_mode[free_req[bank].mode]++;
+        if (free_req[bank].mode == FREE_RESULT) begin
+          n_frees_result++;
+          foreach (rep_q[index]) begin
+            if (rep_q[index].entry == free_req[bank].entry && rep_q[index].lane == 1)
+              fail("result freed while a job of its entry runs");
+          end
+        end
+      end
+    end
+
+    if (stop_valid) begin
+      n_stops++;
+      if (stop_group) n_stop_group++;
+      if (!withdraw_valid || withdraw_entry != stop_entry) fail("withdraw not with its stop");
+    end
+    if (withdraw_valid) n_withdraw++;
+    if (cancel_valid && cancel_group) n_cancel_group++;
+    if (reduce_hold) n_hold++;
+    answer_busy = busy_query_valid && (jobs_of_group(busy_query_group) != 0);
+    if (busy_query_valid) n_busy_query++;
+    if (acct_valid) begin
+      n_acct++;
+      acct_at = cycle + 2;
+    end
+    if (timeout) n_timeouts++;
+    if (grp_valid && grp_ready) void'(grp_pending.pop_front());
+    if (grp_done) begin
+      grp_done_count++;
+      last_status = grp_status;
+    end
+
+    // Context lookups and charges answered two cycles later
+    for (int lane = 0; lane < 2; lane++) begin
+      lookup_d2[lane] = lookup_d1[lane];
+      lookup_d1[lane] = lookup_group[lane];
+      charge_d2[lane] = charge_d1[lane];
+      charge_d1[lane] = charge_valid[lane] && ($urandom_range(0, 99) < charge_ok_pct);
+    end
+  endtask
+
+  // Every cycle is driven and sampled here, and tests only wait on the clock
+  bit running = 0;
+  bit debug = 0;
+
+  initial begin
+    wait (running);
+    forever begin
+      @(negedge clk);
+      drive();
+      #4;
+      sample ();
+      cycle++;
+      if (cycle > WATCHDOG) fail("watchdog");
+    end
+  end
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Group operations
+  // ===========================================================================
+  task automatic wait_done(input int unsigned limit = 5000);
+    int unsigned prior = grp_done_count;
+    int unsigned waited = 0;
+    while (grp_done_count == prior) begin
+      step();
+      if (++waited > limit) fail("group operation never completed");
+    end
+  endtask
+
+  task automatic install(input int unsigned group, input int unsigned children, input bit root,
+                         input int unsigned start, input int unsigned epoch,
+                         input int unsigned timeout_units, input int unsigned chunks);
+    kin_grp_op_t gop;
+    int unsigned frees_before = n_free_mode[FREE_CLEAR];
+    gop           = '0;
+    gop.op        = GOP_INSTALL;
+    gop.group     = GROUP_W'(group);
+    gop.start_seq = SEQ_W'(start);
+    gop.children  = NCHILD_W'(children);
+    gop.epoch     = EPOCH_W'(epoch);
+    grp_pending.push_back(gop);
+    wait_done();
+    if (last_status != CST_OK) fail("install status");
+    if (n_free_mode[FREE_CLEAR] - frees_before != ENTRIES_PER_GROUP * K) fail("install clears");
+    ctx_table[group]        = make_ctx(group, children, root, epoch, timeout_units);
+    groups[group].active    = 1;
+    groups[group].children  = children;
+    groups[group].root      = root;
+    groups[group].start     = start;
+    groups[group].next_seq  = start;
+    groups[group].delivered = start;
+    groups[group].chunks    = chunks;
+    // Entries hold the first eight sequences from the start
+    for (int index = 0; index < 8; index++) begin
+      int unsigned entry = group * 8 + index;
+      if (resolved[entry].seq != (start + ((index - start) & 7)) % 65536) fail("install sequence");
+    end
+  endtask
+
+  task automatic group_command(input kin_grp_op_e op, input int unsigned group);
+    kin_grp_op_t gop;
+    gop                    = '0;
+    gop.op                 = op;
+    gop.group              = GROUP_W'(group);
+    gop.epoch              = ctx_table[group].epoch + 1;
+    // The context table bumps the epoch prior the operation
+    ctx_table[group].epoch = ctx_table[group].epoch + 1;
+    grp_pending.push_back(gop);
+    wait_done(20000);
+  endtask
+
+  task automatic drain(input int unsigned limit);
+    int unsigned waited = 0;
+    forever begin
+      bit busy_any = (seq_q.size() != 0) || (rep_q.size() != 0) || (free_q.size() != 0) ||
+          (result_q.size() != 0);
+      for (int stream = 0; stream < S; stream++) busy_any |= (send_q[stream].size() != 0);
+      for (int stream = 0; stream < S; stream++) busy_any |= (expect_q[stream].size() != 0);
+      if (!busy_any && waited > 40) break;
+      pump_groups();
+      step();
+      if (++waited > limit) fail("traffic did not drain");
+    end
+  endtask
+
+  function automatic bit all_delivered();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (groups[group].active && groups[group].delivered < groups[group].start + groups[group].chunks)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic run_until_delivered(input int unsigned limit);
+    int unsigned waited = 0;
+    while (!all_delivered()) begin
+      pump_groups();
+      step();
+      if (++waited > limit) begin
+        for (int group = 0; group < NUM_GROUPS; group++) begin
+          if (groups[group].active && groups[group].delivered < groups[group].start + groups[group].chunks) begin
+            $display("group %0d delivered %0d next %0d start %0d", group, groups[group].delivered,
+                     groups[group].next_seq, groups[group].start);
+            for (int index = 0; index < 8; index++) begin
+              if (resolved.exists(group * 8 + index))
+                $display(
+                    "  entry %0d seq %0d state %s seen %h stored %h",
+                    index,
+                    resolved[group*8+index].seq,
+                    resolved[group*8+index].state.name(),
+                    resolved[group*8+index].seen,
+                    resolved[group*8+index].stored
+                );
+            end
+          end
+        end
+        fail("chunks not delivered");
+      end
+    end
+    drain(limit);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  string test_name;
+
+  task automatic test_basic();
+    install(5, 4, 1, 100, 7, 0, 12);
+    install(6, 1, 1, 65530, 2, 0, 12);
+    install(9, 8, 1, 3, 1, 0, 12);
+    install(12, 32, 1, 0, 4, 0, 8);
+    run_until_delivered(60000);
+    if (n_cand < 44) fail("candidates missing");
+    if (n_releases == 0) fail("no release");
+  endtask
+
+  task automatic test_classes();
+    kin_adm_req_t req;
+    ack_pct = 0;
+    install(20, 3, 1, 40, 9, 0, 0);
+    // Wrong epoch, bad port, bad child, unknown group, stale, overrun, result at a root, stray ack
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.epoch++;
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.ext_port++;
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.child = 5;
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.group = 777;
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.seq = 32;
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.seq = 48;
+    send(req);
+    req = make_req(20, 40, 0, KIND_RESULT, 64, 1);
+    send(req);
+    req = make_req(20, 40, 1, KIND_ACK, 64, 2);
+    send(req);
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    req.opcode = 2'(OP_MAX);
+    send(req);
+    // Duplicate back to back and updated a gap, count mismatch, then completion
+    req = make_req(20, 40, 0, KIND_CONTRIB, 64, 0);
+    send(req);
+    send(req);
+    step(30);
+    send(req);
+    req = make_req(20, 40, 1, KIND_CONTRIB, 65, 2);
+    send(req);
+    step(30);
+    req = make_req(20, 40, 1, KIND_CONTRIB, 64, 2);
+    send(req);
+    req = make_req(20, 40, 2, KIND_CONTRIB, 64, 4);
+    send(req);
+    step(80);
+    // Final now: retransmission is replayed, acks free the result, late ack is a duplicate
+    req = make_req(20, 40, 2, KIND_CONTRIB, 64, 4);
+    send(req);
+    step(30);
+    for (int child = 0; child < 3; child++) send(make_req(20, 40, child, KIND_ACK, 64, child * 2));
+    step(60);
+    send(make_req(20, 40, 1, KIND_ACK, 64, 2));
+    send(make_req(20, 40, 1, KIND_CONTRIB, 64, 2));
+    drain(5000);
+    foreach (n_reason[reason]) begin
+      if (reason inside {DROP_NONE, DROP_DUPLICATE, DROP_STALE, DROP_OVERRUN, DROP_EPOCH,
+                         DROP_BAD_FIELD, DROP_UNKNOWN_GROUP, DROP_COUNT, DROP_UNEXPECTED,
+                         DROP_REPLAY} && n_reason[reason] == 0)
+        fail($sformatf("reason %s never seen", kin_drop_e'(reason)));
+    end
+    if (n_frees_result != 1) fail("acked result not freed once");
+    ack_pct = 100;
+  endtask
+
+  task automatic test_nonroot();
+    install(30, 2, 0, 8, 3, 0, 10);
+    run_until_delivered(40000);
+    if (n_up == 0) fail("no partial sent up");
+    // A retransmission while the partial is out is sent up again
+    groups[30].chunks += 1;
+    auto_sequencer = 1;
+    send_chunk(30, groups[30].next_seq);
+    groups[30].next_seq++;
+    step(60);
+    send(make_req(
+         30,
+         groups[30].next_seq - 1,
+         1,
+         KIND_CONTRIB,
+         groups[30].count[groups[30].next_seq-1],
+         stream_of(
+             1, KIND_CONTRIB)
+         ));
+    run_until_delivered(40000);
+  endtask
+
+  task automatic test_no_space();
+    charge_ok_pct = 0;
+    install(40, 4, 1, 0, 1, 0, 1);
+    send_chunk(40, 0);
+    step(40);
+    charge_ok_pct = 100;
+    for (int child = 0; child < 4; child++) begin
+      send(make_req(40, 0, child, KIND_CONTRIB, groups[40].count[0], stream_of(child, KIND_CONTRIB)
+           ));
+    end
+    groups[40].next_seq = 1;
+    run_until_delivered(20000);
+    if (n_reason[DROP_NO_SPACE] == 0) fail("no space never seen");
+  endtask
+
+  task automatic test_timeout();
+    int unsigned frees_before = n_free_mode[FREE_ENTRY];
+    install(50, 4, 1, 0, 1, 1, 0);
+    send(make_req(50, 0, 0, KIND_CONTRIB, 100, stream_of(0, KIND_CONTRIB)));
+    send(make_req(50, 0, 1, KIND_CONTRIB, 100, stream_of(1, KIND_CONTRIB)));
+    for (int waited = 0; n_timeouts == 0; waited++) begin
+      step();
+      if (waited > 20000) fail("chunk never timed out");
+    end
+    step(300);
+    if (n_free_mode[FREE_ENTRY] - frees_before != K) fail("discard did not free every bank");
+    if (resolved[50*8].state != M_COLLECT || resolved[50*8].seen != 0) fail("discard did not end");
+    // Retransmissions collect the chunk again
+    groups[50].chunks = 1;
+    send_chunk(50, 0);
+    groups[50].next_seq = 1;
+    run_until_delivered(20000);
+  endtask
+
+  task automatic test_late();
+    int unsigned frees_before = n_free_mode[FREE_ENTRY];
+    int unsigned stops_before = n_stops;
+    install(60, 2, 1, 0, 1, 0, 0);
+    send(make_req(60, 0, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+    step(20);
+    landing[0][0][1] = '{valid: 1'b1, entry: ENTRY_W'(60 * 8)};
+    late_q[0].push_back(60 * 8);
+    step(100);
+    if (n_stops - stops_before != 1) fail("late error not stopped");
+    if (n_free_mode[FREE_ENTRY] != frees_before) fail("freed while landing");
+    landing[0][0][1] = '0;
+    step(100);
+    if (n_free_mode[FREE_ENTRY] - frees_before != K) fail("late discard not freed");
+    send(make_req(60, 0, 1, KIND_CONTRIB, 300, stream_of(1, KIND_CONTRIB)));
+    step(30);
+    if (resolved[60*8].state != M_COLLECT) fail("entry not collecting updated discard");
+    drain(5000);
+  endtask
+
+  task automatic test_abort();
+    int unsigned frees_before = n_free_mode[FREE_ENTRY];
+    install(70, 8, 1, 0, 5, 0, 6);
+    for (int index = 0; index < 200; index++) begin
+      pump_groups();
+      step();
+    end
+    group_command(GOP_ABORT, 70);
+    if (last_status != CST_OK) fail("abort status");
+    if (n_cancel_group == 0 || n_stop_group < 8 || n_hold == 0 || n_busy_query == 0 || n_acct == 0)
+      fail("abort sequence incomplete");
+    if (n_free_mode[FREE_ENTRY] - frees_before < ENTRIES_PER_GROUP * K) fail("abort frees");
+    if (jobs_of_group(70) != 0) fail("abort finished under a running job");
+    ctx_table[70].state = GS_INVALID;
+    groups[70].active   = 0;
+    for (int stream = 0; stream < S; stream++) send_q[stream] = {};
+    drain(20000);
+  endtask
+
+  task automatic test_retire();
+    install(80, 2, 1, 0, 1, 0, 4);
+    run_until_delivered(20000);
+    group_command(GOP_RETIRE, 80);
+    if (last_status != CST_OK) fail("retire of a drained group");
+    ctx_table[80].state = GS_INVALID;
+    groups[80].active   = 0;
+    install(81, 2, 1, 0, 1, 0, 0);
+    send(make_req(81, 0, 0, KIND_CONTRIB, 10, stream_of(0, KIND_CONTRIB)));
+    drain(2000);
+    group_command(GOP_RETIRE, 81);
+    if (last_status != CST_BUSY) fail("retire of a collecting group");
+  endtask
+
+  task automatic test_random(input int unsigned groups_count);
+    junk_pct      = 3;
+    dup_pct       = 5;
+    ack_pct       = 70;
+    charge_ok_pct = 90;
+    job_ready_pct = 70;
+    for (int index = 0; index < int'(groups_count); index++) begin
+      int unsigned group = 100 + index * 13;
+      int unsigned children = (index % 4 == 0) ? 1 + $urandom_range(
+          0, 31
+      ) : 1 + $urandom_range(
+          0, 7
+      );
+      install(group, children, 1, $urandom_range(0, 65535), $urandom_range(0, 255), 0, 16);
+    end
+    run_until_delivered(300000);
+  endtask
+
+  // Results from the parent land a little later and pass their checks
+  always @(posedge clk) begin
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    debug = $test$plusargs("debug");
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      ctx_table[group] = '0;
+      groups[group].active = 0;
+    end
+    landing         = '0;
+    late_valid      = '0;
+    late_entry      = '0;
+    final_valid     = '0;
+    final_entry     = '0;
+    res_start_valid = 1'b0;
+    res_start_entry = '0;
+    res_done_valid  = 1'b0;
+    res_done_entry  = '0;
+    reduce_idle     = 1'b1;
+    job_ready       = '0;
+    job_done_valid  = '0;
+    job_done_entry  = '0;
+    free_ready      = '0;
+    free_done_valid = '0;
+    free_done_entry = '0;
+    grp_valid       = 1'b0;
+    grp_op          = '0;
+    acct_done       = 1'b0;
+    acct_zero       = 1'b1;
+    busy            = 1'b0;
+    charge_ok       = '0;
+    lookup_ctx      = '0;
+    adm_valid       = '0;
+    adm_req         = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      lookup_d1[lane] = '0;
+      lookup_d2[lane] = '0;
+      charge_d1[lane] = 1'b0;
+      charge_d2[lane] = 1'b0;
+      for (int age = 0; age < 8; age++) op_hist[lane][age] = '{default: 0};
+      out_pending_valid[lane] = 0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    reset_cycle = 0;
+    cycle = 0;
+    running = 1;
+    // The first cycle out of reset already offers a request
+    send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
+    step(20);
+
+    case (test_name)
+      "basic":   test_basic();
+      "classes": test_classes();
+      "nonroot": test_nonroot();
+      "space":   test_no_space();
+      "timeout": test_timeout();
+      "late":    test_late();
+      "abort":   test_abort();
+      "retire":  test_retire();
+      "random":  test_random(24);
+      "all": begin
+        test_classes();
+        test_basic();
+        test_nonroot();
+        test_no_space();
+        test_late();
+        test_abort();
+        test_retire();
+      end
+      default: fail({"unknown test ", test_name});
+    endcase
+    drain(20000);
+    $display("responses %0d candidates %0d jobs %0d releases %0d result frees %0d/%0d timeouts %0d",
+             n_rsp, n_cand, n_jobs, n_releases, n_frees_result, n_expect_free_result, n_timeouts);
+    if (n_frees_result != n_expect_free_result) fail("result frees differ from the model");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

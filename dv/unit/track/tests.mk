@@ -1,0 +1,16 @@
+# =============================================================================
+# tests.mk : tests of the chunk control block
+# =============================================================================
+
+TRACK_F   := dv/unit/track/tb_track.f
+TRACK_SRC := dv/unit/track/tb_chunk_control.sv
+
+$(eval $(call kin_test,track_classes,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=classes,21))
+$(eval $(call kin_test,track_basic,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=basic,22))
+$(eval $(call kin_test,track_nonroot,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=nonroot,23))
+$(eval $(call kin_test,track_space,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=space,24))
+$(eval $(call kin_test,track_timeout,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout,25))
+$(eval $(call kin_test,track_late,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=late,26))
+$(eval $(call kin_test,track_abort,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=abort,27))
+$(eval $(call kin_test,track_retire,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=retire,28))
+$(eval $(call kin_test,track_random,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=random,29))

@@ -1,0 +1,396 @@
+// =============================================================================
+// kin_admission.sv : request selection for the two tracker lanes
+// =============================================================================
+
+module kin_admission
+  import kin_pkg::*;
+  import kin_track_pkg::*;
+#(
+    parameter int P = NUM_PORTS,
+    parameter int V = NUM_VCS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // header requests and decisions
+    input logic [P-1:0][V-1:0] i_adm_valid,
+    output logic [P-1:0][V-1:0] o_adm_ready,
+    input kin_adm_req_t [P-1:0][V-1:0] i_adm_req,
+    output logic [P-1:0][V-1:0] o_rsp_valid,
+    output kin_adm_rsp_t [P-1:0][V-1:0] o_rsp,
+    output kin_drop_event_t [1:0] o_adm_event,
+    // internal events
+    input logic i_res_start_valid,
+    input logic [ENTRY_W-1:0] i_res_start_entry,
+    input logic [P-1:0] i_late_valid,
+    input logic [P-1:0][ENTRY_W-1:0] i_late_entry,
+    input logic [P-1:0] i_final_valid,
+    input logic [P-1:0][ENTRY_W-1:0] i_final_entry,
+    input logic [1:0] i_release_valid,
+    input kin_int_op_t [1:0] i_release,
+    // recovery sources
+    input logic [1:0] i_sweep_valid,
+    input logic [1:0] i_sweep_due,
+    input kin_int_op_t [1:0] i_sweep_op,
+    output logic [1:0] o_sweep_take,
+    input logic [1:0] i_rec_valid,
+    input kin_int_op_t [1:0] i_rec_op,
+    output logic [1:0] o_rec_take,
+    // resources: occupancy, and reservations returned by the lanes
+    input logic [1:0][$clog2(JOB_QUEUE_DEPTH+1)-1:0] i_job_count,
+    input logic [$clog2(FREE_DEPTH+1)-1:0] i_free_count,
+    input logic [DISCARD_DEPTH:0] i_discard_count,
+    input logic [1:0][1:0] i_extra_take,
+    output logic [1:0][1:0] o_extra_ok,
+    input logic [1:0][NUM_RES-1:0] i_resv_return,
+    // lanes
+    output logic [1:0] o_op_valid,
+    output kin_lane_op_t [1:0] o_op,
+    input logic [1:0] i_lane_rsp_valid,
+    input logic [1:0][PORT_W-1:0] i_lane_rsp_port,
+    input logic [1:0] i_lane_rsp_vc,
+    input kin_adm_rsp_t [1:0] i_lane_rsp,
+    input kin_drop_event_t [1:0] i_lane_event
+);
+
+  localparam int S = P * V;
+  localparam int INTERNAL = 3 + 2 * P;
+  localparam int INT_RECOVERY = 0;
+  localparam int INT_RES_START = 1;
+  localparam int INT_RELEASE = 2;
+  localparam int INT_FINAL = 3;
+  localparam int INT_LATE = 3 + P;
+  localparam int AVAIL_W = 8;
+
+  // ===========================================================================
+  // Event queues
+  // ===========================================================================
+  logic        [  1:0]              res_start_ready;
+  logic        [  1:0]              res_start_valid;
+  logic        [  1:0][ENTRY_W-1:0] res_start_entry;
+  logic        [  1:0]              res_start_pop;
+  logic        [  1:0]              release_ready;
+  logic        [  1:0]              release_valid;
+  kin_int_op_t [  1:0]              release_op;
+  logic        [  1:0]              release_pop;
+  logic        [P-1:0]              final_ready;
+  logic        [P-1:0]              final_valid;
+  logic        [P-1:0][ENTRY_W-1:0] final_entry;
+  logic        [P-1:0]              final_pop;
+  logic        [P-1:0]              late_ready;
+  logic        [P-1:0]              late_valid;
+  logic        [P-1:0][ENTRY_W-1:0] late_entry;
+  logic        [P-1:0]              late_pop;
+
+  // Queue occupancy is not used, overflow is asserted instead
+  /* verilator lint_off PINCONNECTEMPTY */
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane_queues
+    kin_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(OP_FIFO_DEPTH)
+    ) u_res_start (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_res_start_valid && i_res_start_entry[0] == 1'(lane)),
+        .o_ready(res_start_ready[lane]),
+        .i_data (i_res_start_entry),
+        .o_valid(res_start_valid[lane]),
+        .i_ready(res_start_pop[lane]),
+        .o_data (res_start_entry[lane]),
+        .o_count()
+    );
+
+    kin_fifo #(
+        .WIDTH($bits(kin_int_op_t)),
+        .DEPTH(OP_FIFO_DEPTH)
+    ) u_release (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_release_valid[lane]),
+        .o_ready(release_ready[lane]),
+        .i_data (i_release[lane]),
+        .o_valid(release_valid[lane]),
+        .i_ready(release_pop[lane]),
+        .o_data (release_op[lane]),
+        .o_count()
+    );
+  end
+
+  for (genvar port = 0; port < P; port++) begin : g_port_queues
+    kin_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(EVENT_FIFO_DEPTH)
+    ) u_final (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_final_valid[port]),
+        .o_ready(final_ready[port]),
+        .i_data (i_final_entry[port]),
+        .o_valid(final_valid[port]),
+        .i_ready(final_pop[port]),
+        .o_data (final_entry[port]),
+        .o_count()
+    );
+
+    kin_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(EVENT_FIFO_DEPTH)
+    ) u_late (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_late_valid[port]),
+        .o_ready(late_ready[port]),
+        .i_data (i_late_entry[port]),
+        .o_valid(late_valid[port]),
+        .i_ready(late_pop[port]),
+        .o_data (late_entry[port]),
+        .o_count()
+    );
+  end
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Resource credits
+  // ===========================================================================
+  // A lane takes a reservation at selection, or a job slot at its decision
+  // stage, only when enough is left for everything else that may take one in
+  // the same cycle: lane 0 one, lane 1 two, and the decision stages three and
+  // four. The lanes give every reservation back one cycle after their write.
+  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_r;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] avail;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] depth;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] used;
+  logic [        1:0][NUM_RES-1:0] res_ok;
+  logic [        1:0][NUM_RES-1:0] take_resv;
+
+  always_comb begin
+    depth[RES_JOB0] = AVAIL_W'(JOB_QUEUE_DEPTH);
+    depth[RES_JOB1] = AVAIL_W'(JOB_QUEUE_DEPTH);
+    depth[RES_FREE] = AVAIL_W'(FREE_DEPTH);
+    depth[RES_DISC] = AVAIL_W'(DISCARD_DEPTH);
+    used[RES_JOB0]  = AVAIL_W'(i_job_count[0]);
+    used[RES_JOB1]  = AVAIL_W'(i_job_count[1]);
+    used[RES_FREE]  = AVAIL_W'(i_free_count);
+    used[RES_DISC]  = AVAIL_W'(i_discard_count);
+    for (int res = 0; res < NUM_RES; res++) begin
+      avail[res]     = depth[res] - used[res] - resv_r[res];
+      res_ok[0][res] = (avail[res] >= AVAIL_W'(1)) && !avail[res][AVAIL_W-1];
+      res_ok[1][res] = (avail[res] >= AVAIL_W'(2)) && !avail[res][AVAIL_W-1];
+    end
+    for (int job = 0; job < 2; job++) begin
+      o_extra_ok[0][job] = (avail[job] >= AVAIL_W'(3)) && !avail[job][AVAIL_W-1];
+      o_extra_ok[1][job] = (avail[job] >= AVAIL_W'(4)) && !avail[job][AVAIL_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_r <= '0;
+    end else begin
+      for (int res = 0; res < NUM_RES; res++) begin
+        resv_r[res] <= resv_r[res] + AVAIL_W'(take_resv[0][res]) + AVAIL_W'(take_resv[1][res]) +
+            ((res < 2) ? AVAIL_W'(i_extra_take[0][res%2]) + AVAIL_W'(i_extra_take[1][res%2]) : '0) -
+            AVAIL_W'(i_resv_return[0][res]) - AVAIL_W'(i_resv_return[1][res]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Selection, one operation per lane
+  // ===========================================================================
+  logic         [  1:0][        INTERNAL-1:0] int_req;
+  logic         [  1:0][        INTERNAL-1:0] int_grant;
+  logic         [  1:0]                       int_found;
+  logic         [  1:0][$clog2(INTERNAL)-1:0] int_index;
+  logic         [  1:0][               S-1:0] port_req;
+  logic         [  1:0][               S-1:0] port_grant;
+  logic         [  1:0]                       port_found;
+  logic         [  1:0][       $clog2(S)-1:0] port_index;
+  logic         [  1:0]                       pick_sweep;
+  logic         [  1:0]                       pick_int;
+  logic         [  1:0]                       pick_port;
+  kin_int_op_t  [  1:0][        INTERNAL-1:0] int_ops;
+  kin_adm_req_t [S-1:0]                       stream_req;
+
+  function automatic logic needs_met(input logic [NUM_RES-1:0] needs, input logic [NUM_RES-1:0] ok);
+    return (needs & ~ok) == '0;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        stream_req[port*V+vc] = i_adm_req[port][vc];
+      end
+    end
+
+    for (int lane = 0; lane < 2; lane++) begin
+      int_ops[lane][INT_RECOVERY] = i_rec_op[lane];
+      int_ops[lane][INT_RES_START] = '{
+          op: LOP_RES_START,
+          entry: res_start_entry[lane],
+          seq: '0,
+          epoch: '0
+      };
+      int_ops[lane][INT_RELEASE] = release_op[lane];
+      int_req[lane][INT_RECOVERY] = i_rec_valid[lane];
+      int_req[lane][INT_RES_START] = res_start_valid[lane] &&
+          needs_met(int_op_needs(LOP_RES_START), res_ok[lane]);
+      int_req[lane][INT_RELEASE] = release_valid[lane] &&
+          needs_met(int_op_needs(LOP_RELEASE), res_ok[lane]);
+      for (int port = 0; port < P; port++) begin
+        int_ops[lane][INT_FINAL+port] = '{
+            op: LOP_FINAL,
+            entry: final_entry[port],
+            seq: '0,
+            epoch: '0
+        };
+        int_ops[lane][INT_LATE+port] = '{
+            op: LOP_LATE,
+            entry: late_entry[port],
+            seq: '0,
+            epoch: '0
+        };
+        int_req[lane][INT_FINAL+port] = final_valid[port] && final_entry[port][0] == 1'(lane) &&
+            needs_met(int_op_needs(LOP_FINAL), res_ok[lane]);
+        int_req[lane][INT_LATE+port]  = late_valid[port] && late_entry[port][0] == 1'(lane) &&
+            needs_met(int_op_needs(LOP_LATE), res_ok[lane]);
+      end
+
+      // Acks may leave a result free behind, so they wait for a free slot
+      for (int stream = 0; stream < S; stream++) begin
+        port_req[lane][stream] = i_adm_valid[stream/V][stream%V] &&
+            (stream_req[stream].seq[0] == 1'(lane)) &&
+            (stream_req[stream].kind != 2'(KIND_ACK) || res_ok[lane][RES_FREE]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_arb
+    kin_rr_arb #(
+        .N(INTERNAL)
+    ) u_int_arb (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req  (int_req[lane]),
+        .i_take (pick_int[lane]),
+        .o_valid(int_found[lane]),
+        .o_grant(int_grant[lane]),
+        .o_index(int_index[lane])
+    );
+
+    kin_rr_arb #(
+        .N(S)
+    ) u_port_arb (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req  (port_req[lane]),
+        .i_take (pick_port[lane]),
+        .o_valid(port_found[lane]),
+        .o_grant(port_grant[lane]),
+        .o_index(port_index[lane])
+    );
+  end
+
+  // Due sweeps first, then internal operations, then headers, then idle sweeps
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic sweep_ok;
+      kin_int_op_t chosen;
+      sweep_ok = i_sweep_valid[lane] && needs_met(int_op_needs(LOP_SWEEP), res_ok[lane]);
+      pick_sweep[lane] = sweep_ok && (i_sweep_due[lane] || (!int_found[lane] && !port_found[lane]));
+      pick_int[lane] = !pick_sweep[lane] && int_found[lane];
+      pick_port[lane] = !pick_sweep[lane] && !int_found[lane] && port_found[lane];
+      chosen = pick_sweep[lane] ? i_sweep_op[lane] : int_ops[lane][int_index[lane]];
+
+      o_op_valid[lane] = pick_sweep[lane] || pick_int[lane] || pick_port[lane];
+      o_op[lane].op = chosen.op;
+      o_op[lane].entry = chosen.entry;
+      o_op[lane].seq = chosen.seq;
+      o_op[lane].epoch = chosen.epoch;
+      o_op[lane].req = stream_req[port_index[lane]];
+      o_op[lane].resv = int_op_needs(chosen.op);
+      if (pick_port[lane]) begin
+        o_op[lane].op = LOP_PORT;
+        o_op[lane].entry =
+            entry_of(stream_req[port_index[lane]].group, stream_req[port_index[lane]].seq);
+        o_op[lane].seq = stream_req[port_index[lane]].seq;
+        o_op[lane].resv  = (stream_req[port_index[lane]].kind == 2'(KIND_ACK)) ?
+            NUM_RES'(1 << RES_FREE) : '0;
+      end
+      take_resv[lane] = o_op_valid[lane] ? o_op[lane].resv : '0;
+
+      o_sweep_take[lane]  = pick_sweep[lane];
+      o_rec_take[lane]    = pick_int[lane] && int_grant[lane][INT_RECOVERY];
+      res_start_pop[lane] = pick_int[lane] && int_grant[lane][INT_RES_START];
+      release_pop[lane]   = pick_int[lane] && int_grant[lane][INT_RELEASE];
+    end
+    for (int port = 0; port < P; port++) begin
+      final_pop[port] = (pick_int[0] && int_grant[0][INT_FINAL+port]) ||
+          (pick_int[1] && int_grant[1][INT_FINAL+port]);
+      late_pop[port]  = (pick_int[0] && int_grant[0][INT_LATE+port]) ||
+          (pick_int[1] && int_grant[1][INT_LATE+port]);
+    end
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        o_adm_ready[port][vc] = (pick_port[0] && port_grant[0][port*V+vc]) ||
+            (pick_port[1] && port_grant[1][port*V+vc]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decisions back to the streams
+  // ===========================================================================
+  always_comb begin
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        o_rsp_valid[port][vc] = 1'b0;
+        o_rsp[port][vc]       = i_lane_rsp[0];
+        for (int lane = 0; lane < 2; lane++) begin
+          if (i_lane_rsp_valid[lane] && i_lane_rsp_port[lane] == PORT_W'(port) &&
+              i_lane_rsp_vc[lane] == 1'(vc)) begin
+            o_rsp_valid[port][vc] = 1'b1;
+            o_rsp[port][vc]       = i_lane_rsp[lane];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_adm_event = i_lane_event;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < P; port++) begin : g_event_room
+    a_final_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_final_valid[port] |-> final_ready[port]);
+
+    a_late_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_late_valid[port] |-> late_ready[port]);
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane_room
+    a_res_start_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_res_start_valid && i_res_start_entry[0] == 1'(lane) |-> res_start_ready[lane]);
+
+    a_release_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_release_valid[lane] |-> release_ready[lane]);
+  end
+
+  for (genvar res = 0; res < NUM_RES; res++) begin : g_credit
+    a_credit_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !avail[res][AVAIL_W-1]);
+  end
+
+  // Both lanes never answer one stream in the same cycle
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_lane_rsp_valid[0] && i_lane_rsp_valid[1] && i_lane_rsp_port[0] == i_lane_rsp_port[1] &&
+        i_lane_rsp_vc[0] == i_lane_rsp_vc[1]));
+`endif
+
+endmodule

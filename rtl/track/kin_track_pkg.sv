@@ -1,0 +1,114 @@
+// =============================================================================
+// kin_track_pkg.sv : chunk control types and sizes
+// =============================================================================
+
+package kin_track_pkg;
+
+  import kin_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int HALF_ENTRIES = NUM_ENTRIES / 2;
+  localparam int HALF_W = ENTRY_W - 1;
+  localparam int TIME_W = 13;
+  localparam int TICK_W = 10;
+  localparam int SWEEP_INTERVAL = 8;
+  localparam int JOB_QUEUE_DEPTH = 16;
+  localparam int JOB_SENT_DEPTH = 16;
+  localparam int FREE_DEPTH = 8;
+  localparam int DISCARD_DEPTH = 4;
+  localparam int OP_FIFO_DEPTH = 8;
+  localparam int EVENT_FIFO_DEPTH = 4;
+  localparam int DRAIN_CYCLES = 12;
+
+  // Resources reserved at selection, one bit each
+  localparam int RES_JOB0 = 0;
+  localparam int RES_JOB1 = 1;
+  localparam int RES_FREE = 2;
+  localparam int RES_DISC = 3;
+  localparam int NUM_RES = 4;
+
+  // ---------------------------------------------------------------------------
+  // Tracker entry
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ES_COLLECT   = 3'd0,
+    ES_DISCARD   = 3'd1,
+    ES_ISSUED    = 3'd2,
+    ES_PARTIAL   = 3'd3,
+    ES_OVERWRITE = 3'd4,
+    ES_FINAL     = 3'd5,
+    ES_DONE      = 3'd6
+  } kin_entry_state_e;
+
+  // stored doubles as the ack bitmap once the entry is final
+  typedef struct packed {
+    logic [SEQ_W-1:0]        seq;
+    kin_entry_state_e        state;
+    logic [MAX_CHILDREN-1:0] seen;
+    logic [MAX_CHILDREN-1:0] stored;
+    logic                    count_valid;
+    logic [COUNT_W-1:0]      count;
+    logic [EPOCH_W-1:0]      epoch;
+    logic [TIME_W-1:0]       start;
+  } kin_entry_t;
+
+  localparam int ENTRY_WORD_W = $bits(kin_entry_t);
+
+  // ---------------------------------------------------------------------------
+  // Lane operations
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    LOP_PORT        = 4'd0,
+    LOP_RES_START   = 4'd1,
+    LOP_FINAL       = 4'd2,
+    LOP_RELEASE     = 4'd3,
+    LOP_LATE        = 4'd4,
+    LOP_SWEEP       = 4'd5,
+    LOP_DISCARD_END = 4'd6,
+    LOP_INIT        = 4'd7,
+    LOP_PROBE       = 4'd8
+  } kin_lane_op_e;
+
+  typedef struct packed {
+    kin_lane_op_e       op;
+    logic [ENTRY_W-1:0] entry;
+    logic [SEQ_W-1:0]   seq;
+    logic [EPOCH_W-1:0] epoch;
+    logic [NUM_RES-1:0] resv;
+    kin_adm_req_t       req;
+  } kin_lane_op_t;
+
+  // Internal operation as queued by its source
+  typedef struct packed {
+    kin_lane_op_e       op;
+    logic [ENTRY_W-1:0] entry;
+    logic [SEQ_W-1:0]   seq;
+    logic [EPOCH_W-1:0] epoch;
+  } kin_int_op_t;
+
+  // ---------------------------------------------------------------------------
+  // Recovery requests from the lanes
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [BANK_W-1:0]  bank;
+  } kin_free_pend_t;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic               stop_only;
+  } kin_discard_req_t;
+
+  // Operations that may leave a recovery request or jobs behind
+  function automatic logic [NUM_RES-1:0] int_op_needs(input kin_lane_op_e op);
+    case (op)
+      LOP_RES_START, LOP_FINAL: return NUM_RES'((1 << RES_JOB0) | (1 << RES_JOB1));
+      LOP_RELEASE:              return NUM_RES'(1 << RES_FREE);
+      LOP_LATE, LOP_SWEEP:      return NUM_RES'(1 << RES_DISC);
+      default:                  return '0;
+    endcase
+  endfunction
+
+endpackage

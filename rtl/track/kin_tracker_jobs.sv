@@ -1,0 +1,210 @@
+// =============================================================================
+// kin_tracker_jobs.sv : replicator job queue and jobs in flight
+// =============================================================================
+
+module kin_tracker_jobs
+  import kin_pkg::*;
+  import kin_track_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = JOB_QUEUE_DEPTH,
+    parameter int SENT_DEPTH  = JOB_SENT_DEPTH,
+    parameter int OCC_W       = $clog2(QUEUE_DEPTH + 1)
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // two pushes per cycle, port 0 first
+    input  logic     [        1:0] i_push_valid,
+    input  kin_job_t [        1:0] i_push_job,
+    output logic     [  OCC_W-1:0] o_count,
+    // to the replicator
+    output logic                   o_job_valid,
+    input  logic                   i_job_ready,
+    output kin_job_t               o_job,
+    input  logic                   i_done_valid,
+    input  logic     [ENTRY_W-1:0] i_done_entry,
+    // cancel of queued jobs, by entry or by group
+    input  logic                   i_cancel_valid,
+    input  logic                   i_cancel_group,
+    input  logic     [ENTRY_W-1:0] i_cancel_entry,
+    // jobs that may still read an entry, or belong to a group
+    input  logic     [ENTRY_W-1:0] i_query_entry,
+    output logic                   o_entry_busy,
+    input  logic     [GROUP_W-1:0] i_query_group,
+    output logic                   o_group_busy
+);
+
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int SENT_W = $clog2(SENT_DEPTH);
+
+  // ---------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------
+  logic     [QUEUE_DEPTH-1:0] slot_valid_r;
+  logic     [QUEUE_DEPTH-1:0] slot_cancel_r;
+  kin_job_t                   slot_job_r      [QUEUE_DEPTH];
+  logic     [      PTR_W-1:0] head_r;
+  logic     [      PTR_W-1:0] tail_r;
+  logic     [      OCC_W-1:0] count_r;
+
+  // Output register, counted as sent
+  logic                       out_valid_r;
+  kin_job_t                   out_job_r;
+
+  // Jobs handed over and not yet done
+  logic     [ SENT_DEPTH-1:0] sent_valid_r;
+  logic     [    ENTRY_W-1:0] sent_entry_r    [ SENT_DEPTH];
+
+  logic                       head_live;
+  logic                       head_pop;
+  logic                       load_out;
+  logic                       sent_free_found;
+  logic     [     SENT_W-1:0] sent_free_index;
+  logic                       done_found;
+  logic     [     SENT_W-1:0] done_index;
+  logic     [ SENT_DEPTH-1:0] done_match;
+  logic     [            1:0] pushes;
+  logic     [      PTR_W-1:0] second_tail;
+
+  assign head_live   = slot_valid_r[head_r] && !slot_cancel_r[head_r];
+  assign load_out    = head_live && (!out_valid_r || i_job_ready) && sent_free_found;
+  assign head_pop    = slot_valid_r[head_r] && (slot_cancel_r[head_r] || load_out);
+  assign pushes      = 2'(i_push_valid[0]) + 2'(i_push_valid[1]);
+  assign second_tail = i_push_valid[0] ? tail_r + PTR_W'(1) : tail_r;
+
+  kin_ffs #(
+      .N(SENT_DEPTH)
+  ) u_sent_free (
+      .i_vec  (~sent_valid_r),
+      .o_found(sent_free_found),
+      .o_index(sent_free_index)
+  );
+
+  always_comb begin
+    for (int slot = 0; slot < SENT_DEPTH; slot++) begin
+      done_match[slot] = sent_valid_r[slot] && (sent_entry_r[slot] == i_done_entry);
+    end
+  end
+
+  kin_ffs #(
+      .N(SENT_DEPTH)
+  ) u_done (
+      .i_vec  (done_match),
+      .o_found(done_found),
+      .o_index(done_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      head_r       <= '0;
+      tail_r       <= '0;
+      count_r      <= '0;
+    end else begin
+      if (head_pop) begin
+        slot_valid_r[head_r] <= 1'b0;
+        head_r               <= head_r + PTR_W'(1);
+      end
+      if (i_push_valid[0]) begin
+        slot_valid_r[tail_r] <= 1'b1;
+      end
+      if (i_push_valid[1]) begin
+        slot_valid_r[second_tail] <= 1'b1;
+      end
+      tail_r  <= tail_r + PTR_W'(pushes);
+      count_r <= count_r + OCC_W'(pushes) - OCC_W'(head_pop);
+    end
+  end
+
+  // Cancel marks queued jobs only; a job already handed over is cancelled
+  // by the replicator itself and still reports done.
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (i_cancel_valid && slot_valid_r[slot] &&
+          (i_cancel_group ? slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] ==
+           i_cancel_entry[ENTRY_W-1-:GROUP_W] :
+           (slot_job_r[slot].entry == i_cancel_entry && slot_job_r[slot].kind != JOB_ACK_UP))) begin
+        slot_cancel_r[slot] <= 1'b1;
+      end
+    end
+    if (i_push_valid[0]) begin
+      slot_job_r[tail_r]    <= i_push_job[0];
+      slot_cancel_r[tail_r] <= 1'b0;
+    end
+    if (i_push_valid[1]) begin
+      slot_job_r[second_tail]    <= i_push_job[1];
+      slot_cancel_r[second_tail] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output and jobs in flight
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      sent_valid_r <= '0;
+    end else begin
+      if (load_out) begin
+        out_valid_r <= 1'b1;
+      end else if (i_job_ready) begin
+        out_valid_r <= 1'b0;
+      end
+      if (i_done_valid && done_found) begin
+        sent_valid_r[done_index] <= 1'b0;
+      end
+      if (load_out) begin
+        sent_valid_r[sent_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_out) begin
+      out_job_r                     <= slot_job_r[head_r];
+      sent_entry_r[sent_free_index] <= slot_job_r[head_r].entry;
+    end
+  end
+
+  assign o_job_valid = out_valid_r;
+  assign o_job       = out_job_r;
+  assign o_count     = count_r;
+
+  // ---------------------------------------------------------------------------
+  // Queries
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    o_entry_busy = 1'b0;
+    o_group_busy = 1'b0;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (slot_valid_r[slot] && !slot_cancel_r[slot]) begin
+        o_entry_busy |= (slot_job_r[slot].entry == i_query_entry);
+        o_group_busy |= (slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_query_group);
+      end
+    end
+    for (int slot = 0; slot < SENT_DEPTH; slot++) begin
+      if (sent_valid_r[slot]) begin
+        o_entry_busy |= (sent_entry_r[slot] == i_query_entry);
+        o_group_busy |= (sent_entry_r[slot][ENTRY_W-1-:GROUP_W] == i_query_group);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(count_r) + int'(pushes) - int'(head_pop) <= QUEUE_DEPTH);
+
+  a_done_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_found);
+
+  a_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+      o_job
+  ));
+`endif
+
+endmodule

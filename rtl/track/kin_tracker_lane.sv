@@ -1,0 +1,551 @@
+// =============================================================================
+// kin_tracker_lane.sv : one admission lane over half the tracker
+// =============================================================================
+
+module kin_tracker_lane
+  import kin_pkg::*;
+  import kin_track_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_op_valid,
+    input  kin_lane_op_t                     i_op,
+    input  logic             [   TIME_W-1:0] i_now,
+    input  logic                             i_abort_active,
+    input  logic             [  GROUP_W-1:0] i_abort_group,
+    input  logic             [          1:0] i_extra_ok,
+    output logic             [          1:0] o_extra_take,
+    // context lookup
+    output logic                             o_lookup_valid,
+    output logic             [  GROUP_W-1:0] o_lookup_group,
+    input  kin_ctx_t                         i_lookup_ctx,
+    // slot charge
+    output logic                             o_charge_valid,
+    output logic             [   BANK_W-1:0] o_charge_bank,
+    output logic             [  GROUP_W-1:0] o_charge_group,
+    output logic             [  BEATS_W-1:0] o_charge_beats,
+    output logic             [ACCOUNT_W-1:0] o_charge_reserve,
+    input  logic                             i_charge_ok,
+    // results, one cycle after the write stage
+    output logic                             o_rsp_valid,
+    output logic             [   PORT_W-1:0] o_rsp_port,
+    output logic                             o_rsp_vc,
+    output kin_adm_rsp_t                     o_rsp,
+    output kin_drop_event_t                  o_event,
+    output kin_error_t                       o_error,
+    output logic                             o_cand_valid,
+    output kin_chunk_t                       o_cand,
+    output logic             [          1:0] o_job_valid,
+    output kin_job_t         [          1:0] o_job,
+    output logic                             o_free_valid,
+    output kin_free_pend_t                   o_free,
+    output logic                             o_discard_valid,
+    output kin_discard_req_t                 o_discard,
+    output logic                             o_release_valid,
+    output kin_int_op_t                      o_release,
+    output logic                             o_result_final,
+    output logic                             o_timeout,
+    output logic                             o_probe_valid,
+    output logic                             o_probe_busy,
+    output logic             [  NUM_RES-1:0] o_resv_return
+);
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+  // s1 reads, s2 has the RAM word, s3 the context, s4 decides and charges,
+  // s6 has the charge answer and writes, s7 holds the results.
+  localparam int LAST = 6;
+
+  logic                            valid_r        [1:LAST];
+  kin_lane_op_t                    op_r           [1:LAST];
+  kin_entry_t                      carry_r        [3:LAST];
+  logic                            hazard_r;
+  kin_entry_t                      hazard_word_r;
+
+  // Written this cycle
+  logic                            wr_valid;
+  kin_entry_t                      wr_word;
+  logic         [     ENTRY_W-1:0] wr_entry;
+
+  kin_entry_t                      ram_word;
+  kin_entry_t                      s2_word;
+  logic         [ENTRY_WORD_W-1:0] ram_rdata;
+
+  // s3 context checks, kept to s4
+  logic                            group_ok_r;
+  kin_drop_e                       group_reason_r;
+  logic                            ctx_active_r;
+  logic                            root_r         [4:LAST];
+  logic         [MAX_CHILDREN-1:0] child_mask_r   [4:LAST];
+  logic         [    NCHILD_W-1:0] children_r     [4:LAST];
+  kin_op_e                         opcode_r       [4:LAST];
+  kin_dtype_e                      dtype_r        [4:LAST];
+  logic         [      BANK_W-1:0] result_bank_r  [4:LAST];
+  logic         [     CHILD_W-1:0] parent_child_r [4:LAST];
+  logic         [   TIMEOUT_W-1:0] timeout_r;
+  logic         [   ACCOUNT_W-1:0] reserve_r;
+  logic                            hit_near_r;
+  logic                            hit_far_r;
+
+  // s4 decision, kept to s6
+  kin_entry_t                      decided_r      [5:LAST];
+  logic                            charge_r       [5:LAST];
+  kin_drop_e                       reason_r       [5:LAST];
+  logic                            write_r        [5:LAST];
+  logic                            overwrite_r    [5:LAST];
+  logic         [      BANK_W-1:0] bank_r         [5:LAST];
+  logic                            state_wr_r     [5:LAST];
+  logic                            stored_wr_r    [5:LAST];
+  logic                            count_wr_r     [5:LAST];
+  logic                            own_set_r      [5:LAST];
+  logic         [             1:0] job_valid_r    [5:LAST];
+  kin_job_t     [             1:0] job_r          [5:LAST];
+  logic                            free_r         [5:LAST];
+  logic                            discard_r      [5:LAST];
+  logic                            stop_only_r    [5:LAST];
+  logic                            release_r      [5:LAST];
+  logic                            final_r        [5:LAST];
+  logic                            timeout_hit_r  [5:LAST];
+  logic                            probe_busy_r   [5:LAST];
+  logic                            anomaly_r      [5:LAST];
+  logic         [             1:0] extra_r        [5:LAST];
+
+  // ---------------------------------------------------------------------------
+  // Operation pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int stage = 1; stage <= LAST; stage++) begin
+        valid_r[stage] <= 1'b0;
+      end
+    end else begin
+      valid_r[1] <= i_op_valid;
+      for (int stage = 2; stage <= LAST; stage++) begin
+        valid_r[stage] <= valid_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    op_r[1] <= i_op;
+    for (int stage = 2; stage <= LAST; stage++) begin
+      op_r[stage] <= op_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s1: read and lookup
+  // ---------------------------------------------------------------------------
+  assign o_lookup_valid = valid_r[1];
+  assign o_lookup_group = op_r[1].entry[ENTRY_W-1-:GROUP_W];
+
+  kin_ram_1r1w #(
+      .DEPTH(HALF_ENTRIES),
+      .WIDTH(ENTRY_WORD_W)
+  ) u_entries (
+      .i_clk  (i_clk),
+      .i_re   (valid_r[1]),
+      .i_raddr(op_r[1].entry[ENTRY_W-1:1]),
+      .o_rdata(ram_rdata),
+      .i_we   (wr_valid),
+      .i_waddr(wr_entry[ENTRY_W-1:1]),
+      .i_wdata(wr_word),
+      .i_wmask('1)
+  );
+
+  assign ram_word = kin_entry_t'(ram_rdata);
+
+  // The RAM returns X for a read and write of one word in one cycle, so the
+  // written word is kept and used instead.
+  always_ff @(posedge i_clk) begin
+    hazard_r      <= wr_valid && valid_r[1] && (wr_entry == op_r[1].entry);
+    hazard_word_r <= wr_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // s2 to s5: follow every write of the same entry
+  // ---------------------------------------------------------------------------
+  assign s2_word = hazard_r ? hazard_word_r : ram_word;
+
+  always_ff @(posedge i_clk) begin
+    carry_r[3] <= (wr_valid && wr_entry == op_r[2].entry) ? wr_word : s2_word;
+    for (int stage = 4; stage <= LAST; stage++) begin
+      carry_r[stage] <= (wr_valid && wr_entry == op_r[stage-1].entry) ? wr_word : carry_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s3: context checks
+  // ---------------------------------------------------------------------------
+  // Only some fields of the context and request are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  kin_ctx_t                   ctx;
+  kin_adm_req_t               req3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       group_ok;
+  kin_drop_e                  group_reason;
+  logic         [GROUP_W-1:0] group3;
+
+  assign ctx    = i_lookup_ctx;
+  assign req3   = op_r[3].req;
+  assign group3 = op_r[3].entry[ENTRY_W-1-:GROUP_W];
+
+  always_comb begin
+    group_ok     = 1'b1;
+    group_reason = DROP_NONE;
+    if (ctx.state != GS_ACTIVE) begin
+      group_ok     = 1'b0;
+      group_reason = DROP_UNKNOWN_GROUP;
+    end else if (req3.epoch != ctx.epoch) begin
+      group_ok     = 1'b0;
+      group_reason = DROP_EPOCH;
+    end else if (req3.opcode != 2'(ctx.opcode) || req3.dtype != 3'(ctx.dtype)) begin
+      group_ok     = 1'b0;
+      group_reason = DROP_BAD_FIELD;
+    end else if (req3.kind == 2'(KIND_RESULT)) begin
+      if (ctx.root) begin
+        group_ok     = 1'b0;
+        group_reason = DROP_UNEXPECTED;
+      end else if (req3.ext_port != ctx.parent_port) begin
+        group_ok     = 1'b0;
+        group_reason = DROP_BAD_FIELD;
+      end
+    end else if (NCHILD_W'(req3.child) >= ctx.children ||
+                 req3.ext_port != ctx.child_port[req3.child]) begin
+      group_ok     = 1'b0;
+      group_reason = DROP_BAD_FIELD;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_ok_r        <= group_ok;
+    group_reason_r    <= group_reason;
+    ctx_active_r      <= (ctx.state == GS_ACTIVE);
+    timeout_r         <= ctx.timeout;
+    reserve_r         <= ctx.reserve;
+    root_r[4]         <= ctx.root;
+    children_r[4]     <= ctx.children;
+    opcode_r[4]       <= ctx.opcode;
+    dtype_r[4]        <= ctx.dtype;
+    parent_child_r[4] <= ctx.parent_child;
+    result_bank_r[4]  <= result_child(SEQ_W'(op_r[3].entry[2:0]), group3, ctx.children);
+    for (int child = 0; child < MAX_CHILDREN; child++) begin
+      child_mask_r[4][child] <= (NCHILD_W'(child) < ctx.children);
+    end
+    hit_near_r <= valid_r[4] && (op_r[4].entry == op_r[3].entry);
+    hit_far_r  <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
+    for (int stage = 5; stage <= LAST; stage++) begin
+      root_r[stage]         <= root_r[stage-1];
+      children_r[stage]     <= children_r[stage-1];
+      opcode_r[stage]       <= opcode_r[stage-1];
+      dtype_r[stage]        <= dtype_r[stage-1];
+      parent_child_r[stage] <= parent_child_r[stage-1];
+      result_bank_r[stage]  <= result_bank_r[stage-1];
+      child_mask_r[stage]   <= child_mask_r[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s4: decide and charge
+  // ---------------------------------------------------------------------------
+  // Younger operations see the decided word of the two older ones still in
+  // flight, with their charges taken as granted.
+  kin_entry_t              view;
+  kin_entry_t              decided;
+  logic                    charge;
+  kin_drop_e               reason;
+  logic                    write;
+  logic                    overwrite;
+  logic       [BANK_W-1:0] bank;
+  logic                    state_wr;
+  logic                    stored_wr;
+  logic                    count_wr;
+  logic                    own_set;
+  logic       [       1:0] job_valid;
+  kin_job_e                job_kind_up;
+  kin_job_e                job_kind_down;
+  logic       [       1:0] extra_take;
+  logic                    free_valid;
+  logic                    discard_valid;
+  logic                    stop_only;
+  logic                    release_valid;
+  logic                    result_final;
+  logic                    timeout_hit;
+  logic                    probe_busy;
+  logic                    anomaly;
+  logic                    aborting;
+  kin_job_t   [       1:0] job;
+
+  assign view     = hit_near_r ? decided_r[5] : hit_far_r ? decided_r[6] : carry_r[4];
+  assign aborting = i_abort_active && (op_r[4].entry[ENTRY_W-1-:GROUP_W] == i_abort_group);
+
+  kin_tracker_classify u_classify (
+      .i_op               (op_r[4]),
+      .i_entry            (view),
+      .i_group_ok         (group_ok_r),
+      .i_group_reason     (group_reason_r),
+      .i_ctx_active       (ctx_active_r),
+      .i_root             (root_r[4]),
+      .i_child_mask       (child_mask_r[4]),
+      .i_result_bank      (result_bank_r[4]),
+      .i_timeout          (timeout_r),
+      .i_now              (i_now),
+      .i_aborting         (aborting),
+      .i_extra_ok         (i_extra_ok),
+      .o_entry            (decided),
+      .o_charge           (charge),
+      .o_reason           (reason),
+      .o_write            (write),
+      .o_overwrite        (overwrite),
+      .o_bank             (bank),
+      .o_state_write      (state_wr),
+      .o_stored_write     (stored_wr),
+      .o_count_write      (count_wr),
+      .o_own_set          (own_set),
+      .o_job_valid        (job_valid),
+      .o_job_kind_up      (job_kind_up),
+      .o_job_kind_down    (job_kind_down),
+      .o_extra_take       (extra_take),
+      .o_free_valid       (free_valid),
+      .o_discard_valid    (discard_valid),
+      .o_discard_stop_only(stop_only),
+      .o_release_valid    (release_valid),
+      .o_result_final     (result_final),
+      .o_timeout          (timeout_hit),
+      .o_probe_busy       (probe_busy),
+      .o_anomaly          (anomaly)
+  );
+
+  assign o_extra_take     = valid_r[4] ? extra_take : '0;
+  assign o_charge_valid   = valid_r[4] && charge;
+  assign o_charge_bank    = op_r[4].req.child[BANK_W-1:0];
+  assign o_charge_group   = op_r[4].entry[ENTRY_W-1-:GROUP_W];
+  assign o_charge_beats   = op_r[4].req.beats;
+  assign o_charge_reserve = reserve_r;
+
+  // Jobs: lane 0 towards the parent, lane 1 towards the children
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      job[lane].kind = (lane == 0) ? job_kind_up : job_kind_down;
+      job[lane].entry = op_r[4].entry;
+      job[lane].seq = view.seq;
+      job[lane].epoch = view.epoch;
+      job[lane].count = view.count;
+      job[lane].beats = count_to_beats(view.count, 3'(dtype_r[4]));
+      job[lane].opcode = opcode_r[4];
+      job[lane].dtype = dtype_r[4];
+      job[lane].child  = (lane == 0) ? parent_child_r[4] :
+          (job_kind_down == JOB_REPLAY) ? op_r[4].req.child : '0;
+      job[lane].bank = result_bank_r[4];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    decided_r[5]     <= decided;
+    charge_r[5]      <= valid_r[4] && charge;
+    reason_r[5]      <= reason;
+    write_r[5]       <= write;
+    overwrite_r[5]   <= overwrite;
+    bank_r[5]        <= bank;
+    state_wr_r[5]    <= state_wr;
+    stored_wr_r[5]   <= stored_wr;
+    count_wr_r[5]    <= count_wr;
+    own_set_r[5]     <= own_set;
+    job_valid_r[5]   <= job_valid;
+    job_r[5]         <= job;
+    free_r[5]        <= free_valid;
+    discard_r[5]     <= discard_valid;
+    stop_only_r[5]   <= stop_only;
+    release_r[5]     <= release_valid;
+    final_r[5]       <= result_final;
+    timeout_hit_r[5] <= timeout_hit;
+    probe_busy_r[5]  <= probe_busy;
+    anomaly_r[5]     <= anomaly;
+    extra_r[5]       <= valid_r[4] ? extra_take : '0;
+
+    decided_r[6]     <= decided_r[5];
+    charge_r[6]      <= charge_r[5];
+    reason_r[6]      <= reason_r[5];
+    write_r[6]       <= write_r[5];
+    overwrite_r[6]   <= overwrite_r[5];
+    bank_r[6]        <= bank_r[5];
+    state_wr_r[6]    <= state_wr_r[5];
+    stored_wr_r[6]   <= stored_wr_r[5];
+    count_wr_r[6]    <= count_wr_r[5];
+    own_set_r[6]     <= own_set_r[5];
+    job_valid_r[6]   <= job_valid_r[5];
+    job_r[6]         <= job_r[5];
+    free_r[6]        <= free_r[5];
+    discard_r[6]     <= discard_r[5];
+    stop_only_r[6]   <= stop_only_r[5];
+    release_r[6]     <= release_r[5];
+    final_r[6]       <= final_r[5];
+    timeout_hit_r[6] <= timeout_hit_r[5];
+    probe_busy_r[6]  <= probe_busy_r[5];
+    anomaly_r[6]     <= anomaly_r[5];
+    extra_r[6]       <= extra_r[5];
+  end
+
+  // ---------------------------------------------------------------------------
+  // s6: charge answer and write
+  // ---------------------------------------------------------------------------
+  // Fields that a charge answer or an older completion can still change come
+  // from the followed word, the rest from the decision.
+  // The write stage uses part of the operation and of the followed word
+  /* verilator lint_off UNUSEDSIGNAL */
+  kin_lane_op_t                    op6;
+  kin_entry_t                      follow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            granted;
+  logic                            stored_now;
+  logic         [MAX_CHILDREN-1:0] own6;
+  logic                            complete;
+  kin_drop_e                       reason6;
+
+  assign op6        = op_r[LAST];
+  assign follow     = carry_r[LAST];
+  assign granted    = charge_r[LAST] && i_charge_ok;
+  assign own6       = {{(MAX_CHILDREN - 1) {1'b0}}, 1'b1} << op6.req.child;
+  assign stored_now = own_set_r[LAST] && (!charge_r[LAST] || i_charge_ok);
+
+  always_comb begin
+    wr_word = decided_r[LAST];
+    if (!state_wr_r[LAST]) begin
+      wr_word.state = follow.state;
+    end
+    if (!stored_wr_r[LAST]) begin
+      wr_word.stored = follow.stored | (stored_now ? own6 : '0);
+    end
+    if (!count_wr_r[LAST] && !granted) begin
+      wr_word.count_valid = follow.count_valid;
+      wr_word.count       = follow.count;
+    end
+    complete = granted && (follow.state == ES_COLLECT) &&
+        ((wr_word.stored & child_mask_r[LAST]) == child_mask_r[LAST]);
+    if (complete) begin
+      wr_word.state = ES_ISSUED;
+    end
+  end
+
+  assign wr_valid = valid_r[LAST];
+  assign wr_entry = op6.entry;
+  assign reason6  = (charge_r[LAST] && !i_charge_ok) ? DROP_NO_SPACE : reason_r[LAST];
+
+  // ---------------------------------------------------------------------------
+  // s7: results
+  // ---------------------------------------------------------------------------
+  logic is_port6;
+  logic logged6;
+
+  assign is_port6 = valid_r[LAST] && (op6.op == LOP_PORT);
+  assign logged6  = !(reason6 inside {DROP_NONE, DROP_DUPLICATE, DROP_REPLAY, DROP_STALE,
+                                      DROP_DISCARD});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rsp_valid     <= 1'b0;
+      o_event.valid   <= 1'b0;
+      o_error.valid   <= 1'b0;
+      o_cand_valid    <= 1'b0;
+      o_job_valid     <= '0;
+      o_free_valid    <= 1'b0;
+      o_discard_valid <= 1'b0;
+      o_release_valid <= 1'b0;
+      o_result_final  <= 1'b0;
+      o_timeout       <= 1'b0;
+      o_probe_valid   <= 1'b0;
+      o_resv_return   <= '0;
+    end else begin
+      o_rsp_valid <= is_port6;
+      o_event.valid <= is_port6;
+      o_error.valid   <= (is_port6 && logged6) || (valid_r[LAST] && op6.op == LOP_RELEASE &&
+                                                   anomaly_r[LAST]);
+      o_cand_valid <= valid_r[LAST] && complete;
+      o_job_valid <= valid_r[LAST] ? job_valid_r[LAST] : '0;
+      o_free_valid <= valid_r[LAST] && free_r[LAST];
+      o_discard_valid <= valid_r[LAST] && discard_r[LAST];
+      o_release_valid <= valid_r[LAST] && release_r[LAST];
+      o_result_final <= valid_r[LAST] && final_r[LAST];
+      o_timeout <= valid_r[LAST] && timeout_hit_r[LAST];
+      o_probe_valid <= valid_r[LAST] && (op6.op == LOP_PROBE);
+      o_resv_return <= valid_r[LAST] ? (op6.resv | NUM_RES'(extra_r[LAST])) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_rsp_port          <= op6.req.port;
+    o_rsp_vc            <= op6.req.vc;
+    o_rsp.reason        <= reason6;
+    o_rsp.write         <= granted || write_r[LAST];
+    o_rsp.overwrite     <= overwrite_r[LAST];
+    o_rsp.entry         <= op6.entry;
+    o_rsp.bank          <= bank_r[LAST];
+    o_event.port        <= op6.req.port;
+    o_event.reason      <= reason6;
+    o_error.reason      <= (op6.op == LOP_PORT) ? reason6 : DROP_UNEXPECTED;
+    o_error.port        <= op6.req.port;
+    o_error.group       <= op6.entry[ENTRY_W-1-:GROUP_W];
+    o_error.seq         <= op6.seq;
+    o_error.child       <= op6.req.child;
+    o_cand.entry        <= op6.entry;
+    o_cand.seq          <= wr_word.seq;
+    o_cand.count        <= wr_word.count;
+    o_cand.beats        <= count_to_beats(wr_word.count, 3'(dtype_r[LAST]));
+    o_cand.children     <= children_r[LAST];
+    o_cand.opcode       <= opcode_r[LAST];
+    o_cand.dtype        <= dtype_r[LAST];
+    o_cand.root         <= root_r[LAST];
+    o_cand.result_bank  <= result_bank_r[LAST];
+    o_job               <= job_r[LAST];
+    o_free.entry        <= op6.entry;
+    o_free.bank         <= result_bank_r[LAST];
+    o_discard.entry     <= op6.entry;
+    o_discard.stop_only <= stop_only_r[LAST];
+    o_release.op        <= LOP_RELEASE;
+    o_release.entry     <= {op6.entry[ENTRY_W-1:3], op6.seq[2:0] - 3'(CHUNK_WINDOW)};
+    o_release.seq       <= op6.seq - SEQ_W'(CHUNK_WINDOW);
+    o_release.epoch     <= '0;
+    o_probe_busy        <= probe_busy_r[LAST];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // A granted charge never lands on an entry that an older operation completed
+  a_charge_on_collect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && charge_r[LAST] |-> follow.state == ES_COLLECT);
+
+  a_charge_answer_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && charge_r[LAST] |-> !$isunknown(
+      i_charge_ok
+  ));
+
+  // Completion needs the sequencer to have been given the chunk
+  a_res_start_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && op6.op == LOP_RES_START |-> !anomaly_r[LAST]);
+
+  a_final_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && op6.op == LOP_FINAL |-> !anomaly_r[LAST]);
+
+  a_discard_end_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && op6.op == LOP_DISCARD_END |-> !anomaly_r[LAST]);
+
+  // Every child is stored at most once per sequence
+  a_store_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAST] && granted |-> (follow.stored & own6) == '0);
+
+  a_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> !$isunknown(
+      {wr_entry, wr_word.state, wr_word.seq}
+  ));
+`endif
+
+endmodule
