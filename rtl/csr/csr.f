@@ -1,0 +1,3 @@
+rtl/csr/kin_csr_axil.sv
+rtl/csr/kin_csr_errlog.sv
+rtl/csr/kin_csr.sv
