@@ -1,0 +1,671 @@
+// =============================================================================
+// tb_kin_bank.sv : bank testbench with a chain model
+// =============================================================================
+
+module tb_kin_bank;
+
+  import kin_pkg::*;
+  import kin_store_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int BANK_CHILD = 5;
+  localparam int STAGE_DEPTH = 8;
+  localparam int STREAMS = NUM_PORTS * NUM_VCS;
+  localparam int WATCHDOG = 400000;
+
+  int unsigned seed;
+  int          rounds;
+  bit          verbose;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset, watchdog
+  // ---------------------------------------------------------------------------
+  logic        clk;
+  logic        rst_n;
+  int unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      fail($sformatf("watchdog at cycle %0d", cycle));
+    end
+  end
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, reason);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic            [          1:0] wr_valid;
+  kin_wbeat_t      [          1:0] wr_beat;
+  logic            [          1:0] wr_pop;
+  logic                            landed_valid;
+  logic                            landed_ready;
+  kin_landed_t                     landed;
+  logic                            row_req_valid;
+  logic                            row_req_ready;
+  kin_row_req_t                    row_req;
+  logic                            row_valid;
+  logic                            row_ready;
+  kin_row_beat_t                   row_beat;
+  logic                            rwrite_valid;
+  logic                            rwrite_ready;
+  kin_rwrite_t                     rwrite;
+  logic            [          1:0] rread_valid;
+  logic            [          1:0] rread_ready;
+  kin_rread_req_t  [          1:0] rread_req;
+  logic            [          1:0] rbeat_valid;
+  logic            [          1:0] rbeat_ready;
+  kin_rread_beat_t [          1:0] rbeat;
+  logic                            free_valid;
+  logic                            free_ready;
+  kin_free_req_t                   free_req;
+  logic                            free_done_valid;
+  logic            [  ENTRY_W-1:0] free_done_entry;
+  kin_credit_t                     credit;
+  logic            [ACCOUNT_W-1:0] free_count;
+
+  kin_bank u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_wr_valid       (wr_valid),
+      .i_wr_beat        (wr_beat),
+      .o_wr_pop         (wr_pop),
+      .o_landed_valid   (landed_valid),
+      .i_landed_ready   (landed_ready),
+      .o_landed         (landed),
+      .i_row_req_valid  (row_req_valid),
+      .o_row_req_ready  (row_req_ready),
+      .i_row_req        (row_req),
+      .o_row_valid      (row_valid),
+      .i_row_ready      (row_ready),
+      .o_row_beat       (row_beat),
+      .i_rwrite_valid   (rwrite_valid),
+      .o_rwrite_ready   (rwrite_ready),
+      .i_rwrite         (rwrite),
+      .i_rread_valid    (rread_valid),
+      .o_rread_ready    (rread_ready),
+      .i_rread_req      (rread_req),
+      .o_rbeat_valid    (rbeat_valid),
+      .i_rbeat_ready    (rbeat_ready),
+      .o_rbeat          (rbeat),
+      .i_free_valid     (free_valid),
+      .o_free_ready     (free_ready),
+      .i_free_req       (free_req),
+      .o_free_done_valid(free_done_valid),
+      .o_free_done_entry(free_done_entry),
+      .o_credit         (credit),
+      .o_free_count     (free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  class packet_c;
+    int                entry;
+    int                child;
+    int                beats;
+    int                stream;
+    int                tag;
+    int                stop_at;
+    bit                overwrite;
+    bit                landed;
+    logic [BEAT_W-1:0] data      [$];
+  endclass
+
+  // Chain data per entry and child, and result data per entry
+  logic [BEAT_W-1:0] chain_data        [int] [int][$];
+  logic [BEAT_W-1:0] result_data       [int] [$];
+  int                kept_slots        [int] [$];
+  int                model_allocated;
+  int                entry_allocated   [int];
+  int                charged           [int];
+  int                returned          [int];
+  int                fallbacks;
+  int                rwrite_written;
+  int                row_beats_seen;
+  int                result_beats_seen;
+  int                max_stage;
+
+  function automatic logic [BEAT_W-1:0] random_beat();
+    logic [BEAT_W-1:0] value;
+    for (int word = 0; word < BEAT_W / 32; word++) begin
+      value[word*32+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  function automatic int child_of_row(input int row);
+    return row * NUM_BANKS + BANK_CHILD;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Payload feeder: per-stream packets into an in-order staging queue
+  // ---------------------------------------------------------------------------
+  packet_c    stream_q    [STREAMS] [         $];
+  int         stream_pos  [STREAMS];
+  bit         tag_busy    [STREAMS] [LAND_SLOTS];
+  packet_c    tag_owner   [STREAMS] [LAND_SLOTS];
+  kin_wbeat_t stage_q     [      $];
+  int         packets_out;
+
+  function automatic kin_wbeat_t beat_of(input packet_c packet, input int index);
+    kin_wbeat_t beat;
+    beat           = '0;
+    beat.port      = PORT_W'(packet.stream / NUM_VCS);
+    beat.vc        = 1'(packet.stream % NUM_VCS);
+    beat.tag       = LAND_TAG_W'(packet.tag);
+    beat.bank      = BANK_W'(BANK_CHILD);
+    beat.overwrite = packet.overwrite;
+    beat.entry     = ENTRY_W'(packet.entry);
+    beat.child     = CHILD_W'(packet.child);
+    beat.beats     = BEATS_W'(packet.beats);
+    beat.beat      = BEAT_IDX_W'(index);
+    if (index == packet.stop_at) begin
+      beat.stop = 1'b1;
+      beat.last = 1'b1;
+    end else begin
+      beat.last = (index == packet.beats - 1);
+      beat.data = packet.data[index];
+    end
+    return beat;
+  endfunction
+
+  task automatic send_packet(input packet_c packet);
+    int free_tag;
+    free_tag = -1;
+    while (free_tag < 0) begin
+      for (int tag = 0; tag < LAND_SLOTS; tag++) begin
+        if (!tag_busy[packet.stream][tag] && free_tag < 0) begin
+          free_tag = tag;
+        end
+      end
+      if (free_tag < 0) begin
+        @(posedge clk);
+      end
+    end
+    packet.tag = free_tag;
+    tag_busy[packet.stream][free_tag] = 1'b1;
+    tag_owner[packet.stream][free_tag] = packet;
+    if (!packet.overwrite) begin
+      charged[packet.entry>>3] += packet.beats;
+      model_allocated += (packet.stop_at >= 0) ? packet.stop_at : packet.beats;
+      entry_allocated[packet.entry] += (packet.stop_at >= 0) ? packet.stop_at : packet.beats;
+    end
+    packets_out++;
+    stream_q[packet.stream].push_back(packet);
+    if (verbose)
+      $display(
+          "%0d: packet entry %0d child %0d beats %0d stream %0d tag %0d stop %0d overwrite %0d",
+          cycle,
+          packet.entry,
+          packet.child,
+          packet.beats,
+          packet.stream,
+          packet.tag,
+          packet.stop_at,
+          packet.overwrite
+      );
+  endtask
+
+  // Two beats a cycle at most, streams picked at random, order kept per stream
+  always @(posedge clk) begin
+    int popped;
+    int pushed;
+    if (rst_n) begin
+      popped = int'(wr_pop[0]) + int'(wr_pop[1]);
+      if (wr_pop[1] && !wr_pop[0]) fail("lane 1 popped alone");
+      for (int index = 0; index < popped; index++) begin
+        void'(stage_q.pop_front());
+      end
+      pushed = 0;
+      for (
+          int attempt = 0; attempt < 4 && pushed < 2 && stage_q.size() < STAGE_DEPTH; attempt++
+      ) begin
+        int stream;
+        stream = $urandom_range(STREAMS - 1);
+        if (stream_q[stream].size() != 0 && $urandom_range(99) < 80) begin
+          packet_c packet;
+          int      last_index;
+          packet = stream_q[stream][0];
+          stage_q.push_back(beat_of(packet, stream_pos[stream]));
+          last_index = (packet.stop_at >= 0) ? packet.stop_at : packet.beats - 1;
+          if (stream_pos[stream] == last_index) begin
+            stream_pos[stream] = 0;
+            void'(stream_q[stream].pop_front());
+          end else begin
+            stream_pos[stream]++;
+          end
+          pushed++;
+        end
+      end
+      if (stage_q.size() > max_stage) max_stage = stage_q.size();
+    end
+    wr_valid[0] <= (stage_q.size() > 0);
+    wr_valid[1] <= (stage_q.size() > 1);
+    wr_beat[0]  <= (stage_q.size() > 0) ? stage_q[0] : '0;
+    wr_beat[1]  <= (stage_q.size() > 1) ? stage_q[1] : '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Landed events
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && landed_valid && landed_ready) begin
+      int      stream;
+      packet_c packet;
+      stream = int'({landed.port, landed.vc});
+      if (!tag_busy[stream][landed.tag]) begin
+        fail($sformatf("landed event for idle tag %0d of stream %0d", landed.tag, stream));
+      end
+      packet = tag_owner[stream][landed.tag];
+      if (stream_q[stream].size() != 0 && stream_q[stream][0] == packet) begin
+        fail("landed before the last beat was sent");
+      end
+      tag_busy[stream][landed.tag] = 1'b0;
+      packet.landed = 1'b1;
+      packets_out--;
+      if (packet.overwrite) begin
+        if (packet.stop_at < 0) begin
+          result_data[packet.entry] = packet.data;
+        end
+      end else if (packet.stop_at < 0) begin
+        chain_data[packet.entry][packet.child] = packet.data;
+      end
+    end
+    landed_ready <= ($urandom_range(99) < 85);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits and fallback count
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && credit.valid) begin
+      returned[int'(credit.group)] += int'(credit.count);
+    end
+    if (rst_n) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_dut.alloc_take[lane] && u_dut.alloc_want[lane] && quarter_of(
+                u_dut.alloc_slot[lane]
+            ) != u_dut.alloc_pref[lane]) begin
+          fallbacks++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests
+  // ---------------------------------------------------------------------------
+  task automatic free_entry(input int entry, input kin_free_e mode);
+    if (verbose) $display("%0d: free entry %0d mode %0d", cycle, entry, mode);
+    @(negedge clk);
+    free_req.mode  = mode;
+    free_req.entry = ENTRY_W'(entry);
+    free_valid     = 1'b1;
+    do @(posedge clk); while (!free_ready);
+    @(negedge clk);
+    free_valid = 1'b0;
+    do @(posedge clk); while (!(free_done_valid && int'(free_done_entry) == entry));
+  endtask
+
+  // Rows of one chunk, back to back, lockstep order checked beat by beat
+  task automatic read_rows(input int entry, input int rows, input int beats, input bit keep);
+    int expect_row;
+    int expect_beat;
+    if (verbose)
+      $display("%0d: read entry %0d rows %0d beats %0d keep %0d", cycle, entry, rows, beats, keep);
+    for (int row = 0; row < rows; row++) begin
+      @(negedge clk);
+      row_req.entry = ENTRY_W'(entry);
+      row_req.child = CHILD_W'(child_of_row(row));
+      row_req.beats = BEATS_W'(beats);
+      row_req.keep  = keep && (row == 0);
+      row_req.row   = 2'(row);
+      row_req_valid = 1'b1;
+      do @(posedge clk); while (!row_req_ready);
+    end
+    @(negedge clk);
+    row_req_valid = 1'b0;
+    if (keep) begin
+      kept_slots[entry]  = {};
+      result_data[entry] = chain_data[entry][child_of_row(0)];
+    end
+    expect_row  = 0;
+    expect_beat = 0;
+    while (expect_beat < beats) begin
+      @(posedge clk);
+      if (row_valid && row_ready) begin
+        logic [BEAT_W-1:0] expected;
+        expected = chain_data[entry][child_of_row(expect_row)][expect_beat];
+        if (int'(row_beat.row) != expect_row || int'(row_beat.beat) != expect_beat ||
+            row_beat.last != (expect_beat == beats - 1)) begin
+          fail($sformatf(
+               "row beat order: entry %0d got row %0d beat %0d, expected row %0d beat %0d",
+               entry,
+               row_beat.row,
+               row_beat.beat,
+               expect_row,
+               expect_beat
+               ));
+        end
+        if (row_beat.data !== expected) begin
+          fail($sformatf("row data: entry %0d row %0d beat %0d", entry, expect_row, expect_beat));
+        end
+        if (keep && expect_row == 0) begin
+          kept_slots[entry].push_back(int'(row_beat.slot));
+        end
+        row_beats_seen++;
+        expect_row++;
+        if (expect_row == rows) begin
+          expect_row = 0;
+          expect_beat++;
+        end
+      end
+    end
+    for (int row = 0; row < rows; row++) begin
+      if (!(keep && row == 0)) begin
+        model_allocated -= beats;
+      end
+      chain_data[entry].delete(child_of_row(row));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    row_ready      <= ($urandom_range(99) < 75);
+    rbeat_ready[0] <= ($urandom_range(99) < 70);
+    rbeat_ready[1] <= ($urandom_range(99) < 90);
+  end
+
+  // In-place result, beat by beat into the kept slots
+  task automatic write_result(input int entry, input logic [BEAT_W-1:0] data[$]);
+    int beats;
+    beats = kept_slots[entry].size();
+    for (int beat = 0; beat < beats; beat++) begin
+      while ($urandom_range(99) < 30) @(posedge clk);
+      @(negedge clk);
+      rwrite.entry = ENTRY_W'(entry);
+      rwrite.slot  = SLOT_W'(kept_slots[entry][beat]);
+      rwrite.beat  = BEAT_IDX_W'(beat);
+      rwrite.last  = (beat == beats - 1);
+      rwrite.data  = data[beat];
+      rwrite_valid = 1'b1;
+      do @(posedge clk); while (!rwrite_ready);
+      rwrite_written = beat + 1;
+      @(negedge clk);
+      rwrite_valid = 1'b0;
+    end
+  endtask
+
+  task automatic read_result(input int entry, input int beats, input int lane,
+                             input logic [BEAT_W-1:0] expected[$]);
+    int beat;
+    if (verbose)
+      $display("%0d: result read entry %0d lane %0d beats %0d", cycle, entry, lane, beats);
+    @(negedge clk);
+    rread_req[lane].entry = ENTRY_W'(entry);
+    rread_req[lane].beats = BEATS_W'(beats);
+    rread_req[lane].lane  = 1'(lane);
+    rread_valid[lane]     = 1'b1;
+    do @(posedge clk); while (!rread_ready[lane]);
+    @(negedge clk);
+    rread_valid[lane] = 1'b0;
+    beat = 0;
+    while (beat < beats) begin
+      @(posedge clk);
+      if (rbeat_valid[lane] && rbeat_ready[lane]) begin
+        if (int'(rbeat[lane].beat) != beat || rbeat[lane].last != (beat == beats - 1) ||
+            int'(rbeat[lane].lane) != lane) begin
+          fail($sformatf("result beat order: entry %0d lane %0d beat %0d", entry, lane, beat));
+        end
+        if (rbeat[lane].data !== expected[beat]) begin
+          fail($sformatf("result data: entry %0d lane %0d beat %0d", entry, lane, beat));
+        end
+        result_beats_seen++;
+        beat++;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Chunk helpers
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int entry;
+    int rows;
+    int beats;
+    bit discard;
+    bit keep;
+  } chunk_t;
+
+  // Fresh entries only; a used entry is cleared as at group install
+  int next_group;
+
+  function automatic chunk_t new_chunk(input int max_rows, input int max_beats);
+    chunk_t chunk;
+    chunk.entry   = (next_group << 3) | $urandom_range(7);
+    next_group    = (next_group + 1) % NUM_GROUPS;
+    chunk.rows    = $urandom_range(1, max_rows);
+    chunk.beats   = $urandom_range(1, max_beats);
+    chunk.discard = ($urandom_range(99) < 15);
+    chunk.keep    = !chunk.discard && ($urandom_range(99) < 60);
+    return chunk;
+  endfunction
+
+  // One contribution per row, one of them stopped when the chunk is discarded
+  task automatic send_chunk(input chunk_t chunk);
+    int stopped_row;
+    stopped_row = chunk.discard ? $urandom_range(chunk.rows - 1) : -1;
+    entry_allocated[chunk.entry] = 0;
+    for (int row = 0; row < chunk.rows; row++) begin
+      packet_c packet;
+      packet           = new();
+      packet.entry     = chunk.entry;
+      packet.child     = child_of_row(row);
+      packet.beats     = chunk.beats;
+      packet.stream    = $urandom_range(STREAMS - 1);
+      packet.overwrite = 1'b0;
+      packet.stop_at   = (row == stopped_row) ? $urandom_range(chunk.beats - 1) : -1;
+      for (int beat = 0; beat < chunk.beats; beat++) begin
+        packet.data.push_back(random_beat());
+      end
+      send_packet(packet);
+    end
+  endtask
+
+  task automatic wait_landed();
+    while (packets_out != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic check_free_count(input string where);
+    wait_quiet(40);
+    if (int'(free_count) != BANK_SLOTS - model_allocated) begin
+      fail($sformatf(
+           "%s: free count %0d, model %0d", where, free_count, BANK_SLOTS - model_allocated));
+    end
+  endtask
+
+  // Reads, results, landing results and frees of one batch of chunks
+  task automatic finish_chunks(input chunk_t chunks[$]);
+    foreach (chunks[index]) begin
+      chunk_t chunk;
+      chunk = chunks[index];
+      if (chunk.discard) begin
+        free_entry(chunk.entry, FREE_ENTRY);
+        for (int row = 0; row < chunk.rows; row++) begin
+          chain_data[chunk.entry].delete(child_of_row(row));
+        end
+        model_allocated -= entry_allocated[chunk.entry];
+        continue;
+      end
+      read_rows(chunk.entry, chunk.rows, chunk.beats, chunk.keep);
+      if (chunk.keep) begin
+        logic [BEAT_W-1:0] data [$];
+        int                lane;
+        lane = $urandom_range(1);
+        for (int beat = 0; beat < chunk.beats; beat++) begin
+          data.push_back(random_beat());
+        end
+        fork
+          write_result(chunk.entry, data);
+          begin
+            // start once beat 0 is in, as the replicator does
+            rwrite_written = 0;
+            while (rwrite_written == 0) @(posedge clk);
+            read_result(chunk.entry, chunk.beats, lane, data);
+          end
+        join
+        result_data[chunk.entry] = data;
+
+        // Parent's result over the retained partial
+        if ($urandom_range(99) < 50) begin
+          packet_c packet;
+          packet           = new();
+          packet.entry     = chunk.entry;
+          packet.child     = 0;
+          packet.beats     = chunk.beats;
+          packet.stream    = $urandom_range(NUM_PORTS - 1) * NUM_VCS + 1;
+          packet.overwrite = 1'b1;
+          packet.stop_at   = -1;
+          for (int beat = 0; beat < chunk.beats; beat++) begin
+            packet.data.push_back(random_beat());
+          end
+          send_packet(packet);
+          while (!packet.landed) @(posedge clk);
+          read_result(chunk.entry, chunk.beats, 1 - lane, packet.data);
+        end
+
+        free_entry(chunk.entry, FREE_RESULT);
+        model_allocated -= chunk.beats;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  initial begin
+    chunk_t batch[$];
+    chunk_t previous[$];
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+
+    rst_n         = 1'b0;
+    cycle         = 0;
+    wr_valid      = '0;
+    wr_beat       = '0;
+    row_req_valid = 1'b0;
+    row_req       = '0;
+    rwrite_valid  = 1'b0;
+    rwrite        = '0;
+    rread_valid   = '0;
+    rread_req     = '0;
+    free_valid    = 1'b0;
+    free_req      = '0;
+    landed_ready  = 1'b1;
+    next_group    = 1;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      charged[group]  = 0;
+      returned[group] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed: one chain of every length, single row, kept and read back
+    for (int beats = 1; beats <= MAX_BEATS; beats++) begin
+      chunk_t chunk;
+      chunk = new_chunk(1, 1);
+      chunk.beats   = beats;
+      chunk.discard = 1'b0;
+      chunk.keep    = (beats % 2 == 0);
+      free_entry(chunk.entry, FREE_CLEAR);
+      send_chunk(chunk);
+      batch.push_back(chunk);
+    end
+    wait_landed();
+    check_free_count("after directed writes");
+    finish_chunks(batch);
+    check_free_count("after directed reads");
+    batch = {};
+
+    // Random rounds: writes of one batch beside reads of the previous one
+    for (int round = 0; round < rounds; round++) begin
+      int budget;
+      batch  = {};
+      budget = 0;
+      while (budget < 400) begin
+        chunk_t chunk;
+        chunk = new_chunk(CHAINS_MAX, MAX_BEATS);
+        budget += chunk.rows * chunk.beats;
+        free_entry(chunk.entry, FREE_CLEAR);
+        batch.push_back(chunk);
+      end
+      fork
+        begin
+          foreach (batch[index]) send_chunk(batch[index]);
+          wait_landed();
+        end
+        finish_chunks(previous);
+      join
+      previous = batch;
+      $display("round %0d: cycle %0d, free %0d, fallbacks %0d", round, cycle, free_count,
+               fallbacks);
+    end
+    finish_chunks(previous);
+    check_free_count("after random rounds");
+
+    // Fill every slot, so quarters run dry and allocation falls back
+    batch = {};
+    begin
+      int budget;
+      budget = 0;
+      while (budget < BANK_SLOTS) begin
+        chunk_t chunk;
+        chunk = new_chunk(1, MAX_BEATS);
+        if (budget + chunk.beats > BANK_SLOTS) chunk.beats = BANK_SLOTS - budget;
+        chunk.discard = 1'b0;
+        budget += chunk.beats;
+        free_entry(chunk.entry, FREE_CLEAR);
+        batch.push_back(chunk);
+      end
+      foreach (batch[index]) send_chunk(batch[index]);
+      wait_landed();
+      check_free_count("bank full");
+      finish_chunks(batch);
+    end
+    check_free_count("after fill");
+
+    if (fallbacks == 0) fail("no full-quarter fallback was exercised");
+    if (int'(free_count) != BANK_SLOTS) fail("slots left allocated at the end");
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (charged[group] != returned[group]) begin
+        fail($sformatf(
+             "group %0d: %0d slots charged, %0d returned", group, charged[group], returned[group]));
+      end
+    end
+
+    $display("row beats %0d, result beats %0d, fallbacks %0d, peak staging %0d, cycles %0d",
+             row_beats_seen, result_beats_seen, fallbacks, max_stage, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

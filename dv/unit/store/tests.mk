@@ -1,0 +1,12 @@
+# =============================================================================
+# tests.mk : operand store tests
+# =============================================================================
+
+STORE_TB_F := dv/unit/store/tb_store.f
+STORE_TB   := dv/unit/store
+
+$(eval $(call kin_test,store_bank,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=61,61))
+$(eval $(call kin_test,store_bank_long,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=62 +rounds=24,62))
+# Staging and quarter figures: every packet to a random bank, and one child link per port
+$(eval $(call kin_test,store_traffic,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=63,63))
+$(eval $(call kin_test,store_traffic_port_banks,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=64 +port_banks,64))

@@ -1,0 +1,649 @@
+// =============================================================================
+// kin_bank.sv : one operand-store bank
+// =============================================================================
+
+module kin_bank
+  import kin_pkg::*;
+  import kin_store_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // staged payload beats, lane 0 older
+    input  logic            [          1:0] i_wr_valid,
+    input  kin_wbeat_t      [          1:0] i_wr_beat,
+    output logic            [          1:0] o_wr_pop,
+    output logic                            o_landed_valid,
+    input  logic                            i_landed_ready,
+    output kin_landed_t                     o_landed,
+    // reduction row reads
+    input  logic                            i_row_req_valid,
+    output logic                            o_row_req_ready,
+    input  kin_row_req_t                    i_row_req,
+    output logic                            o_row_valid,
+    input  logic                            i_row_ready,
+    output kin_row_beat_t                   o_row_beat,
+    // in-place result writes
+    input  logic                            i_rwrite_valid,
+    output logic                            o_rwrite_ready,
+    input  kin_rwrite_t                     i_rwrite,
+    // result reads
+    input  logic            [          1:0] i_rread_valid,
+    output logic            [          1:0] o_rread_ready,
+    input  kin_rread_req_t  [          1:0] i_rread_req,
+    output logic            [          1:0] o_rbeat_valid,
+    input  logic            [          1:0] i_rbeat_ready,
+    output kin_rread_beat_t [          1:0] o_rbeat,
+    // free walker
+    input  logic                            i_free_valid,
+    output logic                            o_free_ready,
+    input  kin_free_req_t                   i_free_req,
+    output logic                            o_free_done_valid,
+    output logic            [  ENTRY_W-1:0] o_free_done_entry,
+    // returned slots and free slots
+    output kin_credit_t                     o_credit,
+    output logic            [ACCOUNT_W-1:0] o_free_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic             [  QUARTERS-1:0]                q_data_en;
+  logic             [  QUARTERS-1:0]                q_data_we;
+  logic             [  QUARTERS-1:0]                q_link_en;
+  logic             [  QUARTERS-1:0]                q_link_we;
+  logic             [  QUARTERS-1:0][  INDEX_W-1:0] q_addr;
+  logic             [  QUARTERS-1:0][   BEAT_W-1:0] q_wdata;
+  logic             [  QUARTERS-1:0][   LINK_W-1:0] q_wlink;
+  logic             [  QUARTERS-1:0][   BEAT_W-1:0] q_rdata;
+  logic             [  QUARTERS-1:0][   LINK_W-1:0] q_rlink;
+
+  logic             [           1:0]                alloc_want;
+  logic             [           1:0][QUARTER_W-1:0] alloc_pref;
+  logic             [           1:0]                alloc_got;
+  logic             [           1:0][   SLOT_W-1:0] alloc_slot;
+  logic             [           1:0]                alloc_take;
+  logic             [     FREES-1:0]                free_valid;
+  logic             [     FREES-1:0][   SLOT_W-1:0] free_slot;
+
+  logic             [           1:0]                lane_request;
+  logic                                             lane_overwrite;
+  logic             [           1:0][   SLOT_W-1:0] lane_slot;
+  logic             [           1:0]                lane_grant;
+  logic             [           1:0]                lane_go;
+  logic             [           1:0][   LINK_W-1:0] lane_wlink;
+
+  logic             [     HREQS-1:0]                hreq_valid;
+  kin_head_req_t    [     HREQS-1:0]                hreq;
+  logic             [     HREQS-1:0]                hreq_grant;
+  logic             [     HREQS-1:0]                hrsp_valid;
+  kin_head_t                                        hrsp_word;
+  logic             [     DREQS-1:0]                dreq_valid;
+  logic             [     DREQS-1:0][   SLOT_W-1:0] dreq_slot;
+  logic             [     DREQS-1:0]                dreq_grant;
+  logic             [     DREQS-1:0]                drsp_valid;
+  kin_desc_t                                        drsp;
+  logic                                             dwrite_valid;
+  logic             [    SLOT_W-1:0]                dwrite_slot;
+  kin_desc_t                                        dwrite;
+
+  logic                                             commit_valid;
+  logic                                             commit_ready;
+  kin_commit_t                                      commit;
+  logic                                             landed_push;
+  logic                                             landed_room;
+  kin_landed_t                                      landed_item;
+
+  logic             [   CREDITS-1:0]                credit_valid;
+  logic             [   CREDITS-1:0]                credit_ready;
+  kin_credit_item_t [   CREDITS-1:0]                credit_item;
+
+  logic             [   READERS-1:0]                plan_valid;
+  logic             [   READERS-1:0][QUARTER_W-1:0] plan_quarter;
+  logic             [   READERS-1:0]                plan_grant;
+  logic             [   READERS-1:0]                reader_reserved;
+  logic             [   READERS-1:0][QUARTER_W-1:0] reader_quarter;
+  logic             [   READERS-1:0]                reader_read;
+  logic             [   READERS-1:0][  INDEX_W-1:0] reader_index;
+  logic                                             lane_priority_r;
+
+  logic                                             row_can_load;
+  logic                                             row_load;
+  logic             [  CHAINS_W-1:0]                row_count;
+  logic             [   BEATS_W-1:0]                row_beats;
+  logic             [   ENTRY_W-1:0]                row_entry;
+  logic             [CHAINS_MAX-1:0][   SLOT_W-1:0] row_head;
+  logic             [CHAINS_MAX-1:0]                row_free;
+  logic             [CHAINS_MAX-1:0][          1:0] row_rows;
+  logic                                             row_freed;
+  logic                                             row_done;
+  logic                                             row_hold;
+
+  logic                                             walker_request;
+  logic             [    SLOT_W-1:0]                walker_slot;
+  logic                                             walker_grant;
+
+  logic                                             write_active_r;
+  logic             [   ENTRY_W-1:0]                write_entry_r;
+  logic             [   BEATS_W-1:0]                write_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Quarters
+  // ---------------------------------------------------------------------------
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+    kin_bank_quarter u_quarter (
+        .i_clk    (i_clk),
+        .i_data_en(q_data_en[q]),
+        .i_data_we(q_data_we[q]),
+        .i_link_en(q_link_en[q]),
+        .i_link_we(q_link_we[q]),
+        .i_addr   (q_addr[q]),
+        .i_wdata  (q_wdata[q]),
+        .i_wlink  (q_wlink[q]),
+        .o_rdata  (q_rdata[q]),
+        .o_rlink  (q_rlink[q])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservations for the next cycle
+  // ---------------------------------------------------------------------------
+  // The row reader goes first. The two result lanes swap priority every cycle.
+  always_comb begin
+    logic [QUARTERS-1:0] claimed;
+    int                  first;
+    int                  second;
+    claimed    = '0;
+    plan_grant = '0;
+    if (plan_valid[READER_ROW]) begin
+      plan_grant[READER_ROW]            = 1'b1;
+      claimed[plan_quarter[READER_ROW]] = 1'b1;
+    end
+    first  = lane_priority_r ? READER_RES1 : READER_RES0;
+    second = lane_priority_r ? READER_RES0 : READER_RES1;
+    if (plan_valid[first] && !claimed[plan_quarter[first]]) begin
+      plan_grant[first]            = 1'b1;
+      claimed[plan_quarter[first]] = 1'b1;
+    end
+    if (plan_valid[second] && !claimed[plan_quarter[second]]) begin
+      plan_grant[second] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_priority_r <= 1'b0;
+    end else begin
+      lane_priority_r <= !lane_priority_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Quarter arbitration
+  // ---------------------------------------------------------------------------
+  logic [ QUARTERS-1:0]                reserved;
+  logic [QUARTER_W-1:0]                rwrite_quarter;
+  logic                                rwrite_go;
+  logic [QUARTER_W-1:0]                walker_quarter;
+  logic [          1:0][QUARTER_W-1:0] lane_quarter;
+
+  always_comb begin
+    reserved = '0;
+    for (int reader = 0; reader < READERS; reader++) begin
+      if (reader_reserved[reader]) begin
+        reserved[reader_quarter[reader]] = 1'b1;
+      end
+    end
+  end
+
+  assign rwrite_quarter = quarter_of(i_rwrite.slot);
+  assign rwrite_go = i_rwrite_valid && !reserved[rwrite_quarter];
+  assign o_rwrite_ready = !reserved[rwrite_quarter];
+
+  assign lane_quarter[0] = quarter_of(lane_slot[0]);
+  assign lane_quarter[1] = quarter_of(lane_slot[1]);
+  assign walker_quarter = quarter_of(walker_slot);
+
+  assign walker_grant = walker_request && !reserved[walker_quarter] &&
+      !(rwrite_go && rwrite_quarter == walker_quarter) &&
+      !(lane_request[0] && lane_overwrite && lane_quarter[0] == walker_quarter);
+
+  assign lane_grant[0] = lane_request[0] && !reserved[lane_quarter[0]] &&
+      !(rwrite_go && rwrite_quarter == lane_quarter[0]) &&
+      (lane_overwrite || !(walker_grant && walker_quarter == lane_quarter[0]));
+
+  assign lane_grant[1] = lane_request[1] && !reserved[lane_quarter[1]] &&
+      !(rwrite_go && rwrite_quarter == lane_quarter[1]) &&
+      !(walker_grant && walker_quarter == lane_quarter[1]) &&
+      !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
+
+  always_comb begin
+    for (int q = 0; q < QUARTERS; q++) begin
+      q_data_en[q] = 1'b0;
+      q_data_we[q] = 1'b0;
+      q_link_en[q] = 1'b0;
+      q_link_we[q] = 1'b0;
+      q_addr[q]    = index_of(lane_slot[0]);
+      q_wdata[q]   = i_wr_beat[0].data;
+      q_wlink[q]   = lane_wlink[0];
+
+      if (lane_go[1] && lane_quarter[1] == QUARTER_W'(q)) begin
+        q_data_en[q] = 1'b1;
+        q_data_we[q] = 1'b1;
+        q_link_en[q] = 1'b1;
+        q_link_we[q] = 1'b1;
+        q_addr[q]    = index_of(lane_slot[1]);
+        q_wdata[q]   = i_wr_beat[1].data;
+        q_wlink[q]   = lane_wlink[1];
+      end
+
+      if (walker_grant && walker_quarter == QUARTER_W'(q)) begin
+        q_data_en[q] = 1'b0;
+        q_data_we[q] = 1'b0;
+        q_link_en[q] = 1'b1;
+        q_link_we[q] = 1'b0;
+        q_addr[q]    = index_of(walker_slot);
+      end
+
+      if (lane_go[0] && lane_quarter[0] == QUARTER_W'(q)) begin
+        q_data_en[q] = 1'b1;
+        q_data_we[q] = 1'b1;
+        q_link_en[q] = 1'b1;
+        q_link_we[q] = !lane_overwrite;
+        q_addr[q]    = index_of(lane_slot[0]);
+        q_wdata[q]   = i_wr_beat[0].data;
+        q_wlink[q]   = lane_wlink[0];
+      end
+
+      if (rwrite_go && rwrite_quarter == QUARTER_W'(q)) begin
+        q_data_en[q] = 1'b1;
+        q_data_we[q] = 1'b1;
+        q_link_en[q] = 1'b0;
+        q_link_we[q] = 1'b0;
+        q_addr[q]    = index_of(i_rwrite.slot);
+        q_wdata[q]   = i_rwrite.data;
+      end
+
+      for (int reader = 0; reader < READERS; reader++) begin
+        if (reader_read[reader] && reader_quarter[reader] == QUARTER_W'(q)) begin
+          q_data_en[q] = 1'b1;
+          q_data_we[q] = 1'b0;
+          q_link_en[q] = 1'b1;
+          q_link_we[q] = 1'b0;
+          q_addr[q]    = reader_index[reader];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free map and slot pools
+  // ---------------------------------------------------------------------------
+  kin_bank_alloc u_alloc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_want      (alloc_want),
+      .i_pref      (alloc_pref),
+      .o_got       (alloc_got),
+      .o_slot      (alloc_slot),
+      .i_take      (alloc_take),
+      .i_free_valid(free_valid),
+      .i_free_slot (free_slot),
+      .o_free_count(o_free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Payload writes and commits
+  // ---------------------------------------------------------------------------
+  kin_bank_write u_write (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (i_wr_valid),
+      .i_beat             (i_wr_beat),
+      .o_pop              (o_wr_pop),
+      .o_want             (alloc_want),
+      .o_pref             (alloc_pref),
+      .i_got              (alloc_got),
+      .i_got_slot         (alloc_slot),
+      .o_take             (alloc_take),
+      .o_request          (lane_request),
+      .o_request_overwrite(lane_overwrite),
+      .o_request_slot     (lane_slot),
+      .i_grant            (lane_grant),
+      .o_go               (lane_go),
+      .o_wlink            (lane_wlink),
+      .i_rlink            (q_rlink),
+      .o_free_valid       (free_valid[FREE_STOP]),
+      .o_free_slot        (free_slot[FREE_STOP]),
+      .o_open_valid       (hreq_valid[HREQ_OWOPEN]),
+      .o_open_req         (hreq[HREQ_OWOPEN]),
+      .i_open_grant       (hreq_grant[HREQ_OWOPEN]),
+      .i_open_rsp_valid   (hrsp_valid[HREQ_OWOPEN]),
+      .i_open_rsp         (hrsp_word),
+      .o_commit_valid     (commit_valid),
+      .i_commit_ready     (commit_ready),
+      .o_commit           (commit)
+  );
+
+  kin_bank_commit u_commit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (commit_valid),
+      .o_ready       (commit_ready),
+      .i_commit      (commit),
+      .o_hreq_valid  (hreq_valid[HREQ_COMMIT]),
+      .o_hreq        (hreq[HREQ_COMMIT]),
+      .i_hreq_grant  (hreq_grant[HREQ_COMMIT]),
+      .i_hrsp_valid  (hrsp_valid[HREQ_COMMIT]),
+      .i_hrsp_word   (hrsp_word),
+      .o_dwrite_valid(dwrite_valid),
+      .o_dwrite_slot (dwrite_slot),
+      .o_dwrite      (dwrite),
+      .o_landed_valid(landed_push),
+      .i_landed_ready(landed_room),
+      .o_landed      (landed_item),
+      .o_credit_valid(credit_valid[CREDIT_COMMIT]),
+      .i_credit_ready(credit_ready[CREDIT_COMMIT]),
+      .o_credit      (credit_item[CREDIT_COMMIT])
+  );
+
+  kin_fifo #(
+      .WIDTH($bits(kin_landed_t)),
+      .DEPTH(2)
+  ) u_landed (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(landed_push),
+      .o_ready(landed_room),
+      .i_data (landed_item),
+      .o_valid(o_landed_valid),
+      .i_ready(i_landed_ready),
+      .o_data (o_landed),
+      .o_count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head table and descriptors
+  // ---------------------------------------------------------------------------
+  kin_bank_table u_table (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hreq_valid  (hreq_valid),
+      .i_hreq        (hreq),
+      .o_hreq_grant  (hreq_grant),
+      .o_hrsp_valid  (hrsp_valid),
+      .o_hrsp_word   (hrsp_word),
+      .i_dreq_valid  (dreq_valid),
+      .i_dreq_slot   (dreq_slot),
+      .o_dreq_grant  (dreq_grant),
+      .o_drsp_valid  (drsp_valid),
+      .o_drsp        (drsp),
+      .i_dwrite_valid(dwrite_valid),
+      .i_dwrite_slot (dwrite_slot),
+      .i_dwrite      (dwrite)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row reads
+  // ---------------------------------------------------------------------------
+  kin_bank_rowctl u_rowctl (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_row_req_valid),
+      .o_req_ready   (o_row_req_ready),
+      .i_req         (i_row_req),
+      .o_hreq_valid  (hreq_valid[HREQ_ROW]),
+      .o_hreq        (hreq[HREQ_ROW]),
+      .i_hreq_grant  (hreq_grant[HREQ_ROW]),
+      .i_hrsp_valid  (hrsp_valid[HREQ_ROW]),
+      .i_hrsp_word   (hrsp_word),
+      .o_dreq_valid  (dreq_valid[DREQ_ROW]),
+      .o_dreq_slot   (dreq_slot[DREQ_ROW]),
+      .i_dreq_grant  (dreq_grant[DREQ_ROW]),
+      .i_drsp_valid  (drsp_valid[DREQ_ROW]),
+      .i_drsp        (drsp),
+      .i_can_load    (row_can_load),
+      .o_load        (row_load),
+      .o_count       (row_count),
+      .o_beats       (row_beats),
+      .o_entry       (row_entry),
+      .o_head        (row_head),
+      .o_free        (row_free),
+      .o_row         (row_rows),
+      .i_freed       (row_freed),
+      .i_set_done    (row_done),
+      .o_hold        (row_hold),
+      .o_credit_valid(credit_valid[CREDIT_ROW]),
+      .i_credit_ready(credit_ready[CREDIT_ROW]),
+      .o_credit      (credit_item[CREDIT_ROW])
+  );
+
+  kin_bank_read #(
+      .CHAINS(CHAINS_MAX),
+      .DEPTH (4),
+      .META_W(2)
+  ) u_row_read (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .o_can_load        (row_can_load),
+      .i_load            (row_load),
+      .i_count           (row_count),
+      .i_beats           (row_beats),
+      .i_entry           (row_entry),
+      .i_head            (row_head),
+      .i_free            (row_free),
+      .i_meta            (row_rows),
+      .i_hold            (row_hold),
+      .i_limit_on        (1'b0),
+      .i_limit           ('0),
+      .o_plan_valid      (plan_valid[READER_ROW]),
+      .o_plan_quarter    (plan_quarter[READER_ROW]),
+      .i_plan_grant      (plan_grant[READER_ROW]),
+      .o_reserved        (reader_reserved[READER_ROW]),
+      .o_reserved_quarter(reader_quarter[READER_ROW]),
+      .o_read            (reader_read[READER_ROW]),
+      .o_read_index      (reader_index[READER_ROW]),
+      .i_rdata           (q_rdata),
+      .i_rlink           (q_rlink),
+      .o_free_valid      (row_freed),
+      .o_free_slot       (free_slot[FREE_ROW]),
+      .o_done            (row_done),
+      .o_idle            (),
+      .o_valid           (o_row_valid),
+      .i_ready           (i_row_ready),
+      .o_slot            (o_row_beat.slot),
+      .o_beat            (o_row_beat.beat),
+      .o_meta            (o_row_beat.row),
+      .o_last            (o_row_beat.last),
+      .o_data            (o_row_beat.data)
+  );
+
+  assign free_valid[FREE_ROW] = row_freed;
+
+  // ---------------------------------------------------------------------------
+  // Result reads
+  // ---------------------------------------------------------------------------
+  for (genvar lane = 0; lane < 2; lane++) begin : g_rlane
+    kin_bank_rlane #(
+        .LANE(1'(lane))
+    ) u_rlane (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_req_valid       (i_rread_valid[lane]),
+        .o_req_ready       (o_rread_ready[lane]),
+        .i_req             (i_rread_req[lane]),
+        .o_hreq_valid      (hreq_valid[HREQ_RLANE0+lane]),
+        .o_hreq            (hreq[HREQ_RLANE0+lane]),
+        .i_hreq_grant      (hreq_grant[HREQ_RLANE0+lane]),
+        .i_hrsp_valid      (hrsp_valid[HREQ_RLANE0+lane]),
+        .i_hrsp_word       (hrsp_word),
+        .i_write_active    (write_active_r),
+        .i_write_entry     (write_entry_r),
+        .i_write_count     (write_count_r),
+        .o_plan_valid      (plan_valid[READER_RES0+lane]),
+        .o_plan_quarter    (plan_quarter[READER_RES0+lane]),
+        .i_plan_grant      (plan_grant[READER_RES0+lane]),
+        .o_reserved        (reader_reserved[READER_RES0+lane]),
+        .o_reserved_quarter(reader_quarter[READER_RES0+lane]),
+        .o_read            (reader_read[READER_RES0+lane]),
+        .o_read_index      (reader_index[READER_RES0+lane]),
+        .i_rdata           (q_rdata),
+        .i_rlink           (q_rlink),
+        .o_valid           (o_rbeat_valid[lane]),
+        .i_ready           (i_rbeat_ready[lane]),
+        .o_beat            (o_rbeat[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result beats written
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_active_r <= 1'b0;
+      write_count_r  <= '0;
+    end else if (rwrite_go) begin
+      write_active_r <= !i_rwrite.last;
+      write_count_r  <= BEATS_W'(i_rwrite.beat) + BEATS_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rwrite_go) begin
+      write_entry_r <= i_rwrite.entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free walker
+  // ---------------------------------------------------------------------------
+  kin_bank_walker u_walker (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_req_valid   (i_free_valid),
+      .o_req_ready   (o_free_ready),
+      .i_req         (i_free_req),
+      .o_done_valid  (o_free_done_valid),
+      .o_done_entry  (o_free_done_entry),
+      .o_hreq_valid  (hreq_valid[HREQ_WALKER]),
+      .o_hreq        (hreq[HREQ_WALKER]),
+      .i_hreq_grant  (hreq_grant[HREQ_WALKER]),
+      .i_hrsp_valid  (hrsp_valid[HREQ_WALKER]),
+      .i_hrsp_word   (hrsp_word),
+      .o_dreq_valid  (dreq_valid[DREQ_WALKER]),
+      .o_dreq_slot   (dreq_slot[DREQ_WALKER]),
+      .i_dreq_grant  (dreq_grant[DREQ_WALKER]),
+      .i_drsp_valid  (drsp_valid[DREQ_WALKER]),
+      .i_drsp        (drsp),
+      .o_link_request(walker_request),
+      .o_link_slot   (walker_slot),
+      .i_link_grant  (walker_grant),
+      .i_rlink       (q_rlink),
+      .o_free_valid  (free_valid[FREE_WALKER]),
+      .o_free_slot   (free_slot[FREE_WALKER]),
+      .o_credit_valid(credit_valid[CREDIT_WALKER]),
+      .i_credit_ready(credit_ready[CREDIT_WALKER]),
+      .o_credit      (credit_item[CREDIT_WALKER])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  kin_bank_credit u_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (credit_valid),
+      .o_ready (credit_ready),
+      .i_item  (credit_item),
+      .o_credit(o_credit)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [BANK_SLOTS-1:0] allocated_r;
+  logic [BANK_SLOTS-1:0] allocated_nxt;
+
+  // Shadow of every slot held by a chain or a landing packet
+  always_comb begin
+    allocated_nxt = allocated_r;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (alloc_take[lane]) begin
+        allocated_nxt[alloc_slot[lane]] = 1'b1;
+      end
+    end
+    for (int port = 0; port < FREES; port++) begin
+      if (free_valid[port]) begin
+        allocated_nxt[free_slot[port]] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      allocated_r <= '0;
+    end else begin
+      allocated_r <= allocated_nxt;
+    end
+  end
+
+  a_free_plus_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_count) + $countones(
+      allocated_r
+  ) == BANK_SLOTS);
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_alloc_checks
+    a_no_double_allocation :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        alloc_take[lane] |-> !allocated_r[alloc_slot[lane]]);
+
+    a_payload_to_allocated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_go[lane] |-> allocated_r[lane_slot[lane]] ||
+        (alloc_take[0] && lane_slot[lane] == alloc_slot[0]));
+  end
+
+  for (genvar port = 0; port < FREES; port++) begin : g_free_checks
+    a_free_of_allocated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        free_valid[port] |-> allocated_r[free_slot[port]]);
+  end
+
+  a_result_to_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rwrite_go |-> allocated_r[i_rwrite.slot]);
+
+  a_result_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rwrite_go |-> (i_rwrite.beat == '0 && !write_active_r) ||
+      (write_active_r && i_rwrite.entry == write_entry_r &&
+       BEATS_W'(i_rwrite.beat) == write_count_r));
+
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter_checks
+    a_one_access :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+        {reader_read[0] && reader_quarter[0] == QUARTER_W'(q),
+                    reader_read[1] && reader_quarter[1] == QUARTER_W'(q),
+                    reader_read[2] && reader_quarter[2] == QUARTER_W'(q),
+                    rwrite_go && rwrite_quarter == QUARTER_W'(q),
+                    lane_go[0] && lane_quarter[0] == QUARTER_W'(q),
+                    lane_go[1] && lane_quarter[1] == QUARTER_W'(q),
+                    walker_grant && walker_quarter == QUARTER_W'(q)}
+    ) <= 1);
+  end
+
+  a_reserved_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      reader_reserved
+  ) == $countones(
+      reserved
+  ));
+
+  a_row_request_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_row_valid && !i_row_ready |=> o_row_valid && $stable(
+      o_row_beat
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,129 @@
+// =============================================================================
+// kin_bank_commit.sv : chain commit, landed events and stop credits
+// =============================================================================
+
+module kin_bank_commit
+  import kin_pkg::*;
+  import kin_store_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // closed packets from the write lanes
+    input  logic                          i_valid,
+    output logic                          o_ready,
+    input  kin_commit_t                   i_commit,
+    // head table
+    output logic                          o_hreq_valid,
+    output kin_head_req_t                 o_hreq,
+    input  logic                          i_hreq_grant,
+    input  logic                          i_hrsp_valid,
+    input  kin_head_t                     i_hrsp_word,
+    // descriptor of the new chain
+    output logic                          o_dwrite_valid,
+    output logic             [SLOT_W-1:0] o_dwrite_slot,
+    output kin_desc_t                     o_dwrite,
+    // landed event and returned slots
+    output logic                          o_landed_valid,
+    input  logic                          i_landed_ready,
+    output kin_landed_t                   o_landed,
+    output logic                          o_credit_valid,
+    input  logic                          i_credit_ready,
+    output kin_credit_item_t              o_credit
+);
+
+  localparam int QUEUE_DEPTH = 4;
+
+  logic        queue_valid;
+  logic        queue_pop;
+  kin_commit_t queue_head;
+  logic        back_valid_r;
+  logic        back_first_r;
+  kin_commit_t back_r;
+  logic        back_done;
+  logic        back_free;
+
+  kin_fifo #(
+      .WIDTH($bits(kin_commit_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .o_ready(o_ready),
+      .i_data (i_commit),
+      .o_valid(queue_valid),
+      .i_ready(queue_pop),
+      .o_data (queue_head),
+      .o_count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Head table update
+  // ---------------------------------------------------------------------------
+  assign back_done = back_valid_r && i_landed_ready && (back_r.credit == '0 || i_credit_ready);
+  assign back_free = !back_valid_r || back_done;
+
+  assign o_hreq_valid = queue_valid && queue_head.chain && back_free;
+  assign o_hreq.op = HOP_COMMIT;
+  assign o_hreq.entry = queue_head.entry;
+  assign o_hreq.slot = queue_head.head;
+
+  assign queue_pop = queue_valid && back_free && (!queue_head.chain || i_hreq_grant);
+
+  // Descriptor written with the head table response
+  assign o_dwrite_valid = back_valid_r && back_first_r && back_r.chain;
+  assign o_dwrite_slot = back_r.head;
+  assign o_dwrite.prev = (i_hrsp_word.count != '0) ? i_hrsp_word.head : '0;
+  assign o_dwrite.child = back_r.child;
+  assign o_dwrite.slots = back_r.slots;
+
+  // ---------------------------------------------------------------------------
+  // Landed event and credit
+  // ---------------------------------------------------------------------------
+  assign o_landed_valid = back_valid_r && (back_r.credit == '0 || i_credit_ready);
+  assign o_landed.valid = 1'b1;
+  assign o_landed.port = back_r.port;
+  assign o_landed.vc = back_r.vc;
+  assign o_landed.tag = back_r.tag;
+
+  assign o_credit_valid = back_valid_r && (back_r.credit != '0) && i_landed_ready;
+  assign o_credit.group = back_r.entry[ENTRY_W-1-:GROUP_W];
+  assign o_credit.count = back_r.credit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      back_valid_r <= 1'b0;
+      back_first_r <= 1'b0;
+    end else begin
+      if (queue_pop) begin
+        back_valid_r <= 1'b1;
+      end else if (back_done) begin
+        back_valid_r <= 1'b0;
+      end
+      back_first_r <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      back_r <= queue_head;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_push_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_ready);
+
+  a_response_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      back_valid_r && back_first_r && back_r.chain |-> i_hrsp_valid);
+
+  a_chain_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_commit.chain |-> i_commit.slots != '0 && int'(i_commit.slots) <= MAX_BEATS);
+`endif
+
+endmodule
