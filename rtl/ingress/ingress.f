@@ -1,0 +1,7 @@
+rtl/ingress/kin_ingress_buffer.sv
+rtl/ingress/kin_ingress_vc.sv
+rtl/ingress/kin_ingress_port.sv
+rtl/ingress/kin_ingress.sv
+rtl/ingress/kin_gct.sv
+rtl/ingress/kin_slot_ram.sv
+rtl/ingress/kin_slot_alloc.sv

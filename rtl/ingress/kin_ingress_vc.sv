@@ -1,0 +1,665 @@
+// =============================================================================
+// kin_ingress_vc.sv : one virtual channel of an ingress port
+// =============================================================================
+
+module kin_ingress_vc
+  import kin_pkg::*;
+#(
+    parameter int PORT  = 0,
+    parameter int VC    = 0,
+    parameter int DEPTH = CONTRIB_FIFO_DEPTH
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // beats accepted by the port, one cycle after the wire
+    input  logic                          i_beat_valid,
+    input  logic                          i_beat_header,
+    input  logic         [    BEAT_W-1:0] i_beat_data,
+    input  logic         [    KEEP_W-1:0] i_beat_keep,
+    input  logic                          i_beat_last,
+    input  logic         [EXT_PORT_W-1:0] i_beat_ext_port,
+    input  logic                          i_beat_poison,
+    input  logic                          i_cut,
+    output logic                          o_pop,
+    output logic                          o_idle,
+    // admission
+    output logic                          o_adm_valid,
+    input  logic                          i_adm_ready,
+    output kin_adm_req_t                  o_adm_req,
+    input  logic                          i_rsp_valid,
+    input  kin_adm_rsp_t                  i_rsp,
+    // store
+    output logic                          o_wr_valid,
+    input  logic                          i_wr_ready,
+    output kin_wbeat_t                    o_wr_beat,
+    input  logic                          i_landed_valid,
+    input  logic         [LAND_TAG_W-1:0] i_landed_tag,
+    output kin_landing_t [LAND_SLOTS-1:0] o_landing,
+    // stop broadcast
+    input  logic                          i_stop_valid,
+    input  logic                          i_stop_group,
+    input  logic         [   ENTRY_W-1:0] i_stop_entry,
+    // packet drops and late errors, one record at a time
+    output logic                          o_event_valid,
+    input  logic                          i_event_ready,
+    output kin_drop_e                     o_event_reason,
+    output logic                          o_event_late,
+    output logic         [   ENTRY_W-1:0] o_event_entry,
+    // parent's result landed clean
+    output logic                          o_final_valid,
+    output logic         [   ENTRY_W-1:0] o_final_entry
+);
+
+  // ---------------------------------------------------------------------------
+  // Beat word layout in the credit FIFO
+  // ---------------------------------------------------------------------------
+  localparam int WORD_W = BEAT_W + KEEP_W + 3;
+  localparam int RAM_DEPTH = 32;
+  localparam int QUEUE_W = $bits(kin_adm_req_t);
+  localparam int FILL_W = $clog2(DEPTH + 1);
+
+  // Header check shared by the parse on entry and the head, so both agree
+  function automatic logic malformed(input logic [HDR_W-1:0] header, input logic [15:0] keep,
+                                     input logic last);
+    // verilator lint_off UNUSEDSIGNAL
+    // Reserved header fields are ignored
+    kin_hdr_t hdr;
+    // verilator lint_on UNUSEDSIGNAL
+    logic     bad;
+    hdr = kin_hdr_t'(header);
+    bad = (hdr.magic != HDR_MAGIC) || (hdr.kind > 2'd2) || (hdr.opcode > 2'd2) ||
+        (hdr.dtype > 3'd5) || (hdr.count == '0) || (hdr.count > max_count(hdr.dtype)) ||
+        (keep != 16'hffff) || (last != (hdr.kind == 2'(KIND_ACK)));
+    if (VC == int'(VC_CONTRIB)) begin
+      bad = bad || (hdr.kind == 2'(KIND_RESULT));
+    end else begin
+      bad = bad || (hdr.kind != 2'(KIND_RESULT));
+    end
+    return bad;
+  endfunction
+
+  // Valid bytes of the last payload beat, 1 to 128
+  function automatic logic [BYTES_W-1:0] last_bytes(input logic [COUNT_W-1:0] count,
+                                                    input logic [2:0] dtype);
+    logic [6:0] tail;
+    tail = 7'(count << elem_size_log2(dtype));
+    return (tail == '0) ? BYTES_W'(KEEP_W) : BYTES_W'(tail);
+  endfunction
+
+  function automatic logic [KEEP_W-1:0] keep_mask(input logic [BYTES_W-1:0] bytes);
+    logic [KEEP_W-1:0] mask;
+    for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
+      mask[byte_index] = (byte_index < int'(bytes));
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Credit FIFO
+  // ---------------------------------------------------------------------------
+  logic              head_valid;
+  logic [WORD_W-1:0] head_word;
+  logic              head_pop;
+  logic              buffer_empty;
+
+  logic [BEAT_W-1:0] head_data;
+  logic [KEEP_W-1:0] head_keep;
+  logic              head_last;
+  logic              head_header;
+  logic              head_poison;
+  logic [FILL_W-1:0] buffer_count;
+
+  kin_ingress_buffer #(
+      .WIDTH    (WORD_W),
+      .DEPTH    (DEPTH),
+      .RAM_DEPTH(RAM_DEPTH)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_beat_valid),
+      .i_data ({i_beat_poison, i_beat_header, i_beat_last, i_beat_keep, i_beat_data}),
+      .o_valid(head_valid),
+      .o_data (head_word),
+      .i_pop  (head_pop),
+      .o_empty(buffer_empty),
+      .o_count(buffer_count)
+  );
+
+  assign {head_poison, head_header, head_last, head_keep, head_data} = head_word;
+  assign o_pop = head_pop && head_valid;
+
+  // ---------------------------------------------------------------------------
+  // Header parse on entry
+  // ---------------------------------------------------------------------------
+  logic         parse_valid_r;
+  kin_adm_req_t parse_req_r;
+  kin_adm_req_t parse_req_nxt;
+  logic         entry_bad;
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved header fields are ignored
+  kin_hdr_t     entry_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign entry_hdr = kin_hdr_t'(i_beat_data[HDR_W-1:0]);
+  assign entry_bad = malformed(i_beat_data[HDR_W-1:0], i_beat_keep[15:0], i_beat_last);
+
+  always_comb begin
+    parse_req_nxt          = '0;
+    parse_req_nxt.port     = PORT_W'(PORT);
+    parse_req_nxt.vc       = 1'(VC);
+    parse_req_nxt.ext_port = i_beat_ext_port;
+    parse_req_nxt.kind     = entry_hdr.kind;
+    parse_req_nxt.opcode   = entry_hdr.opcode;
+    parse_req_nxt.dtype    = entry_hdr.dtype;
+    parse_req_nxt.group    = entry_hdr.group;
+    parse_req_nxt.epoch    = entry_hdr.epoch;
+    parse_req_nxt.seq      = entry_hdr.seq;
+    parse_req_nxt.child    = entry_hdr.child;
+    parse_req_nxt.count    = entry_hdr.count;
+    parse_req_nxt.beats    = count_to_beats(entry_hdr.count, entry_hdr.dtype);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parse_valid_r <= 1'b0;
+    end else begin
+      parse_valid_r <= i_beat_valid && i_beat_header && !entry_bad;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    parse_req_r <= parse_req_nxt;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests to admission
+  // ---------------------------------------------------------------------------
+  // Every queued header still has its header beat in the credit FIFO, so the
+  // queue never holds more than DEPTH entries.
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_WAIT = 2'd1;
+  localparam logic [1:0] SLOT_DROP = 2'd2;
+  localparam logic [1:0] SLOT_LAND = 2'd3;
+
+  logic                          queue_ready;
+  logic                          queue_valid;
+  logic         [    FILL_W-1:0] queue_count;
+  kin_adm_req_t                  queue_req;
+  logic                          request_take;
+
+  logic         [LAND_TAG_W-1:0] request_tag_r;
+  logic         [LAND_TAG_W-1:0] decide_tag_r;
+  logic         [LAND_TAG_W-1:0] head_tag_r;
+
+  logic         [           1:0] slot_state_r   [LAND_SLOTS];
+  logic         [           1:0] slot_state_nxt [LAND_SLOTS];
+  logic         [   ENTRY_W-1:0] slot_entry_r   [LAND_SLOTS];
+  logic         [    BANK_W-1:0] slot_bank_r    [LAND_SLOTS];
+  logic                          slot_over_r    [LAND_SLOTS];
+  logic                          slot_stop_r    [LAND_SLOTS];
+  logic                          slot_stop_nxt  [LAND_SLOTS];
+  logic                          slot_late_r    [LAND_SLOTS];
+  logic                          slot_late_nxt  [LAND_SLOTS];
+  logic                          slot_cut_r     [LAND_SLOTS];
+  logic                          slot_cut_nxt   [LAND_SLOTS];
+  logic                          slot_landed_r  [LAND_SLOTS];
+  logic                          slot_landed_nxt[LAND_SLOTS];
+  logic                          slot_fresh_r   [LAND_SLOTS];
+  logic                          slot_fresh_nxt [LAND_SLOTS];
+
+  kin_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(DEPTH)
+  ) u_requests (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(parse_valid_r),
+      .o_ready(queue_ready),
+      .i_data (parse_req_r),
+      .o_valid(queue_valid),
+      .i_ready(request_take),
+      .o_data (queue_req),
+      .o_count(queue_count)
+  );
+
+  assign o_adm_valid  = queue_valid && (slot_state_r[request_tag_r] == SLOT_FREE);
+  assign request_take = o_adm_valid && i_adm_ready;
+
+  always_comb begin
+    o_adm_req     = queue_req;
+    o_adm_req.tag = request_tag_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Head of the credit FIFO
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    HEAD_IDLE    = 2'd0,
+    HEAD_WRITE   = 2'd1,
+    HEAD_DISCARD = 2'd2
+  } head_state_e;
+
+  head_state_e                  head_state_r;
+  head_state_e                  head_state_nxt;
+  logic        [BEAT_IDX_W-1:0] beat_r;
+  logic        [BEAT_IDX_W-1:0] beat_nxt;
+  logic        [   BEATS_W-1:0] beats_r;
+  logic        [   BEATS_W-1:0] beats_nxt;
+  logic        [    KEEP_W-1:0] last_keep_r;
+  logic        [    KEEP_W-1:0] last_keep_nxt;
+  logic        [   CHILD_W-1:0] child_r;
+  logic        [   CHILD_W-1:0] child_nxt;
+  logic        [LAND_TAG_W-1:0] head_tag_nxt;
+
+  logic                         head_bad;
+  // verilator lint_off UNUSEDSIGNAL
+  // The head takes only the child and the length from the header
+  kin_hdr_t                     head_hdr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         head_cut;
+  logic                         out_free;
+  logic                         event_free;
+  logic                         live_stop;
+  logic                         expect_last;
+  logic                         length_error;
+  logic                         poison_error;
+
+  // Output register toward the store
+  logic                         wr_valid_r;
+  kin_wbeat_t                   wr_beat_r;
+  logic                         wr_load;
+  kin_wbeat_t                   wr_beat_nxt;
+
+  // Event record toward the port
+  logic                         event_valid_r;
+  kin_drop_e                    event_reason_r;
+  logic                         event_late_r;
+  logic        [   ENTRY_W-1:0] event_entry_r;
+  logic                         event_load;
+  kin_drop_e                    event_reason_nxt;
+  logic                         event_late_nxt;
+  logic        [   ENTRY_W-1:0] event_entry_nxt;
+
+  // Slot updates from the head
+  logic                         head_free_slot;
+  logic                         head_take_slot;
+  logic                         head_late_slot;
+  logic                         head_cut_slot;
+
+  assign head_hdr = kin_hdr_t'(head_data[HDR_W-1:0]);
+  assign head_bad = malformed(head_data[HDR_W-1:0], head_keep[15:0], head_last);
+  assign head_cut = i_cut && buffer_empty && !i_beat_valid;
+  assign out_free = !wr_valid_r || i_wr_ready;
+  assign event_free = !event_valid_r || i_event_ready;
+
+  assign live_stop = i_stop_valid && (i_stop_group ?
+      (i_stop_entry[ENTRY_W-1:3] == slot_entry_r[head_tag_r][ENTRY_W-1:3]) :
+      (i_stop_entry == slot_entry_r[head_tag_r]));
+
+  assign expect_last = (beat_r == BEAT_IDX_W'(beats_r - BEATS_W'(1)));
+  assign length_error = (head_last != expect_last) ||
+      (head_keep != (expect_last ? last_keep_r : {KEEP_W{1'b1}}));
+  assign poison_error = head_last && head_poison;
+
+  always_comb begin
+    head_state_nxt        = head_state_r;
+    beat_nxt              = beat_r;
+    beats_nxt             = beats_r;
+    last_keep_nxt         = last_keep_r;
+    child_nxt             = child_r;
+    head_tag_nxt          = head_tag_r;
+    head_pop              = 1'b0;
+    wr_load               = 1'b0;
+    wr_beat_nxt           = '0;
+    event_load            = 1'b0;
+    event_reason_nxt      = DROP_NONE;
+    event_late_nxt        = 1'b0;
+    event_entry_nxt       = slot_entry_r[head_tag_r];
+    head_free_slot        = 1'b0;
+    head_take_slot        = 1'b0;
+    head_late_slot        = 1'b0;
+    head_cut_slot         = 1'b0;
+
+    wr_beat_nxt.port      = PORT_W'(PORT);
+    wr_beat_nxt.vc        = 1'(VC);
+    wr_beat_nxt.tag       = head_tag_r;
+    wr_beat_nxt.bank      = slot_bank_r[head_tag_r];
+    wr_beat_nxt.overwrite = slot_over_r[head_tag_r];
+    wr_beat_nxt.entry     = slot_entry_r[head_tag_r];
+    wr_beat_nxt.child     = child_r;
+    wr_beat_nxt.beats     = beats_r;
+    wr_beat_nxt.beat      = beat_r;
+    wr_beat_nxt.data      = head_data;
+
+    case (head_state_r)
+      HEAD_IDLE: begin
+        if (head_valid && !head_header) begin
+          // Tail of a packet whose header was refused for want of credit
+          head_pop = 1'b1;
+        end else if (head_valid && head_bad) begin
+          if (event_free) begin
+            head_pop         = 1'b1;
+            event_load       = 1'b1;
+            event_reason_nxt = DROP_MALFORMED;
+            if (!head_last) begin
+              head_state_nxt = HEAD_DISCARD;
+            end
+          end
+        end else if (head_valid && slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_DROP) begin
+          head_pop       = 1'b1;
+          head_free_slot = 1'b1;
+          head_tag_nxt   = head_tag_r + LAND_TAG_W'(1);
+          if (!head_last) begin
+            head_state_nxt = HEAD_DISCARD;
+          end
+        end else if (head_valid && slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_LAND) begin
+          head_pop       = 1'b1;
+          head_take_slot = 1'b1;
+          head_state_nxt = HEAD_WRITE;
+          beat_nxt       = '0;
+          beats_nxt      = count_to_beats(head_hdr.count, head_hdr.dtype);
+          last_keep_nxt  = keep_mask(last_bytes(head_hdr.count, head_hdr.dtype));
+          child_nxt      = head_hdr.child;
+        end
+      end
+
+      HEAD_WRITE: begin
+        if (out_free && event_free) begin
+          if ((head_valid && head_header) || (!head_valid && head_cut)) begin
+            // Packet ended early: the next header is here or the link was cut
+            wr_load          = 1'b1;
+            wr_beat_nxt.stop = 1'b1;
+            wr_beat_nxt.last = 1'b1;
+            wr_beat_nxt.data = '0;
+            event_load       = 1'b1;
+            event_reason_nxt = DROP_LENGTH;
+            event_late_nxt   = 1'b1;
+            head_late_slot   = 1'b1;
+            head_cut_slot    = 1'b1;
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
+            head_state_nxt   = HEAD_IDLE;
+          end else if (head_valid && (slot_stop_r[head_tag_r] || live_stop)) begin
+            wr_load          = 1'b1;
+            wr_beat_nxt.stop = 1'b1;
+            wr_beat_nxt.last = 1'b1;
+            wr_beat_nxt.data = '0;
+            event_load       = 1'b1;
+            event_reason_nxt = DROP_DISCARD;
+            head_cut_slot    = 1'b1;
+            head_pop         = 1'b1;
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
+            head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
+          end else if (head_valid && (length_error || poison_error)) begin
+            wr_load          = 1'b1;
+            wr_beat_nxt.stop = 1'b1;
+            wr_beat_nxt.last = 1'b1;
+            wr_beat_nxt.data = '0;
+            event_load       = 1'b1;
+            event_reason_nxt = length_error ? DROP_LENGTH : DROP_POISON;
+            event_late_nxt   = 1'b1;
+            head_late_slot   = 1'b1;
+            head_cut_slot    = 1'b1;
+            head_pop         = 1'b1;
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
+            head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
+          end else if (head_valid) begin
+            wr_load          = 1'b1;
+            wr_beat_nxt.last = expect_last;
+            head_pop         = 1'b1;
+            beat_nxt         = beat_r + BEAT_IDX_W'(1);
+            if (expect_last) begin
+              head_tag_nxt   = head_tag_r + LAND_TAG_W'(1);
+              head_state_nxt = HEAD_IDLE;
+            end
+          end
+        end
+      end
+
+      HEAD_DISCARD: begin
+        if (head_valid && head_header) begin
+          head_state_nxt = HEAD_IDLE;
+        end else if (head_valid) begin
+          head_pop = 1'b1;
+          if (head_last) begin
+            head_state_nxt = HEAD_IDLE;
+          end
+        end else if (head_cut) begin
+          head_state_nxt = HEAD_IDLE;
+        end
+      end
+
+      default: head_state_nxt = HEAD_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_state_r <= HEAD_IDLE;
+      head_tag_r   <= '0;
+      beat_r       <= '0;
+      beats_r      <= '0;
+      child_r      <= '0;
+      last_keep_r  <= '0;
+    end else begin
+      head_state_r <= head_state_nxt;
+      head_tag_r   <= head_tag_nxt;
+      beat_r       <= beat_nxt;
+      beats_r      <= beats_nxt;
+      child_r      <= child_nxt;
+      last_keep_r  <= last_keep_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r    <= 1'b0;
+      event_valid_r <= 1'b0;
+    end else begin
+      if (wr_load) begin
+        wr_valid_r <= 1'b1;
+      end else if (i_wr_ready) begin
+        wr_valid_r <= 1'b0;
+      end
+      if (event_load) begin
+        event_valid_r <= 1'b1;
+      end else if (i_event_ready) begin
+        event_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_load) begin
+      wr_beat_r <= wr_beat_nxt;
+    end
+    if (event_load) begin
+      event_reason_r <= event_reason_nxt;
+      event_late_r   <= event_late_nxt;
+      event_entry_r  <= event_entry_nxt;
+    end
+  end
+
+  assign o_wr_valid     = wr_valid_r;
+  assign o_wr_beat      = wr_beat_r;
+  assign o_event_valid  = event_valid_r;
+  assign o_event_reason = event_reason_r;
+  assign o_event_late   = event_late_r;
+  assign o_event_entry  = event_entry_r;
+
+  // ---------------------------------------------------------------------------
+  // Landing slots
+  // ---------------------------------------------------------------------------
+  logic stop_hit[LAND_SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      stop_hit[slot] = i_stop_valid && (slot_state_r[slot] == SLOT_LAND) && (i_stop_group ?
+          (i_stop_entry[ENTRY_W-1:3] == slot_entry_r[slot][ENTRY_W-1:3]) :
+          (i_stop_entry == slot_entry_r[slot]));
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      slot_state_nxt[slot]  = slot_state_r[slot];
+      slot_stop_nxt[slot]   = slot_stop_r[slot] || stop_hit[slot];
+      slot_late_nxt[slot]   = slot_late_r[slot] && !stop_hit[slot];
+      slot_cut_nxt[slot]    = slot_cut_r[slot];
+      slot_landed_nxt[slot] = slot_landed_r[slot];
+      slot_fresh_nxt[slot]  = slot_fresh_r[slot];
+    end
+
+    if (request_take) begin
+      slot_state_nxt[request_tag_r] = SLOT_WAIT;
+    end
+
+    if (i_rsp_valid) begin
+      slot_stop_nxt[decide_tag_r]   = 1'b0;
+      slot_late_nxt[decide_tag_r]   = 1'b0;
+      slot_cut_nxt[decide_tag_r]    = 1'b0;
+      slot_landed_nxt[decide_tag_r] = 1'b0;
+      slot_fresh_nxt[decide_tag_r]  = 1'b1;
+      if (i_rsp.reason == DROP_NONE && i_rsp.write) begin
+        slot_state_nxt[decide_tag_r] = SLOT_LAND;
+      end else begin
+        slot_state_nxt[decide_tag_r] = SLOT_DROP;
+      end
+    end
+
+    // The head owns a slot once, so a slot still landing for an older packet
+    // is never taken for the packet now at the head.
+    if (head_free_slot) begin
+      slot_state_nxt[head_tag_r] = SLOT_FREE;
+      slot_fresh_nxt[head_tag_r] = 1'b0;
+    end
+
+    if (head_take_slot) begin
+      slot_fresh_nxt[head_tag_r] = 1'b0;
+    end
+
+    // A late packet keeps its landing register until the stop broadcast
+    if (head_late_slot) begin
+      slot_late_nxt[head_tag_r] = 1'b1;
+    end
+
+    if (head_cut_slot) begin
+      slot_cut_nxt[head_tag_r] = 1'b1;
+    end
+
+    if (i_landed_valid) begin
+      slot_landed_nxt[i_landed_tag] = 1'b1;
+    end
+
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      if (slot_state_r[slot] == SLOT_LAND && slot_landed_nxt[slot] && !slot_late_nxt[slot]) begin
+        slot_state_nxt[slot] = SLOT_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_tag_r <= '0;
+      decide_tag_r  <= '0;
+      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+        slot_state_r[slot]  <= SLOT_FREE;
+        slot_stop_r[slot]   <= 1'b0;
+        slot_late_r[slot]   <= 1'b0;
+        slot_cut_r[slot]    <= 1'b0;
+        slot_landed_r[slot] <= 1'b0;
+        slot_fresh_r[slot]  <= 1'b0;
+      end
+    end else begin
+      request_tag_r <= request_tag_r + LAND_TAG_W'(request_take);
+      decide_tag_r  <= decide_tag_r + LAND_TAG_W'(i_rsp_valid);
+      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+        slot_state_r[slot]  <= slot_state_nxt[slot];
+        slot_stop_r[slot]   <= slot_stop_nxt[slot];
+        slot_late_r[slot]   <= slot_late_nxt[slot];
+        slot_cut_r[slot]    <= slot_cut_nxt[slot];
+        slot_landed_r[slot] <= slot_landed_nxt[slot];
+        slot_fresh_r[slot]  <= slot_fresh_nxt[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rsp_valid) begin
+      slot_entry_r[decide_tag_r] <= i_rsp.entry;
+      slot_bank_r[decide_tag_r]  <= i_rsp.bank;
+      slot_over_r[decide_tag_r]  <= i_rsp.overwrite;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      o_landing[slot].valid = (slot_state_r[slot] == SLOT_LAND);
+      o_landing[slot].entry = slot_entry_r[slot];
+    end
+  end
+
+  // A parent's result is final only when it landed with every beat written
+  assign o_final_valid = i_landed_valid && slot_over_r[i_landed_tag] && !slot_cut_r[i_landed_tag];
+  assign o_final_entry = slot_entry_r[i_landed_tag];
+
+  assign o_idle = buffer_empty && !i_beat_valid && !parse_valid_r && !queue_valid &&
+      (head_state_r == HEAD_IDLE) && !wr_valid_r && !event_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parse_valid_r |-> queue_ready);
+
+  // Every queued request still has its header beat in the credit FIFO
+  a_queue_behind_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_count <= buffer_count);
+
+  a_decision_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_valid |-> slot_state_r[decide_tag_r] == SLOT_WAIT);
+
+  a_landed_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_landed_valid |-> slot_state_r[i_landed_tag] == SLOT_LAND && !slot_landed_r[i_landed_tag]);
+
+  a_adm_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_adm_valid && !i_adm_ready |=> o_adm_valid && $stable(
+      o_adm_req
+  ));
+
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_beat
+  ));
+
+  a_event_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_event_valid && !i_event_ready |=> o_event_valid && $stable(
+      o_event_reason
+  ) && $stable(
+      o_event_entry
+  ));
+
+  a_ack_never_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_state_r == HEAD_IDLE && head_valid && head_header && !head_bad &&
+      head_last && slot_fresh_r[head_tag_r] |-> slot_state_r[head_tag_r] != SLOT_LAND);
+
+  a_write_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_load && !wr_beat_nxt.stop |-> {1'b0, wr_beat_nxt.beat} < beats_r);
+
+  if (VC == int'(VC_CONTRIB)) begin : g_contrib_checks
+    a_no_final_on_contrib :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_final_valid);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,809 @@
+// =============================================================================
+// kin_slot_alloc.sv : per-bank slot accounts, reservations and fairness
+// =============================================================================
+
+module kin_slot_alloc
+  import kin_pkg::*;
+(
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic        [          1:0]                i_charge_valid,
+    input  logic        [          1:0][   BANK_W-1:0] i_charge_bank,
+    input  logic        [          1:0][  GROUP_W-1:0] i_charge_group,
+    input  logic        [          1:0][  BEATS_W-1:0] i_charge_beats,
+    input  logic        [          1:0][ACCOUNT_W-1:0] i_charge_reserve,
+    output logic        [          1:0]                o_charge_ok,
+    // slots returned by the banks
+    input  kin_credit_t [NUM_BANKS-1:0]                i_credit,
+    // reservations
+    input  logic                                       i_resv_valid,
+    output logic                                       o_resv_ready,
+    input  kin_resv_t                                  i_resv,
+    output logic                                       o_resv_done,
+    output logic                                       o_resv_ok,
+    // account check
+    input  logic                                       i_acct_valid,
+    input  logic        [  GROUP_W-1:0]                i_acct_group,
+    output logic                                       o_acct_done,
+    output logic                                       o_acct_zero,
+    // fairness
+    input  logic        [   FAIR_W-1:0]                i_fair_num,
+    // pool status per bank
+    output logic        [NUM_BANKS-1:0][ACCOUNT_W-1:0] o_avail,
+    output logic        [NUM_BANKS-1:0][ACCOUNT_W-1:0] o_unfilled
+);
+
+  localparam int ALLOC_LATENCY = 2;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  // Accounts are held modulo 2^ACCOUNT_W as three counters, one per writer:
+  // lane 0 charges, lane 1 charges and bank credits. The account of a group is
+  // C0 + C1 - D. Four groups share a RAM row so the arrays map onto macros.
+  localparam int LANES = 2;
+  localparam int PACK = 4;
+  localparam int PACK_W = $clog2(PACK);
+  localparam int ACCT_ROWS = NUM_GROUPS / PACK;
+  localparam int ROW_ADDR_W = $clog2(ACCT_ROWS);
+  localparam int ROW_W = PACK * ACCOUNT_W;
+  localparam int RESV_W = 32;
+  localparam int COUNTERS = 3;
+  localparam int COPIES = 3;
+  localparam int CREDIT_COPY = 2;
+  localparam int DELTA_W = ACCOUNT_W + 2;
+  localparam int FAIR_PROD_W = ACCOUNT_W + FAIR_W + 1;
+
+  localparam int C0 = 0;
+  localparam int C1 = 1;
+  localparam int DC = 2;
+
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+
+  function automatic logic [ACCOUNT_W-1:0] field(input row_t row, input logic [PACK_W-1:0] slot);
+    return row[slot*ACCOUNT_W+:ACCOUNT_W];
+  endfunction
+
+  function automatic row_t replace(input row_t row, input logic [PACK_W-1:0] slot,
+                                   input logic [ACCOUNT_W-1:0] value);
+    row_t result;
+    result = row;
+    result[slot*ACCOUNT_W+:ACCOUNT_W] = value;
+    return result;
+  endfunction
+
+  function automatic delta_t widen(input logic [ACCOUNT_W-1:0] value);
+    return delta_t'({2'b00, value});
+  endfunction
+
+  function automatic delta_t max_d(input delta_t left, input delta_t right);
+    return (left > right) ? left : right;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lane decision
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic   ok;
+    delta_t inc;
+    delta_t unfilled;
+  } decision_t;
+
+  // Within the reservation a charge always fits. Above it, the shared slots it
+  // takes must be free and the group's shared use after the charge must stay
+  // within the fairness share of the shared slots still free.
+  function automatic decision_t decide(input delta_t account, input delta_t beats,
+                                       input delta_t reserve, input delta_t shared_free,
+                                       input logic [FAIR_PROD_W-1:0] fair_limit);
+    decision_t                   result;
+    delta_t                      after;
+    delta_t                      excess;
+    logic      [FAIR_PROD_W+1:0] scaled;
+    after = account + beats;
+    excess = after - reserve;
+    scaled = (FAIR_PROD_W + 2)'(excess) << 4;
+    result.inc = max_d(after, reserve) - max_d(account, reserve);
+    result.unfilled = max_d(reserve - after, '0) - max_d(reserve - account, '0);
+    result.ok       = (after <= reserve) ||
+        ((result.inc <= shared_free) && (scaled <= (FAIR_PROD_W + 2)'(fair_limit)));
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset sweep
+  // ---------------------------------------------------------------------------
+  // RAM contents are random after reset, so every row is zeroed before the
+  // first reservation is taken.
+  logic               sweep_r;
+  logic [GROUP_W-1:0] sweep_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r      <= 1'b1;
+      sweep_addr_r <= '0;
+    end else if (sweep_r) begin
+      sweep_addr_r <= sweep_addr_r + GROUP_W'(1);
+      if (sweep_addr_r == GROUP_W'(NUM_GROUPS - 1)) begin
+        sweep_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance: claim, release, account check
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MAINT_IDLE    = 3'd0,
+    MAINT_CLAIM   = 3'd1,
+    MAINT_CLAIMED = 3'd2,
+    MAINT_BANKS   = 3'd3,
+    MAINT_DONE    = 3'd4
+  } maint_state_e;
+
+  typedef enum logic [1:0] {
+    EVENT_CREDIT  = 2'd0,
+    EVENT_RELEASE = 2'd1,
+    EVENT_CHECK   = 2'd2
+  } event_e;
+
+  maint_state_e                 maint_state_r;
+  logic                         maint_check_r;
+  logic         [  GROUP_W-1:0] maint_group_r;
+  logic         [ACCOUNT_W-1:0] maint_amount_r;
+  logic         [NUM_BANKS-1:0] maint_banks_r;
+  logic         [NUM_BANKS-1:0] maint_todo_r;
+  logic         [NUM_BANKS-1:0] maint_todo_nxt;
+  logic         [NUM_BANKS-1:0] maint_sent_r;
+  logic         [NUM_BANKS-1:0] maint_inject;
+  logic                         maint_zero_r;
+  logic                         acct_pending_r;
+  logic         [  GROUP_W-1:0] acct_group_r;
+  logic                         claim_go;
+  logic                         claim_ok;
+  logic         [NUM_BANKS-1:0] bank_done;
+  logic         [NUM_BANKS-1:0] bank_zero;
+  logic                         resv_take;
+
+  assign o_resv_ready = !sweep_r && (maint_state_r == MAINT_IDLE) && !acct_pending_r;
+  assign resv_take    = i_resv_valid && o_resv_ready;
+  assign claim_go     = (maint_state_r == MAINT_CLAIM);
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      maint_inject[bank] = (maint_state_r == MAINT_BANKS) && maint_todo_r[bank] &&
+          !maint_sent_r[bank] && !i_credit[bank].valid;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Account RAMs: three counters, each with a lane 0, lane 1 and credit copy
+  // ---------------------------------------------------------------------------
+  logic [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_re;
+  logic [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0][ROW_ADDR_W-1:0] ram_raddr;
+  row_t [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_rdata;
+  logic [COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_we;
+  logic [COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 ram_waddr;
+  row_t [COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_wdata;
+
+  // Write of the previous cycle, forwarded to reads that could not see it
+  logic [COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_we_r;
+  logic [COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 hist_addr_r;
+  row_t [COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_data_r;
+
+  kin_slot_ram #(
+      .COUNTERS(COUNTERS),
+      .BANKS   (NUM_BANKS),
+      .COPIES  (COPIES),
+      .ROWS    (ACCT_ROWS),
+      .WIDTH   (ROW_W)
+  ) u_counters (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_re       (ram_re),
+      .i_raddr    (ram_raddr),
+      .o_rdata    (ram_rdata),
+      .i_we       (ram_we),
+      .i_waddr    (ram_waddr),
+      .i_wdata    (ram_wdata),
+      .o_last_we  (hist_we_r),
+      .o_last_addr(hist_addr_r),
+      .o_last_data(hist_data_r)
+  );
+
+  // Reservation per bank and group, the group's r in the banks it uses
+  logic   [NUM_BANKS-1:0]                resv_re;
+  logic   [NUM_BANKS-1:0][   RESV_W-1:0] resv_rdata;
+  logic   [NUM_BANKS-1:0]                resv_we;
+  logic   [NUM_BANKS-1:0][  GROUP_W-1:0] resv_waddr;
+  logic   [NUM_BANKS-1:0][   RESV_W-1:0] resv_wdata;
+  logic   [NUM_BANKS-1:0]                resv_hist_we_r;
+  logic   [NUM_BANKS-1:0][  GROUP_W-1:0] resv_hist_addr_r;
+  logic   [NUM_BANKS-1:0][   RESV_W-1:0] resv_hist_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Credit pipelines, one per bank
+  // ---------------------------------------------------------------------------
+  logic   [NUM_BANKS-1:0]                ev0_valid;
+  event_e                                ev0_type         [NUM_BANKS];
+  logic   [NUM_BANKS-1:0][  GROUP_W-1:0] ev0_group;
+  logic   [NUM_BANKS-1:0][  BEATS_W-1:0] ev0_count;
+
+  logic   [NUM_BANKS-1:0]                ev1_valid_r;
+  event_e                                ev1_type_r       [NUM_BANKS];
+  logic   [NUM_BANKS-1:0][  GROUP_W-1:0] ev1_group_r;
+  logic   [NUM_BANKS-1:0][  BEATS_W-1:0] ev1_count_r;
+  row_t   [NUM_BANKS-1:0][ COUNTERS-1:0] ev2_row_nxt;
+  logic   [NUM_BANKS-1:0][   RESV_W-1:0] ev2_resv_nxt;
+
+  logic   [NUM_BANKS-1:0]                ev2_valid_r;
+  event_e                                ev2_type_r       [NUM_BANKS];
+  logic   [NUM_BANKS-1:0][  GROUP_W-1:0] ev2_group_r;
+  logic   [NUM_BANKS-1:0][  BEATS_W-1:0] ev2_count_r;
+  row_t   [NUM_BANKS-1:0][ COUNTERS-1:0] ev2_row_r;
+  logic   [NUM_BANKS-1:0][   RESV_W-1:0] ev2_resv_r;
+
+  row_t   [NUM_BANKS-1:0][ COUNTERS-1:0] ev_row;
+  logic   [NUM_BANKS-1:0][ACCOUNT_W-1:0] ev_account;
+  logic   [NUM_BANKS-1:0][ACCOUNT_W-1:0] ev_reserve;
+  delta_t [NUM_BANKS-1:0]                ev_unfilled;
+  delta_t [NUM_BANKS-1:0]                ev_free;
+  delta_t [NUM_BANKS-1:0]                ev_charged;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      ev0_valid[bank] = i_credit[bank].valid || maint_inject[bank];
+      ev0_type[bank]  = i_credit[bank].valid ? EVENT_CREDIT :
+          maint_check_r ? EVENT_CHECK : EVENT_RELEASE;
+      ev0_group[bank] = i_credit[bank].valid ? i_credit[bank].group : maint_group_r;
+      ev0_count[bank] = i_credit[bank].valid ? i_credit[bank].count : '0;
+    end
+  end
+
+  // Stage 1: read data, forwarded from the write of the read cycle
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        ev2_row_nxt[bank][counter] = ram_rdata[counter][bank][CREDIT_COPY];
+        if (hist_we_r[counter][bank] &&
+            hist_addr_r[counter][bank] == ev1_group_r[bank][GROUP_W-1:PACK_W]) begin
+          ev2_row_nxt[bank][counter] = hist_data_r[counter][bank];
+        end
+      end
+      ev2_resv_nxt[bank] = resv_rdata[bank];
+      if (resv_hist_we_r[bank] && resv_hist_addr_r[bank] == ev1_group_r[bank]) begin
+        ev2_resv_nxt[bank] = resv_hist_data_r[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev1_valid_r <= '0;
+      ev2_valid_r <= '0;
+    end else begin
+      ev1_valid_r <= ev0_valid;
+      ev2_valid_r <= ev1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      ev1_type_r[bank] <= ev0_type[bank];
+      ev2_type_r[bank] <= ev1_type_r[bank];
+    end
+    ev1_group_r <= ev0_group;
+    ev1_count_r <= ev0_count;
+    ev2_group_r <= ev1_group_r;
+    ev2_count_r <= ev1_count_r;
+    ev2_row_r   <= ev2_row_nxt;
+    ev2_resv_r  <= ev2_resv_nxt;
+  end
+
+  // Stage 2: exact account, first in the cycle's order
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      // The reservation word is padded to the macro width, and only its low bits hold r
+      logic   [RESV_W-1:0] reserve_word;
+      // verilator lint_on UNUSEDSIGNAL
+      delta_t              account;
+      delta_t              reserve;
+      delta_t              after;
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        ev_row[bank][counter] = ev2_row_r[bank][counter];
+        if (hist_we_r[counter][bank] &&
+            hist_addr_r[counter][bank] == ev2_group_r[bank][GROUP_W-1:PACK_W]) begin
+          ev_row[bank][counter] = hist_data_r[counter][bank];
+        end
+      end
+      reserve_word = ev2_resv_r[bank];
+      if (resv_hist_we_r[bank] && resv_hist_addr_r[bank] == ev2_group_r[bank]) begin
+        reserve_word = resv_hist_data_r[bank];
+      end
+      ev_reserve[bank] = reserve_word[ACCOUNT_W-1:0];
+      ev_account[bank] = field(ev_row[bank][C0], ev2_group_r[bank][PACK_W-1:0]) +
+          field(ev_row[bank][C1], ev2_group_r[bank][PACK_W-1:0]) -
+          field(ev_row[bank][DC], ev2_group_r[bank][PACK_W-1:0]);
+
+      account = widen(ev_account[bank]);
+      reserve = widen(ev_reserve[bank]);
+      after = account - delta_t'({7'd0, ev2_count_r[bank]});
+      ev_charged[bank] = '0;
+      ev_unfilled[bank] = '0;
+      ev_free[bank] = '0;
+      if (ev2_valid_r[bank]) begin
+        case (ev2_type_r[bank])
+          EVENT_CREDIT: begin
+            ev_charged[bank]  = -delta_t'({7'd0, ev2_count_r[bank]});
+            ev_unfilled[bank] = max_d(reserve - after, '0) - max_d(reserve - account, '0);
+            ev_free[bank]     = max_d(account, reserve) - max_d(after, reserve);
+          end
+          EVENT_RELEASE: begin
+            ev_unfilled[bank] = -max_d(reserve - account, '0);
+            ev_free[bank]     = max_d(reserve - account, '0);
+          end
+          default: ;
+        endcase
+      end
+      bank_done[bank] = ev2_valid_r[bank] && (ev2_type_r[bank] != EVENT_CREDIT);
+      bank_zero[bank] = (ev_account[bank] == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Charge lanes
+  // ---------------------------------------------------------------------------
+  logic      [    LANES-1:0]                  ch1_valid_r;
+  logic      [    LANES-1:0][     BANK_W-1:0] ch1_bank_r;
+  logic      [    LANES-1:0][    GROUP_W-1:0] ch1_group_r;
+  logic      [    LANES-1:0][    BEATS_W-1:0] ch1_beats_r;
+  logic      [    LANES-1:0][  ACCOUNT_W-1:0] ch1_reserve_r;
+  row_t      [    LANES-1:0][   COUNTERS-1:0] ch2_row_nxt;
+
+  logic      [    LANES-1:0]                  ch2_valid_r;
+  logic      [    LANES-1:0][     BANK_W-1:0] ch2_bank_r;
+  logic      [    LANES-1:0][    GROUP_W-1:0] ch2_group_r;
+  logic      [    LANES-1:0][    BEATS_W-1:0] ch2_beats_r;
+  logic      [    LANES-1:0][  ACCOUNT_W-1:0] ch2_reserve_r;
+  row_t      [    LANES-1:0][   COUNTERS-1:0] ch2_row_r;
+
+  row_t      [    LANES-1:0][   COUNTERS-1:0] ch_row;
+  logic      [    LANES-1:0][  ACCOUNT_W-1:0] ch_field            [COUNTERS];
+  logic      [    LANES-1:0]                  credit_same;
+  logic      [    LANES-1:0][  ACCOUNT_W-1:0] lane_account;
+  logic                                       lane_same_group;
+  logic                                       lane_same_bank;
+  decision_t                                  lane0;
+  decision_t                                  lane1_after_taken;
+  decision_t                                  lane1_after_refused;
+  decision_t                                  lane1;
+  logic      [    LANES-1:0]                  lane_ok;
+
+  // Per-bank totals: charged slots, unfilled reservations, free shared slots
+  delta_t    [NUM_BANKS-1:0]                  charged_r;
+  delta_t    [NUM_BANKS-1:0]                  unfilled_r;
+  delta_t    [NUM_BANKS-1:0]                  free_r;
+  delta_t    [NUM_BANKS-1:0]                  free_now;
+  logic      [NUM_BANKS-1:0][FAIR_PROD_W-1:0] fair_limit_r;
+  delta_t    [NUM_BANKS-1:0]                  step_charged_r;
+  delta_t    [NUM_BANKS-1:0]                  step_unfilled_r;
+  delta_t    [NUM_BANKS-1:0]                  step_free_r;
+  logic      [     FAIR_W:0]                  fair_share;
+
+  // Stage 1 reads of the lane copies
+  always_comb begin
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          ram_re[counter][bank][lane]    = i_charge_valid[lane] && (i_charge_bank[lane] == BANK_W'(bank));
+          ram_raddr[counter][bank][lane] = i_charge_group[lane][GROUP_W-1:PACK_W];
+        end
+        ram_re[counter][bank][CREDIT_COPY]    = ev0_valid[bank];
+        ram_raddr[counter][bank][CREDIT_COPY] = ev0_group[bank][GROUP_W-1:PACK_W];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        ch2_row_nxt[lane][counter] = ram_rdata[counter][ch1_bank_r[lane]][lane];
+        if (hist_we_r[counter][ch1_bank_r[lane]] &&
+            hist_addr_r[counter][ch1_bank_r[lane]] == ch1_group_r[lane][GROUP_W-1:PACK_W]) begin
+          ch2_row_nxt[lane][counter] = hist_data_r[counter][ch1_bank_r[lane]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ch1_valid_r <= '0;
+      ch2_valid_r <= '0;
+    end else begin
+      ch1_valid_r <= i_charge_valid;
+      ch2_valid_r <= ch1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ch1_bank_r    <= i_charge_bank;
+    ch1_group_r   <= i_charge_group;
+    ch1_beats_r   <= i_charge_beats;
+    ch1_reserve_r <= i_charge_reserve;
+    ch2_bank_r    <= ch1_bank_r;
+    ch2_group_r   <= ch1_group_r;
+    ch2_beats_r   <= ch1_beats_r;
+    ch2_reserve_r <= ch1_reserve_r;
+    ch2_row_r     <= ch2_row_nxt;
+  end
+
+  // Stage 2: the credit of this cycle comes first, then lane 0, then lane 1
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int counter = 0; counter < COUNTERS; counter++) begin
+        ch_row[lane][counter] = ch2_row_r[lane][counter];
+        if (hist_we_r[counter][ch2_bank_r[lane]] &&
+            hist_addr_r[counter][ch2_bank_r[lane]] == ch2_group_r[lane][GROUP_W-1:PACK_W]) begin
+          ch_row[lane][counter] = hist_data_r[counter][ch2_bank_r[lane]];
+        end
+        ch_field[counter][lane] = field(ch_row[lane][counter], ch2_group_r[lane][PACK_W-1:0]);
+      end
+      credit_same[lane] = ev2_valid_r[ch2_bank_r[lane]] &&
+          (ev2_type_r[ch2_bank_r[lane]] == EVENT_CREDIT) &&
+          (ev2_group_r[ch2_bank_r[lane]] == ch2_group_r[lane]);
+      lane_account[lane] = ch_field[C0][lane] + ch_field[C1][lane] - ch_field[DC][lane] -
+          (credit_same[lane] ? ACCOUNT_W'(ev2_count_r[ch2_bank_r[lane]]) : '0);
+    end
+  end
+
+  // Deltas still in the stage 3 registers belong to the free count already
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      free_now[bank] = free_r[bank] + step_free_r[bank];
+    end
+  end
+
+  assign lane_same_bank  = ch2_valid_r[0] && (ch2_bank_r[0] == ch2_bank_r[1]);
+  assign lane_same_group = lane_same_bank && (ch2_group_r[0] == ch2_group_r[1]);
+
+  always_comb begin
+    delta_t free1;
+    lane0 = decide(
+      widen(
+        lane_account[0]
+      ),
+      delta_t'({
+        7'd0, ch2_beats_r[0]
+      }),
+      widen(
+        ch2_reserve_r[0]
+      ),
+      free_now[ch2_bank_r[0]],
+      fair_limit_r[ch2_bank_r[0]]
+    );
+    lane_ok[0] = ch2_valid_r[0] && lane0.ok;
+
+    free1 = free_now[ch2_bank_r[1]] - (lane_same_bank ? lane0.inc : '0);
+    lane1_after_taken = decide(
+      widen(
+        lane_account[1] + (lane_same_group ? ACCOUNT_W'(ch2_beats_r[0]) : '0)
+      ),
+      delta_t'({
+        7'd0, ch2_beats_r[1]
+      }),
+      widen(
+        ch2_reserve_r[1]
+      ),
+      free1,
+      fair_limit_r[ch2_bank_r[1]]
+    );
+    lane1_after_refused = decide(
+      widen(
+        lane_account[1]
+      ),
+      delta_t'({
+        7'd0, ch2_beats_r[1]
+      }),
+      widen(
+        ch2_reserve_r[1]
+      ),
+      free_now[ch2_bank_r[1]],
+      fair_limit_r[ch2_bank_r[1]]
+    );
+    lane1 = lane_ok[0] ? lane1_after_taken : lane1_after_refused;
+    lane_ok[1] = ch2_valid_r[1] && lane1.ok;
+  end
+
+  assign o_charge_ok = lane_ok;
+
+  // ---------------------------------------------------------------------------
+  // Counter writes
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      ram_we[C0][bank] = lane_ok[0] && (ch2_bank_r[0] == BANK_W'(bank));
+      ram_waddr[C0][bank] = ch2_group_r[0][GROUP_W-1:PACK_W];
+      ram_wdata[C0][bank] = replace(ch_row[0][C0], ch2_group_r[0][PACK_W-1:0],
+                                    ch_field[C0][0] + ACCOUNT_W'(ch2_beats_r[0]));
+
+      ram_we[C1][bank] = lane_ok[1] && (ch2_bank_r[1] == BANK_W'(bank));
+      ram_waddr[C1][bank] = ch2_group_r[1][GROUP_W-1:PACK_W];
+      ram_wdata[C1][bank] = replace(ch_row[1][C1], ch2_group_r[1][PACK_W-1:0],
+                                    ch_field[C1][1] + ACCOUNT_W'(ch2_beats_r[1]));
+
+      ram_we[DC][bank] = ev2_valid_r[bank] && (ev2_type_r[bank] == EVENT_CREDIT);
+      ram_waddr[DC][bank] = ev2_group_r[bank][GROUP_W-1:PACK_W];
+      ram_wdata[DC][bank] = replace(
+        ev_row[bank][DC],
+        ev2_group_r[bank][PACK_W-1:0],
+        field(
+          ev_row[bank][DC], ev2_group_r[bank][PACK_W-1:0]) + ACCOUNT_W'(ev2_count_r[bank])
+      );
+
+      if (sweep_r) begin
+        for (int counter = 0; counter < COUNTERS; counter++) begin
+          ram_we[counter][bank]    = 1'b1;
+          ram_waddr[counter][bank] = sweep_addr_r[ROW_ADDR_W-1:0];
+          ram_wdata[counter][bank] = '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reservation RAMs
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] claim_fits;
+
+  // A claim assumes both lanes of its cycle are taken in full, so it is safe
+  // against them without waiting for their decisions.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      delta_t lane_take;
+      delta_t room;
+      lane_take = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ch2_valid_r[lane] && ch2_bank_r[lane] == BANK_W'(bank)) begin
+          lane_take = lane_take + delta_t'({7'd0, ch2_beats_r[lane]});
+        end
+      end
+      room             = free_now[bank] - lane_take;
+      claim_fits[bank] = !maint_banks_r[bank] || (room >= widen(maint_amount_r));
+    end
+  end
+
+  assign claim_ok = &claim_fits;
+
+  kin_slot_ram #(
+      .COUNTERS(1),
+      .BANKS   (NUM_BANKS),
+      .COPIES  (1),
+      .ROWS    (NUM_GROUPS),
+      .WIDTH   (RESV_W)
+  ) u_reserve (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_re       (resv_re),
+      .i_raddr    (ev0_group),
+      .o_rdata    (resv_rdata),
+      .i_we       (resv_we),
+      .i_waddr    (resv_waddr),
+      .i_wdata    (resv_wdata),
+      .o_last_we  (resv_hist_we_r),
+      .o_last_addr(resv_hist_addr_r),
+      .o_last_data(resv_hist_data_r)
+  );
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      resv_re[bank]    = ev0_valid[bank];
+      resv_we[bank]    = 1'b0;
+      resv_waddr[bank] = maint_group_r;
+      resv_wdata[bank] = '0;
+      if (sweep_r) begin
+        resv_we[bank]    = 1'b1;
+        resv_waddr[bank] = sweep_addr_r;
+      end else if (claim_go && claim_ok) begin
+        resv_we[bank]    = 1'b1;
+        resv_wdata[bank] = maint_banks_r[bank] ? RESV_W'(maint_amount_r) : '0;
+      end else if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_RELEASE) begin
+        resv_we[bank]    = 1'b1;
+        resv_waddr[bank] = ev2_group_r[bank];
+      end
+    end
+  end
+
+
+  // ---------------------------------------------------------------------------
+  // Totals
+  // ---------------------------------------------------------------------------
+  // Stage 3 holds this cycle's deltas, and the totals take them a cycle later
+  delta_t [NUM_BANKS-1:0] step_charged;
+  delta_t [NUM_BANKS-1:0] step_unfilled;
+  delta_t [NUM_BANKS-1:0] step_free;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      step_charged[bank]  = ev_charged[bank];
+      step_unfilled[bank] = ev_unfilled[bank];
+      step_free[bank]     = ev_free[bank];
+      if (lane_ok[0] && ch2_bank_r[0] == BANK_W'(bank)) begin
+        step_charged[bank]  = step_charged[bank] + delta_t'({7'd0, ch2_beats_r[0]});
+        step_unfilled[bank] = step_unfilled[bank] + lane0.unfilled;
+        step_free[bank]     = step_free[bank] - lane0.inc;
+      end
+      if (lane_ok[1] && ch2_bank_r[1] == BANK_W'(bank)) begin
+        step_charged[bank]  = step_charged[bank] + delta_t'({7'd0, ch2_beats_r[1]});
+        step_unfilled[bank] = step_unfilled[bank] + lane1.unfilled;
+        step_free[bank]     = step_free[bank] - lane1.inc;
+      end
+      if (claim_go && claim_ok && maint_banks_r[bank]) begin
+        step_unfilled[bank] = step_unfilled[bank] + widen(maint_amount_r);
+        step_free[bank]     = step_free[bank] - widen(maint_amount_r);
+      end
+    end
+  end
+
+  assign fair_share = (i_fair_num == '0) ? (FAIR_W + 1)'(16) : {1'b0, i_fair_num};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_charged_r  <= '0;
+      step_unfilled_r <= '0;
+      step_free_r     <= '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        charged_r[bank]    <= '0;
+        unfilled_r[bank]   <= '0;
+        free_r[bank]       <= delta_t'(BANK_SLOTS);
+        fair_limit_r[bank] <= '0;
+      end
+    end else begin
+      step_charged_r  <= step_charged;
+      step_unfilled_r <= step_unfilled;
+      step_free_r     <= step_free;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        charged_r[bank]    <= charged_r[bank] + step_charged_r[bank];
+        unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled_r[bank];
+        free_r[bank]       <= free_r[bank] + step_free_r[bank];
+        fair_limit_r[bank] <= FAIR_PROD_W'(fair_share) * FAIR_PROD_W'(free_r[bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      o_avail[bank]    = ACCOUNT_W'(delta_t'(BANK_SLOTS) - charged_r[bank]);
+      o_unfilled[bank] = unfilled_r[bank][ACCOUNT_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Maintenance sequencing
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    maint_todo_nxt = maint_todo_r & ~bank_done;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_state_r  <= MAINT_IDLE;
+      maint_check_r  <= 1'b0;
+      maint_todo_r   <= '0;
+      maint_sent_r   <= '0;
+      maint_zero_r   <= 1'b1;
+      acct_pending_r <= 1'b0;
+      o_resv_done    <= 1'b0;
+      o_resv_ok      <= 1'b0;
+      o_acct_done    <= 1'b0;
+      o_acct_zero    <= 1'b0;
+    end else begin
+      o_resv_done <= 1'b0;
+      o_acct_done <= 1'b0;
+      if (i_acct_valid) begin
+        acct_pending_r <= 1'b1;
+      end
+      case (maint_state_r)
+        MAINT_IDLE: begin
+          if (resv_take && i_resv.claim) begin
+            maint_state_r <= MAINT_CLAIM;
+            maint_check_r <= 1'b0;
+          end else if (resv_take) begin
+            maint_state_r <= MAINT_BANKS;
+            maint_check_r <= 1'b0;
+            maint_todo_r  <= i_resv.banks;
+            maint_sent_r  <= '0;
+            maint_zero_r  <= 1'b1;
+          end else if (acct_pending_r && !sweep_r) begin
+            maint_state_r  <= MAINT_BANKS;
+            maint_check_r  <= 1'b1;
+            maint_todo_r   <= '1;
+            maint_sent_r   <= '0;
+            maint_zero_r   <= 1'b1;
+            acct_pending_r <= i_acct_valid;
+          end
+        end
+        MAINT_CLAIM: begin
+          maint_state_r <= MAINT_CLAIMED;
+          o_resv_ok     <= claim_ok;
+        end
+        MAINT_CLAIMED: begin
+          o_resv_done   <= 1'b1;
+          maint_state_r <= MAINT_IDLE;
+        end
+        MAINT_BANKS: begin
+          maint_todo_r <= maint_todo_nxt;
+          maint_sent_r <= (maint_sent_r | maint_inject) & maint_todo_nxt;
+          maint_zero_r <= maint_zero_r && ((bank_done & ~bank_zero) == '0);
+          if (maint_todo_nxt == '0) begin
+            maint_state_r <= MAINT_DONE;
+          end
+        end
+        MAINT_DONE: begin
+          maint_state_r <= MAINT_IDLE;
+          if (maint_check_r) begin
+            o_acct_done <= 1'b1;
+            o_acct_zero <= maint_zero_r;
+          end else begin
+            o_resv_done <= 1'b1;
+            o_resv_ok   <= 1'b1;
+          end
+        end
+        default: maint_state_r <= MAINT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resv_take) begin
+      maint_group_r  <= i_resv.group;
+      maint_amount_r <= i_resv.amount;
+      maint_banks_r  <= i_resv.banks;
+    end else if (maint_state_r == MAINT_IDLE && acct_pending_r && !sweep_r) begin
+      maint_group_r <= acct_group_r;
+    end
+    if (i_acct_valid) begin
+      acct_group_r <= i_acct_group;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_latency :
+  assert property (@(posedge i_clk) ALLOC_LATENCY == 2);
+
+  a_no_charge_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> i_charge_valid == '0);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_checks
+    a_no_credit_in_sweep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_credit[bank].valid);
+
+    a_credit_covered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT |->
+        ACCOUNT_W'(ev2_count_r[bank]) <= ev_account[bank]);
+
+    a_charged_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        charged_r[bank] >= 0 && charged_r[bank] <= delta_t'(BANK_SLOTS));
+
+    a_free_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_now[bank] >= 0);
+
+    a_pool_consistent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        unfilled_r[bank] >= 0 && charged_r[bank] + unfilled_r[bank] <= delta_t'(BANK_SLOTS));
+  end
+
+  a_one_acct_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acct_valid |-> !acct_pending_r);
+
+  a_resv_stable_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resv_done |=> !o_resv_done);
+`endif
+
+endmodule
