@@ -1,0 +1,104 @@
+// =============================================================================
+// kin_reduce_pkg.sv : scheduler and sequencer internal types
+// =============================================================================
+
+package kin_reduce_pkg;
+
+  import kin_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int NUM_LANDING = NUM_PORTS * NUM_VCS * LAND_SLOTS;
+  localparam int ROW_W = 2;
+  localparam int ROWS_W = 3;
+
+  // Fixed latencies of kin_datapath and kin_combiner, checked by assertions
+  localparam int DP_LATENCY = 15;
+  localparam int COMB_LATENCY = 11;
+
+  // ---------------------------------------------------------------------------
+  // Chunk descriptor, one RAM word per entry
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [COUNT_W-1:0]  count;
+    logic [BEATS_W-1:0]  beats;
+    logic [NCHILD_W-1:0] children;
+    kin_op_e             opcode;
+    kin_dtype_e          dtype;
+    logic [BANK_W-1:0]   result_bank;
+  } kin_desc_t;
+
+  localparam int DESC_W = $bits(kin_desc_t);
+
+  // Issued chunk, scheduler to sequencer
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    kin_desc_t          desc;
+  } kin_issue_t;
+
+  // ---------------------------------------------------------------------------
+  // Chunk as seen by the pass engine
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [ENTRY_W-1:0]   entry;
+    logic [BEATS_W-1:0]   beats;
+    logic [ROWS_W-1:0]    rows;
+    logic [NUM_BANKS-1:0] last_present;
+    logic [BYTES_W-1:0]   last_bytes;
+    kin_op_e              opcode;
+    kin_dtype_e           dtype;
+    logic [BANK_W-1:0]    result_bank;
+  } kin_pass_chunk_t;
+
+  // Tag carried through the datapath and the combiner
+  typedef struct packed {
+    logic [ENTRY_W-1:0]    entry;
+    logic [SLOT_W-1:0]     slot;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  last;
+    logic [BYTES_W-1:0]    bytes;
+    kin_op_e               opcode;
+    kin_dtype_e            dtype;
+    logic [BANK_W-1:0]     bank;
+    logic [ROW_W-1:0]      row;
+    logic                  closing;  // last row of the beat
+    logic                  multi;    // beat takes several rows
+  } kin_pass_tag_t;
+
+  localparam int TAG_W = $bits(kin_pass_tag_t);
+
+  // Result beat waiting for its bank
+  typedef struct packed {
+    logic [BANK_W-1:0]     bank;
+    logic [ENTRY_W-1:0]    entry;
+    logic [SLOT_W-1:0]     slot;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  last;
+    logic [BEAT_W-1:0]     data;
+  } kin_wb_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Rows per beat, ceil(children / 8)
+  function automatic logic [ROWS_W-1:0] rows_of(input logic [NCHILD_W-1:0] children);
+    logic [NCHILD_W:0] padded;
+    padded = {1'b0, children} + (NCHILD_W + 1)'(NUM_BANKS - 1);
+    return ROWS_W'(padded >> BANK_W);
+  endfunction
+
+  // Banks holding a child of the last row, from children mod 8
+  function automatic logic [NUM_BANKS-1:0] last_row_banks(input logic [BANK_W-1:0] tail);
+    return (tail == '0) ? '1 : ~({NUM_BANKS{1'b1}} << tail);
+  endfunction
+
+  // Valid bytes of the last beat, 1 to 128, from count mod 128
+  function automatic logic [BYTES_W-1:0] last_beat_bytes(input logic [BYTES_W-2:0] count_low,
+                                                         input kin_dtype_e dtype);
+    logic [BYTES_W-2:0] tail;
+    tail = count_low << elem_size_log2(dtype);
+    return (tail == '0) ? BYTES_W'(KEEP_W) : {1'b0, tail};
+  endfunction
+
+endpackage

@@ -1,0 +1,422 @@
+// =============================================================================
+// kin_scheduler.sv : ready scheduler, oldest chunk of next group
+// =============================================================================
+
+module kin_scheduler
+  import kin_pkg::*;
+  import kin_reduce_pkg::*;
+#(
+    parameter int ARB_BLOCKS  = 32,
+    parameter int ISSUE_DEPTH = 4
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic         [            1:0] i_cand_valid,
+    input  kin_chunk_t   [            1:0] i_cand,
+    input  logic                           i_withdraw_valid,
+    input  logic         [    ENTRY_W-1:0] i_withdraw_entry,
+    input  kin_landing_t [NUM_LANDING-1:0] i_landing,
+    input  logic                           i_hold,
+    output logic                           o_issue_valid,
+    input  logic                           i_issue_ready,
+    output kin_issue_t                     o_issue,
+    output logic                           o_idle
+);
+
+  localparam int GROUP_SIZE = ENTRIES_PER_GROUP;
+  localparam int SUB_W = $clog2(GROUP_SIZE);
+  localparam int CREDIT_W = $clog2(ISSUE_DEPTH + 1);
+  localparam int ISSUE_W = $bits(kin_issue_t);
+
+  // ---------------------------------------------------------------------------
+  // Registered inputs
+  // ---------------------------------------------------------------------------
+  logic       [        1:0] cand_valid_r;
+  kin_chunk_t [        1:0] cand_r;
+  logic                     withdraw_valid_r;
+  logic       [ENTRY_W-1:0] withdraw_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r     <= '0;
+      withdraw_valid_r <= 1'b0;
+    end else begin
+      cand_valid_r     <= i_cand_valid;
+      withdraw_valid_r <= i_withdraw_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_r           <= i_cand;
+    withdraw_entry_r <= i_withdraw_entry;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor store, one copy per candidate lane
+  // ---------------------------------------------------------------------------
+  // Two candidates can arrive in one cycle with no backpressure, so each lane
+  // writes its own copy and a per-entry bit records which copy is current.
+  logic                           pick_valid;
+  logic [ENTRY_W-1:0]             pick_entry;
+  logic [        1:0][DESC_W-1:0] desc_rdata;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_desc
+    kin_desc_t desc_wdata;
+
+    assign desc_wdata = '{
+            count: cand_r[lane].count,
+            beats: cand_r[lane].beats,
+            children: cand_r[lane].children,
+            opcode: cand_r[lane].opcode,
+            dtype: cand_r[lane].dtype,
+            result_bank: cand_r[lane].result_bank
+        };
+
+    kin_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH(DESC_W)
+    ) u_desc (
+        .i_clk  (i_clk),
+        .i_re   (pick_valid),
+        .i_raddr(pick_entry),
+        .o_rdata(desc_rdata[lane]),
+        .i_we   (cand_valid_r[lane]),
+        .i_waddr(cand_r[lane].entry),
+        .i_wdata(desc_wdata),
+        .i_wmask('1)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-entry copy select and sequence bit 3
+  // ---------------------------------------------------------------------------
+  logic [NUM_ENTRIES-1:0] lane_r;
+  logic [NUM_ENTRIES-1:0] upper_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (cand_valid_r[lane]) begin
+        lane_r[cand_r[lane].entry]  <= lane[0];
+        upper_r[cand_r[lane].entry] <= cand_r[lane].seq[SUB_W];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Landing watch
+  // ---------------------------------------------------------------------------
+  logic [1:0]              new_valid_r;
+  logic [1:0][ENTRY_W-1:0] new_entry_r;
+  logic [1:0]              drain_valid;
+  logic [1:0][ENTRY_W-1:0] drain_entry;
+
+  // One more cycle before the snapshot so that a landing register set in the
+  // cycle after its candidate is still seen
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        new_valid_r[lane] <= cand_valid_r[lane] &&
+            !(withdraw_valid_r && withdraw_entry_r == cand_r[lane].entry);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      new_entry_r[lane] <= cand_r[lane].entry;
+    end
+  end
+
+  kin_sched_pending u_pending (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_landing       (i_landing),
+      .i_new_valid     (new_valid_r),
+      .i_new_entry     (new_entry_r),
+      .i_withdraw_valid(withdraw_valid_r),
+      .i_withdraw_entry(withdraw_entry_r),
+      .o_ready_valid   (drain_valid),
+      .o_ready_entry   (drain_entry)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ready array
+  // ---------------------------------------------------------------------------
+  logic [NUM_ENTRIES-1:0] ready_r;
+  logic [ NUM_GROUPS-1:0] group_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (drain_valid[lane]) begin
+          ready_r[drain_entry[lane]] <= 1'b1;
+        end
+      end
+      if (pick_valid) begin
+        ready_r[pick_entry] <= 1'b0;
+      end
+      if (withdraw_valid_r) begin
+        ready_r[withdraw_entry_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_ready[group] = |ready_r[group*GROUP_SIZE+:GROUP_SIZE];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group arbiter
+  // ---------------------------------------------------------------------------
+  logic                arb_valid;
+  logic [ GROUP_W-1:0] arb_group;
+  logic                arb_take;
+  logic                repeat_take;
+  logic                take;
+  logic                group_more;
+  logic [CREDIT_W-1:0] credit_r;
+
+  kin_rr_arb2 #(
+      .BLOCKS   (ARB_BLOCKS),
+      .PER_BLOCK(NUM_GROUPS / ARB_BLOCKS)
+  ) u_arb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (group_ready),
+      .i_take (arb_take),
+      .o_valid(arb_valid),
+      .o_index(arb_group)
+  );
+
+  // The block summaries are a cycle old, so after the last group of a block is
+  // taken the arbiter can land on a block that has just emptied and grant
+  // nothing. That cycle goes to the group granted last if it still holds a
+  // second ready chunk, to avoid a bubble when few groups are ready.
+  assign arb_take    = arb_valid && !i_hold && (credit_r != '0);
+  assign repeat_take = !arb_valid && group_more && !i_hold && (credit_r != '0);
+  assign take        = arb_take || repeat_take;
+
+  // ---------------------------------------------------------------------------
+  // Pick the oldest ready chunk of the granted group
+  // ---------------------------------------------------------------------------
+  logic                  grant_valid_r;
+  logic [   GROUP_W-1:0] grant_group_r;
+  logic [GROUP_SIZE-1:0] group_mask;
+  logic [GROUP_SIZE-1:0] group_upper;
+  logic [GROUP_SIZE-1:0] wins;
+  logic                  wins_found;
+  logic [     SUB_W-1:0] wins_index;
+  logic                  mask_found;
+  logic [     SUB_W-1:0] mask_index;
+  logic                  pick_lane;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_valid_r <= 1'b0;
+    end else begin
+      grant_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arb_take) begin
+      grant_group_r <= arb_group;
+    end
+  end
+
+  assign group_mask  = ready_r[grant_group_r*GROUP_SIZE+:GROUP_SIZE];
+  assign group_upper = upper_r[grant_group_r*GROUP_SIZE+:GROUP_SIZE];
+
+  // Sequences of one group in flight span fewer than eight, so bit 3 and the
+  // entry index order them modulo 16.
+  always_comb begin
+    for (int cand = 0; cand < GROUP_SIZE; cand++) begin
+      logic [SUB_W:0] seq_cand;
+      seq_cand   = {group_upper[cand], SUB_W'(cand)};
+      wins[cand] = group_mask[cand];
+      for (int other = 0; other < GROUP_SIZE; other++) begin
+        logic [SUB_W:0] seq_other;
+        logic [SUB_W:0] diff;
+        seq_other = {group_upper[other], SUB_W'(other)};
+        diff      = seq_cand - seq_other;
+        if (other != cand && group_mask[other] && !diff[SUB_W]) begin
+          wins[cand] = 1'b0;
+        end
+      end
+    end
+  end
+
+  kin_ffs #(
+      .N    (GROUP_SIZE),
+      .IDX_W(SUB_W)
+  ) u_wins (
+      .i_vec  (wins),
+      .o_found(wins_found),
+      .o_index(wins_index)
+  );
+
+  kin_ffs #(
+      .N    (GROUP_SIZE),
+      .IDX_W(SUB_W)
+  ) u_any (
+      .i_vec  (group_mask),
+      .o_found(mask_found),
+      .o_index(mask_index)
+  );
+
+  // Two or more ready, so one is left after this pick
+  always_comb begin
+    int unsigned count;
+    count = 0;
+    for (int cand = 0; cand < GROUP_SIZE; cand++) begin
+      count += int'(group_mask[cand]);
+    end
+    group_more = grant_valid_r && (count >= 2);
+  end
+
+  // A grant can be stale by one cycle, so it may find the group empty
+  assign pick_entry = {grant_group_r, wins_found ? wins_index : mask_index};
+  assign pick_valid = grant_valid_r && mask_found &&
+      !(withdraw_valid_r && withdraw_entry_r == pick_entry);
+  assign pick_lane = lane_r[pick_entry];
+
+  // ---------------------------------------------------------------------------
+  // Descriptor read and issue queue
+  // ---------------------------------------------------------------------------
+  logic                                   read_valid_r;
+  logic       [              ENTRY_W-1:0] read_entry_r;
+  logic                                   read_lane_r;
+  logic                                   read_kill;
+  logic                                   push;
+  kin_issue_t                             push_data;
+  logic                                   queue_ready;
+  logic                                   pop;
+  logic       [$clog2(ISSUE_DEPTH+1)-1:0] queue_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_entry_r <= pick_entry;
+    read_lane_r  <= pick_lane;
+  end
+
+  assign read_kill = withdraw_valid_r && withdraw_entry_r == read_entry_r;
+  assign push      = read_valid_r && !read_kill;
+  assign push_data = '{entry: read_entry_r, desc: desc_rdata[read_lane_r]};
+
+  kin_bypass_fifo #(
+      .WIDTH(ISSUE_W),
+      .DEPTH(ISSUE_DEPTH)
+  ) u_issue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push),
+      .o_ready(queue_ready),
+      .i_data (push_data),
+      .o_valid(o_issue_valid),
+      .i_ready(i_issue_ready),
+      .o_data (o_issue),
+      .o_count(queue_count)
+  );
+
+  assign pop = o_issue_valid && i_issue_ready;
+
+  // ---------------------------------------------------------------------------
+  // Issue credits: queue places not yet claimed by a grant in flight
+  // ---------------------------------------------------------------------------
+  logic [CREDIT_W-1:0] credit_nxt;
+
+  always_comb begin
+    credit_nxt = credit_r;
+    if (take) begin
+      credit_nxt = credit_nxt - CREDIT_W'(1);
+    end
+    if (pop) begin
+      credit_nxt = credit_nxt + CREDIT_W'(1);
+    end
+    if (grant_valid_r && !pick_valid) begin
+      credit_nxt = credit_nxt + CREDIT_W'(1);
+    end
+    if (read_valid_r && read_kill) begin
+      credit_nxt = credit_nxt + CREDIT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= CREDIT_W'(ISSUE_DEPTH);
+    end else begin
+      credit_r <= credit_nxt;
+    end
+  end
+
+  assign o_idle = !grant_valid_r && !read_valid_r && !o_issue_valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(credit_r) <= ISSUE_DEPTH);
+
+  a_credit_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(credit_r) + int'(queue_count) + int'(grant_valid_r) + int'(read_valid_r) == ISSUE_DEPTH);
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> queue_ready);
+
+  a_issue_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_issue_valid && !i_issue_ready |=> o_issue_valid && $stable(
+      o_issue
+  ));
+
+  a_pick_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> ready_r[pick_entry]);
+
+  a_wins_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid_r |-> $onehot0(wins));
+
+  a_hold_no_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hold |-> !take);
+
+  a_one_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(arb_take && repeat_take));
+
+  a_cand_lanes_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      &i_cand_valid |-> i_cand[0].entry != i_cand[1].entry);
+
+  // A new candidate never names a chunk still held here
+  for (genvar lane = 0; lane < 2; lane++) begin : g_cand_fresh
+    a_cand_not_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cand_valid_r[lane] |-> !ready_r[cand_r[lane].entry] &&
+        !(pick_valid && pick_entry == cand_r[lane].entry));
+
+    a_cand_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_cand_valid[lane] |-> i_cand[lane].seq[SUB_W-1:0] == i_cand[lane].entry[SUB_W-1:0] &&
+        i_cand[lane].children != '0 && int'(i_cand[lane].children) <= MAX_CHILDREN &&
+        i_cand[lane].beats == count_to_beats(
+        i_cand[lane].count, i_cand[lane].dtype
+    ) && i_cand[lane].result_bank == result_child(
+        i_cand[lane].seq, i_cand[lane].entry[ENTRY_W-1:SUB_W], i_cand[lane].children
+    ));
+  end
+`endif
+
+endmodule
