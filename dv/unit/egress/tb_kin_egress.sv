@@ -1,0 +1,1337 @@
+// =============================================================================
+// tb_kin_egress.sv : replicator and egress port testbench
+// =============================================================================
+
+module tb_kin_egress;
+
+  import kin_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int P = NUM_PORTS;
+  localparam int K = NUM_BANKS;
+  localparam int V = NUM_VCS;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int BANK_FIFO_DEPTH = 4;
+  localparam int BANK_PENDING = 2;
+  localparam int STARTED_AHEAD = 6;
+
+  int                                         random_jobs;
+  int                                         cyc;
+
+  // ===========================================================================
+  // Clock, reset and device
+  // ===========================================================================
+  logic                                       clk;
+  logic                                       rst_n;
+  logic                                       enable;
+
+  logic            [        1:0]              job_valid;
+  logic            [        1:0]              job_ready;
+  kin_job_t        [        1:0]              job;
+  logic            [        1:0]              done_valid;
+  logic            [        1:0][ENTRY_W-1:0] done_entry;
+  logic                                       cancel_valid;
+  logic                                       cancel_group;
+  logic            [ENTRY_W-1:0]              cancel_entry;
+  logic                                       query_valid;
+  logic            [GROUP_W-1:0]              query_group;
+  logic                                       busy;
+  logic                                       ctx_valid;
+  logic            [GROUP_W-1:0]              ctx_group;
+  kin_ctx_t                                   ctx;
+  logic            [      K-1:0][        1:0] rread_valid;
+  logic            [      K-1:0][        1:0] rread_ready;
+  kin_rread_req_t  [      K-1:0][        1:0] rread_req;
+  logic            [      K-1:0][        1:0] rbeat_valid;
+  logic            [      K-1:0][        1:0] rbeat_ready;
+  kin_rread_beat_t [      K-1:0][        1:0] rbeat;
+  logic            [      P-1:0]              tx_tvalid;
+  logic            [      P-1:0]              tx_tready;
+  logic            [      P-1:0][ BEAT_W-1:0] tx_tdata;
+  logic            [      P-1:0][ KEEP_W-1:0] tx_tkeep;
+  logic            [      P-1:0]              tx_tlast;
+  kin_tuser_t      [      P-1:0]              tx_tuser;
+  logic            [      P-1:0][      V-1:0] tx_credit;
+  logic            [      P-1:0]              link_ready;
+  logic            [      P-1:0][      V-1:0] tx_packet;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  kin_egress u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_enable          (enable),
+      .i_job_valid       (job_valid),
+      .o_job_ready       (job_ready),
+      .i_job             (job),
+      .o_job_done_valid  (done_valid),
+      .o_job_done_entry  (done_entry),
+      .i_cancel_valid    (cancel_valid),
+      .i_cancel_group    (cancel_group),
+      .i_cancel_entry    (cancel_entry),
+      .i_busy_query_valid(query_valid),
+      .i_busy_query_group(query_group),
+      .o_busy            (busy),
+      .o_ctx_valid       (ctx_valid),
+      .o_ctx_group       (ctx_group),
+      .i_ctx             (ctx),
+      .o_rread_valid     (rread_valid),
+      .i_rread_ready     (rread_ready),
+      .o_rread_req       (rread_req),
+      .i_rbeat_valid     (rbeat_valid),
+      .o_rbeat_ready     (rbeat_ready),
+      .i_rbeat           (rbeat),
+      .o_tx_tvalid       (tx_tvalid),
+      .i_tx_tready       (tx_tready),
+      .o_tx_tdata        (tx_tdata),
+      .o_tx_tkeep        (tx_tkeep),
+      .o_tx_tlast        (tx_tlast),
+      .o_tx_tuser        (tx_tuser),
+      .i_tx_credit       (tx_credit),
+      .i_link_ready      (link_ready),
+      .o_tx_packet       (tx_packet)
+  );
+
+  // ===========================================================================
+  // Failure and watchdog
+  // ===========================================================================
+  function automatic void fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cyc);
+    $fatal(1, reason);
+  endfunction
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG_CYCLES) begin
+      fail("watchdog expired");
+    end
+  end
+
+  // ===========================================================================
+  // Reference data
+  // ===========================================================================
+  function automatic int elem_bytes(input int dtype);
+    case (dtype)
+      int'(DT_FP32), int'(DT_INT32): return 4;
+      int'(DT_BF16), int'(DT_FP16):  return 2;
+      default:                       return 1;
+    endcase
+  endfunction
+
+  function automatic int beats_of(input int count, input int dtype);
+    return (count * elem_bytes(dtype) + 127) / 128;
+  endfunction
+
+  // Valid bytes of payload beat b
+  function automatic int beat_bytes(input int count, input int dtype, input int b);
+    int total;
+    total = count * elem_bytes(dtype);
+    return (b < beats_of(count, dtype) - 1) ? 128 : total - 128 * b;
+  endfunction
+
+  function automatic logic [31:0] mix(input logic [31:0] value);
+    logic [31:0] h;
+    h = value ^ (value >> 16);
+    h = h * 32'h7feb352d;
+    h = h ^ (h >> 15);
+    h = h * 32'h846ca68b;
+    return h ^ (h >> 16);
+  endfunction
+
+  // Bank contents, including bytes past the count, which the engine must zero
+  function automatic logic [BEAT_W-1:0] bank_data(input int entry, input int seq, input int b);
+    logic [BEAT_W-1:0] data;
+    for (int word = 0; word < BEAT_W / 32; word++) begin
+      data[32*word+:32] =
+          mix(32'(entry) * 32'h9E3779B1 ^ mix(32'(seq) << 8 ^ 32'(b) << 24 ^ 32'(word)));
+    end
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Group contexts and the lookup model
+  // ===========================================================================
+  kin_ctx_t ctx_table   [int];
+  logic     gct_valid_r;
+  int       gct_group_r;
+
+  function automatic kin_ctx_t make_ctx(input int children, input bit root);
+    kin_ctx_t value;
+    value = '0;
+    for (int c = 0; c < MAX_CHILDREN; c++) begin
+      value.child_port[c] = EXT_PORT_W'($urandom);
+    end
+    value.children     = NCHILD_W'(children);
+    value.root         = root;
+    value.parent_child = CHILD_W'($urandom);
+    value.parent_port  = EXT_PORT_W'($urandom);
+    value.timeout      = TIMEOUT_W'($urandom);
+    value.epoch        = EPOCH_W'($urandom);
+    value.state        = GS_ACTIVE;
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    gct_valid_r <= ctx_valid;
+    gct_group_r <= int'(ctx_group);
+    if (ctx_valid && !ctx_table.exists(int'(ctx_group))) begin
+      fail($sformatf("context lookup of unknown group %0d", ctx_group));
+    end
+    if (gct_valid_r) begin
+      ctx <= ctx_table[gct_group_r];
+    end else begin
+      ctx <= '1;
+    end
+  end
+
+  // ===========================================================================
+  // Jobs and expected packets
+  // ===========================================================================
+  typedef struct {
+    kin_job_t job;
+    int       lane;
+    int       group;
+    bit       optional;
+    int       total;
+    int       received;
+    int       skipped;
+    int       dones;
+    int       accept_cycle;
+    int       done_cycle;
+    int       wire_cycle;
+    int       wire_beats;
+    int       per_port[P];
+    int       lost_port;
+    int       last_wire;
+  } job_rec_t;
+
+  typedef struct {
+    int id;
+    int kind;
+    int child;
+    int ext;
+  } exp_pkt_t;
+
+  typedef struct {
+    int seq;
+    int beats;
+    int written;
+  } result_t;
+
+  job_rec_t jobs       [int];
+  int       job_count;
+  exp_pkt_t expected   [P]   [V] [$];
+  kin_job_t pending    [2]   [$];
+  int       outstanding[2]   [$];
+  result_t  results    [int];
+  int       writing    [$];
+
+  task automatic add_result(input int entry, input int seq, input int beats, input int written);
+    results[entry] = '{seq: seq, beats: beats, written: written};
+    if (written < beats) begin
+      writing.push_back(entry);
+    end
+  endtask
+
+  // Result of the job in its bank, then the job itself
+  task automatic queue_job(input int lane, input kin_job_e kind, input int group, input int seq,
+                           input int count, input int dtype, input int child, input int bank,
+                           input int written);
+    kin_job_t value;
+    int entry;
+    entry        = group * 8 + (seq % 8);
+    value.kind   = kind;
+    value.entry  = ENTRY_W'(entry);
+    value.seq    = SEQ_W'(seq);
+    value.epoch  = EPOCH_W'($urandom);
+    value.count  = COUNT_W'(count);
+    value.beats  = BEATS_W'(beats_of(count, dtype));
+    value.opcode = kin_op_e'($urandom_range(0, 2));
+    value.dtype  = kin_dtype_e'(dtype);
+    value.child  = CHILD_W'(child);
+    value.bank   = BANK_W'(bank);
+    if (kind != JOB_ACK_UP) begin
+      add_result(entry, seq, beats_of(count, dtype), written);
+    end
+    pending[lane].push_back(value);
+  endtask
+
+  function automatic void expect_packets(input int id);
+    kin_ctx_t c;
+    kin_job_t j;
+    j = jobs[id].job;
+    c = ctx_table[jobs[id].group];
+    case (j.kind)
+      JOB_MULTICAST: begin
+        for (int child = 0; child < int'(c.children); child++) begin
+          expected[child%P][1].push_back('{id, int'(KIND_RESULT), child, int'(c.child_port[child])
+                                         });
+          jobs[id].total++;
+          jobs[id].per_port[child%P]++;
+        end
+      end
+      JOB_REPLAY: begin
+        expected[int'(j.child)%P][1].push_back('{id, int'(KIND_RESULT), int'(j.child),
+                                               int'(c.child_port[j.child])});
+        jobs[id].total++;
+        jobs[id].per_port[int'(j.child)%P]++;
+      end
+      default: begin
+        expected[int'(j.seq)%P][0].push_back(
+            '{id, (j.kind == JOB_ACK_UP) ? int'(KIND_ACK) : int'(KIND_CONTRIB),
+            int'(c.parent_child), int'(c.parent_port)});
+        jobs[id].total++;
+        jobs[id].per_port[int'(j.seq)%P]++;
+      end
+    endcase
+  endfunction
+
+  function automatic bit job_matches(input kin_job_t j, input bit by_group, input int entry);
+    return by_group ? (int'(j.entry) / 8 == entry / 8) : (int'(j.entry) == entry);
+  endfunction
+
+  // Job drivers, cancels and done events
+  int cancel_q_group[$];
+  int cancel_q_entry[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid    <= '0;
+      cancel_valid <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (job_valid[lane] && job_ready[lane]) begin
+          job_rec_t rec;
+          rec = '{
+              job: job[lane],
+              lane: lane,
+              group: int'(job[lane].entry) / 8,
+              optional: 0,
+              total: 0,
+              received: 0,
+              skipped: 0,
+              dones: 0,
+              accept_cycle: cyc,
+              done_cycle: -1,
+              wire_cycle: -1,
+              wire_beats: 0,
+              per_port: '{default: 0},
+              lost_port: -1,
+              last_wire: -1
+          };
+          jobs[job_count] = rec;
+          expect_packets(job_count);
+          outstanding[lane].push_back(job_count);
+          job_count++;
+          void'(pending[lane].pop_front());
+        end
+      end
+
+      // Jobs accepted at this edge are also cancelled by the cancel sampled here
+      if (cancel_valid) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          for (int index = 0; index < outstanding[lane].size(); index++) begin
+            int id;
+            id = outstanding[lane][index];
+            if (job_matches(jobs[id].job, cancel_group, int'(cancel_entry))) begin
+              jobs[id].optional = 1;
+            end
+          end
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        if (done_valid[lane]) begin
+          int found;
+          found = -1;
+          for (int index = 0; index < outstanding[lane].size(); index++) begin
+            if (found < 0 && int'(jobs[outstanding[lane][index]].job.entry) == int'(done_entry[lane])) begin
+              found = index;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("job done on lane %0d for entry %0d with no job", lane, done_entry[lane]
+                 ));
+          end
+          jobs[outstanding[lane][found]].dones++;
+          jobs[outstanding[lane][found]].done_cycle = cyc;
+          outstanding[lane].delete(found);
+        end
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        job_valid[lane] <= (pending[lane].size() != 0);
+        if (pending[lane].size() != 0) begin
+          job[lane] <= pending[lane][0];
+        end
+      end
+
+      if (cancel_q_entry.size() != 0) begin
+        cancel_valid <= 1'b1;
+        cancel_group <= cancel_q_group.pop_front() != 0;
+        cancel_entry <= ENTRY_W'(cancel_q_entry.pop_front());
+      end else begin
+        cancel_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bank model: result reads per bank and lane
+  // ===========================================================================
+  typedef struct {
+    int entry;
+    int beats;
+    int start;
+    int next;
+  } read_t;
+
+  typedef struct {
+    int                beat;
+    bit                last;
+    logic [BEAT_W-1:0] data;
+  } rbeat_t;
+
+  read_t  reads          [K][2][$];
+  rbeat_t bank_out       [K][2][$];
+  int     bank_stall_pct;
+  int     bank_latency;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rread_ready <= '0;
+      rbeat_valid <= '0;
+    end else begin
+      // Results being written, a beat now and then
+      foreach (writing[index]) begin
+        int entry;
+        entry = writing[index];
+        if (results[entry].written < results[entry].beats && $urandom_range(0, 2) == 0) begin
+          results[entry].written++;
+        end
+      end
+      writing = writing.find(entry) with (results[entry].written < results[entry].beats);
+
+      for (int bank = 0; bank < K; bank++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (rread_valid[bank][lane] && rread_ready[bank][lane]) begin
+            kin_rread_req_t req;
+            req = rread_req[bank][lane];
+            if (req.lane != 1'(lane)) begin
+              fail("result read on the wrong lane port");
+            end
+            if (!results.exists(int'(req.entry))) begin
+              fail($sformatf("result read of entry %0d with no result", req.entry));
+            end
+            if (int'(req.beats) != results[int'(req.entry)].beats) begin
+              fail($sformatf(
+                   "result read of entry %0d for %0d beats, result has %0d",
+                   req.entry,
+                   req.beats,
+                   results[int'(req.entry)].beats
+                   ));
+            end
+            reads[bank][lane].push_back('{int'(req.entry), int'(req.beats), cyc + bank_latency, 0});
+          end
+
+          if (rbeat_valid[bank][lane] && rbeat_ready[bank][lane]) begin
+            void'(bank_out[bank][lane].pop_front());
+          end
+
+          // One beat per cycle, never past the written count
+          if (reads[bank][lane].size() != 0 && bank_out[bank][lane].size() < BANK_FIFO_DEPTH &&
+              cyc >= reads[bank][lane][0].start && $urandom_range(
+                  0, 99
+              ) >= bank_stall_pct) begin
+            int entry;
+            int b;
+            entry = reads[bank][lane][0].entry;
+            b     = reads[bank][lane][0].next;
+            if (b < results[entry].written) begin
+              bank_out[bank][lane].push_back('{b, b == reads[bank][lane][0].beats - 1,
+                                             bank_data(entry, results[entry].seq, b)});
+              reads[bank][lane][0].next++;
+              if (reads[bank][lane][0].next == reads[bank][lane][0].beats) begin
+                void'(reads[bank][lane].pop_front());
+              end
+            end
+          end
+
+          rread_ready[bank][lane] <= (reads[bank][lane].size() < BANK_PENDING) && ($urandom_range(
+              0, 99
+          ) >= bank_stall_pct);
+          rbeat_valid[bank][lane] <= (bank_out[bank][lane].size() != 0);
+          if (bank_out[bank][lane].size() != 0) begin
+            rbeat[bank][lane].lane <= 1'(lane);
+            rbeat[bank][lane].beat <= BEAT_IDX_W'(bank_out[bank][lane][0].beat);
+            rbeat[bank][lane].last <= bank_out[bank][lane][0].last;
+            rbeat[bank][lane].data <= bank_out[bank][lane][0].data;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Switch core model: credits, tready and packet checks per port
+  // ===========================================================================
+  int                             allot        [P] [V];
+  bit                             hold         [P] [V];
+  int                             credit_delay;
+  int                             stretch_pct;
+  int                             tready_pct;
+  int                             credit_seen  [P] [V];
+  int                             received     [P] [V];
+  int                             initial_left [P] [V];
+  int                             stretch_end  [P] [V];
+  int                             returns      [P] [V] [$];
+  int                             sent_beats   [P];
+  int                             first_beat   [P];
+  int                             last_beat    [P];
+  int                             packets_seen [P] [V];
+  int                             packet_count [P] [V];
+  int                             measure_from;
+
+  // Packet in progress per port and VC
+  bit                             in_packet    [P] [V];
+  int                             packet_id    [P] [V];
+  int                             packet_beat  [P] [V];
+
+  logic       [P-1:0]             prev_stall;
+  logic       [P-1:0][BEAT_W-1:0] prev_data;
+  logic       [P-1:0]             prev_last;
+  kin_tuser_t [P-1:0]             prev_user;
+
+  int                             lossy_port;
+  int                             lossy_from;
+
+  function automatic bit may_skip(input int port, input int id);
+    return jobs[id].optional || (port == lossy_port && id >= lossy_from);
+  endfunction
+
+  function automatic bit header_is(input exp_pkt_t pkt, input logic [BEAT_W-1:0] data);
+    kin_job_t j;
+    j = jobs[pkt.id].job;
+    return data[9:8] == 2'(pkt.kind) && data[25:16] == 10'(jobs[pkt.id].group) &&
+        data[55:40] == j.seq && data[60:56] == 5'(pkt.child);
+  endfunction
+
+  task automatic check_header(input int port, input int vc, input exp_pkt_t pkt,
+                              input logic [BEAT_W-1:0] data, input logic [KEEP_W-1:0] keep,
+                              input logic last, input kin_tuser_t user);
+    kin_job_t j;
+    logic [127:0] known;
+    j = jobs[pkt.id].job;
+    known = '0;
+    known[7:0] = '1;
+    known[15:8] = 8'b0111_1111;
+    known[25:16] = '1;
+    known[39:32] = '1;
+    known[60:40] = '1;
+    known[76:64] = '1;
+    if (data[7:0] != 8'hA1) fail($sformatf("port %0d: magic %h", port, data[7:0]));
+    if (data[9:8] != 2'(pkt.kind)) fail($sformatf("port %0d: kind %0d", port, data[9:8]));
+    if (data[11:10] != 2'(j.opcode)) fail($sformatf("port %0d: opcode", port));
+    if (data[14:12] != 3'(j.dtype)) fail($sformatf("port %0d: dtype", port));
+    if (int'(data[25:16]) != jobs[pkt.id].group) fail($sformatf("port %0d: group", port));
+    if (data[39:32] != j.epoch) fail($sformatf("port %0d: epoch", port));
+    if (data[55:40] != j.seq) fail($sformatf("port %0d: seq", port));
+    if (int'(data[60:56]) != pkt.child) begin
+      fail($sformatf("port %0d: child %0d, expected %0d", port, data[60:56], pkt.child));
+    end
+    if (data[76:64] != j.count) fail($sformatf("port %0d: count", port));
+    if ((data[127:0] & ~known) != '0) fail($sformatf("port %0d: reserved header bits set", port));
+    if (data[BEAT_W-1:128] != '0) fail($sformatf("port %0d: header bits above 127 set", port));
+    if (keep != '1) fail($sformatf("port %0d: header tkeep not all ones", port));
+    if (last != (pkt.kind == int'(KIND_ACK)))
+      fail($sformatf("port %0d: header tlast %0b", port, last));
+    if (int'(user.ext_port) != pkt.ext) fail($sformatf("port %0d: ext port", port));
+    if (int'(user.vc) != vc || user.poison) fail($sformatf("port %0d: tuser", port));
+  endtask
+
+  task automatic check_payload(input int port, input int vc, input exp_pkt_t pkt, input int b,
+                               input logic [BEAT_W-1:0] data, input logic [KEEP_W-1:0] keep,
+                               input logic last, input kin_tuser_t user);
+    kin_job_t j;
+    int bytes;
+    logic [BEAT_W-1:0] want;
+    logic [KEEP_W-1:0] want_keep;
+    j = jobs[pkt.id].job;
+    bytes = beat_bytes(int'(j.count), int'(j.dtype), b);
+    want = bank_data(int'(j.entry), int'(j.seq), b);
+    want_keep = '0;
+    for (int lane_byte = 0; lane_byte < KEEP_W; lane_byte++) begin
+      if (lane_byte < bytes) begin
+        want_keep[lane_byte] = 1'b1;
+      end else begin
+        want[8*lane_byte+:8] = '0;
+      end
+    end
+    if (data != want) fail($sformatf("port %0d vc %0d: payload beat %0d data", port, vc, b));
+    if (keep != want_keep) fail($sformatf("port %0d vc %0d: payload beat %0d tkeep", port, vc, b));
+    if (last != (b == int'(j.beats) - 1)) fail($sformatf("port %0d: tlast on beat %0d", port, b));
+    if (int'(user.ext_port) != pkt.ext) fail($sformatf("port %0d: payload ext port", port));
+    if (int'(user.vc) != vc || user.poison) fail($sformatf("port %0d: payload tuser", port));
+  endtask
+
+  always @(posedge clk) begin
+    for (int port = 0; port < P; port++) begin
+      // Bus held while not taken
+      if (prev_stall[port] && link_ready[port] && enable) begin
+        if (!tx_tvalid[port] || tx_tdata[port] != prev_data[port] || tx_tlast[port] != prev_last[port] ||
+            tx_tuser[port] != prev_user[port]) begin
+          fail($sformatf("port %0d: beat changed while tready was low", port));
+        end
+      end
+      prev_stall[port] <= tx_tvalid[port] && !tx_tready[port];
+      prev_data[port]  <= tx_tdata[port];
+      prev_last[port]  <= tx_tlast[port];
+      prev_user[port]  <= tx_tuser[port];
+
+      if (tx_tvalid[port] && !(link_ready[port] && enable)) begin
+        fail($sformatf("port %0d: tvalid while link-ready or enable is low", port));
+      end
+
+      // The core abandons an unfinished packet when the link goes down
+      if (!link_ready[port]) begin
+        for (int vc = 0; vc < V; vc++) begin
+          if (in_packet[port][vc]) begin
+            void'(expected[port][vc].pop_front());
+            in_packet[port][vc] = 0;
+          end
+        end
+      end
+
+      if (tx_tvalid[port] && tx_tready[port]) begin
+        int vc;
+        vc = int'(tx_tuser[port].vc);
+        // Credits pulsed before this cycle are all the port may use
+        received[port][vc]++;
+        if (received[port][vc] > credit_seen[port][vc]) begin
+          fail($sformatf(
+               "port %0d vc %0d: beat %0d sent with %0d credits",
+               port,
+               vc,
+               received[port][vc],
+               credit_seen[port][vc]
+               ));
+        end
+        returns[port][vc].push_back(cyc + $urandom_range(1, credit_delay));
+
+        if (!in_packet[port][vc]) begin
+          // Skip packets of cancelled jobs that never ran
+          while (expected[port][vc].size() != 0 && may_skip(
+              port, expected[port][vc][0].id
+          ) && !header_is(
+              expected[port][vc][0], tx_tdata[port]
+          )) begin
+            jobs[expected[port][vc][0].id].skipped++;
+            void'(expected[port][vc].pop_front());
+          end
+          if (expected[port][vc].size() == 0) begin
+            fail($sformatf("port %0d vc %0d: packet with no expectation", port, vc));
+          end
+          check_header(port, vc, expected[port][vc][0], tx_tdata[port], tx_tkeep[port],
+                       tx_tlast[port], tx_tuser[port]);
+          packet_id[port][vc] = expected[port][vc][0].id;
+          if (packet_id[port][vc] >= measure_from) begin
+            if (first_beat[port] < 0) first_beat[port] = cyc;
+            last_beat[port] = cyc;
+            sent_beats[port]++;
+          end
+          if (jobs[packet_id[port][vc]].wire_cycle < 0) begin
+            jobs[packet_id[port][vc]].wire_cycle = cyc;
+          end
+          jobs[packet_id[port][vc]].wire_beats++;
+          jobs[packet_id[port][vc]].last_wire = cyc;
+          if (tx_tlast[port]) begin
+            jobs[packet_id[port][vc]].received++;
+            packets_seen[port][vc]++;
+            void'(expected[port][vc].pop_front());
+          end else begin
+            in_packet[port][vc]   = 1;
+            packet_beat[port][vc] = 0;
+          end
+        end else begin
+          check_payload(port, vc, expected[port][vc][0], packet_beat[port][vc], tx_tdata[port],
+                        tx_tkeep[port], tx_tlast[port], tx_tuser[port]);
+          jobs[packet_id[port][vc]].wire_beats++;
+          jobs[packet_id[port][vc]].last_wire = cyc;
+          if (packet_id[port][vc] >= measure_from) begin
+            last_beat[port] = cyc;
+            sent_beats[port]++;
+          end
+          packet_beat[port][vc]++;
+          if (tx_tlast[port]) begin
+            in_packet[port][vc] = 0;
+            jobs[packet_id[port][vc]].received++;
+            packets_seen[port][vc]++;
+            void'(expected[port][vc].pop_front());
+          end
+        end
+      end
+
+      for (int vc = 0; vc < V; vc++) begin
+        if (tx_packet[port][vc]) packet_count[port][vc]++;
+        if (!link_ready[port]) begin
+          credit_seen[port][vc] = 0;
+          received[port][vc]    = 0;
+        end else if (tx_credit[port][vc]) begin
+          credit_seen[port][vc]++;
+        end
+      end
+    end
+  end
+
+  // Credits: full allotment once the link is up, then one back per beat
+  always @(posedge clk) begin
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        if (!link_ready[port]) begin
+          initial_left[port][vc] = allot[port][vc];
+          returns[port][vc].delete();
+          tx_credit[port][vc] <= 1'b0;
+        end else begin
+          logic pulse;
+          pulse = 1'b0;
+          if (stretch_pct != 0 && $urandom_range(0, 999) < stretch_pct) begin
+            stretch_end[port][vc] = cyc + $urandom_range(30, 300);
+          end
+          if (!hold[port][vc] && cyc >= stretch_end[port][vc]) begin
+            if (initial_left[port][vc] != 0) begin
+              pulse = 1'b1;
+              initial_left[port][vc]--;
+            end else if (returns[port][vc].size() != 0 && returns[port][vc][0] <= cyc) begin
+              pulse = 1'b1;
+              void'(returns[port][vc].pop_front());
+            end
+          end
+          tx_credit[port][vc] <= pulse;
+        end
+      end
+      tx_tready[port] <= ($urandom_range(0, 99) < tready_pct);
+    end
+  end
+
+  // ===========================================================================
+  // Busy queries
+  // ===========================================================================
+  bit query_pending;
+  int query_cycle;
+  int query_expect;  // 1 busy, 0 idle, -1 either
+  int queries_busy;
+  int queries_idle;
+
+  // Busy must be set for a job seen on the wire and not yet done, and clear
+  // when no job of the group can be running.
+  function automatic int busy_expectation(input int group, input int at);
+    bit must;
+    bit may;
+    must = 0;
+    may  = 0;
+    foreach (jobs[id]) begin
+      if (jobs[id].group == group && jobs[id].accept_cycle < at &&
+          (jobs[id].done_cycle < 0 || jobs[id].done_cycle > at)) begin
+        may = 1;
+        if (jobs[id].wire_cycle >= 0 && jobs[id].wire_cycle <= at) must = 1;
+      end
+    end
+    return must ? 1 : may ? -1 : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (query_pending && !query_valid) begin
+      int want;
+      want = busy_expectation(int'(query_group), query_cycle);
+      if (want == 1 && !busy) fail($sformatf("busy clear for running group %0d", query_group));
+      if (want == 0 && busy) fail($sformatf("busy set for idle group %0d", query_group));
+      if (busy) queries_busy++;
+      else queries_idle++;
+      query_pending <= 0;
+    end
+    if (query_valid) begin
+      query_pending <= 1;
+      query_cycle   <= cyc;
+      query_valid   <= 1'b0;
+    end
+  end
+
+  task automatic ask_busy(input int group, input int want);
+    @(negedge clk);
+    query_valid = 1'b1;
+    query_group = GROUP_W'(group);
+    @(posedge clk);
+    @(negedge clk);
+    if (want >= 0 && busy != want[0]) begin
+      fail($sformatf("busy for group %0d is %0b, expected %0d", group, busy, want));
+    end
+  endtask
+
+  // ===========================================================================
+  // Test steps
+  // ===========================================================================
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  function automatic bit all_idle();
+    bit idle;
+    idle = (pending[0].size() == 0) && (pending[1].size() == 0) && (outstanding[0].size() == 0) &&
+        (outstanding[1].size() == 0);
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        for (int index = 0; index < expected[port][vc].size(); index++) begin
+          job_rec_t rec;
+          rec = jobs[expected[port][vc][index].id];
+          if (port == lossy_port && expected[port][vc][index].id >= lossy_from) continue;
+          if (!rec.optional || rec.received != 0) idle = 0;
+        end
+        if (in_packet[port][vc]) idle = 0;
+      end
+    end
+    return idle;
+  endfunction
+
+  // Jobs done can still have beats in the port FIFOs, so the ports must also
+  // stay quiet with credits flowing before leftover expectations are dropped.
+  task automatic drain();
+    int saved;
+    int quiet;
+    while (!all_idle()) @(posedge clk);
+    saved = stretch_pct;
+    stretch_pct = 0;
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        stretch_end[port][vc] = 0;
+      end
+    end
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      quiet = (tx_tvalid != '0) ? 0 : quiet + 1;
+    end
+    stretch_pct = saved;
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        for (int index = 0; index < expected[port][vc].size(); index++) begin
+          jobs[expected[port][vc][index].id].skipped++;
+        end
+        expected[port][vc].delete();
+      end
+    end
+  endtask
+
+  function automatic void check_jobs(input string step);
+    foreach (jobs[id]) begin
+      if (jobs[id].dones != 1) begin
+        fail($sformatf("%s: job %0d has %0d done events", step, id, jobs[id].dones));
+      end
+      if (jobs[id].lost_port >= 0) begin
+        if (jobs[id].received < jobs[id].total - jobs[id].per_port[jobs[id].lost_port]) begin
+          fail($sformatf(
+               "%s: job %0d sent %0d of %0d packets off the dropped link",
+               step,
+               id,
+               jobs[id].received,
+               jobs[id].total
+               ));
+        end
+      end else if (!jobs[id].optional && jobs[id].received != jobs[id].total) begin
+        fail($sformatf(
+             "%s: job %0d sent %0d of %0d packets", step, id, jobs[id].received, jobs[id].total));
+      end
+      if (jobs[id].optional && jobs[id].received != 0 && jobs[id].received != jobs[id].total) begin
+        fail($sformatf(
+             "%s: cancelled job %0d sent %0d of %0d packets",
+             step,
+             id,
+             jobs[id].received,
+             jobs[id].total
+             ));
+      end
+    end
+  endfunction
+
+  task automatic set_core(input int allotment, input int delay, input int ready, input int stretch);
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        allot[port][vc] = allotment;
+      end
+    end
+    credit_delay = delay;
+    tready_pct   = ready;
+    stretch_pct  = stretch;
+  endtask
+
+  // Links drop and rise so that the new allotment is returned
+  task automatic relink();
+    @(negedge clk);
+    link_ready = '0;
+    wait_cycles(3);
+    @(negedge clk);
+    link_ready = '1;
+    wait_cycles(3);
+  endtask
+
+  int next_seq;
+
+  function automatic int random_count(input int dtype, input int max_beats);
+    int max_count;
+    max_count = max_beats * 128 / elem_bytes(dtype);
+    return $urandom_range(1, max_count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Multicast to 1..32 children
+  // ---------------------------------------------------------------------------
+  task automatic step_multicast();
+    int sizes[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 16, 17, 24, 25, 31, 32};
+    foreach (sizes[index]) begin
+      int group;
+      int dtype;
+      group = 10 + index;
+      ctx_table[group] = make_ctx(sizes[index], 1);
+      dtype = $urandom_range(0, 5);
+      queue_job(1, JOB_MULTICAST, group, next_seq, random_count(dtype, 32), dtype, 0,
+                $urandom_range(0, K - 1), $urandom_range(0, 3));
+      next_seq++;
+    end
+    drain();
+    check_jobs("multicast");
+    for (int index = 0; index < 16; index++) begin
+      if (jobs[job_count-16+index].received != int'(ctx_table[10+index].children)) begin
+        fail("multicast copies");
+      end
+    end
+    $display("step multicast: 16 jobs to 1..32 children, %0d packets", count_received());
+    begin
+      int fastest;
+      fastest = WATCHDOG_CYCLES;
+      foreach (jobs[id]) begin
+        if (jobs[id].wire_cycle - jobs[id].accept_cycle < fastest) begin
+          fastest = jobs[id].wire_cycle - jobs[id].accept_cycle;
+        end
+      end
+      $display("measured: %0d cycles at best from job accepted to its first header on the bus",
+               fastest);
+    end
+  endtask
+
+  function automatic int count_received();
+    int total;
+    total = 0;
+    foreach (jobs[id]) total += jobs[id].received;
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Partial up, resend, ack up and replay at a non-root
+  // ---------------------------------------------------------------------------
+  task automatic step_parent_jobs();
+    int group;
+    int dtype;
+    int count;
+    group = 40;
+    ctx_table[group] = make_ctx(20, 0);
+    for (int round = 0; round < 8; round++) begin
+      dtype = $urandom_range(0, 5);
+      count = random_count(dtype, 32);
+      queue_job(0, JOB_UP, group, next_seq, count, dtype, 0, round % K, 1);
+      queue_job(0, JOB_RESEND, group, next_seq, count, dtype, 0, round % K, beats_of(count, dtype));
+      queue_job(0, JOB_ACK_UP, group, next_seq, count, dtype, 0, 0, 0);
+      queue_job(1, JOB_REPLAY, group, next_seq, count, dtype, $urandom_range(0, 19), round % K,
+                beats_of(count, dtype));
+      next_seq++;
+    end
+    drain();
+    check_jobs("parent jobs");
+    $display("step parent jobs: up, resend, ack up and replay on 8 sequences");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // A result on VC 1 passes a partial stalled on VC 0
+  // ---------------------------------------------------------------------------
+  task automatic step_vc_pass();
+    int group_up;
+    int group_down;
+    int up_id;
+    int seq;
+    group_up = 41;
+    group_down = 42;
+    ctx_table[group_up] = make_ctx(3, 0);
+    ctx_table[group_down] = make_ctx(8, 1);
+    seq = next_seq + (8 - next_seq % 8) + 3;
+    next_seq = seq + 1;
+    hold[3][0] = 1;
+    relink();
+    up_id = job_count;
+    queue_job(0, JOB_UP, group_up, seq, 32 * 32, int'(DT_FP32), 0, 2, 32);
+    wait_cycles(40);
+    queue_job(1, JOB_MULTICAST, group_down, next_seq, 8 * 32, int'(DT_FP32), 0, 5, 8);
+    next_seq++;
+    while (jobs.size() < up_id + 2 || jobs[up_id+1].received != 8) @(posedge clk);
+    if (jobs[up_id].wire_beats != 0) fail("partial sent with no credit");
+    if (jobs[up_id].dones != 0) fail("stalled partial reported done");
+    hold[3][0] = 0;
+    drain();
+    check_jobs("vc pass");
+    $display("step vc pass: result sent on port 3 VC 1 while VC 0 had no credit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Both VCs share one port beat by beat
+  // ---------------------------------------------------------------------------
+  task automatic step_vc_share();
+    int up_id;
+    int gap;
+    ctx_table[43] = make_ctx(3, 0);
+    ctx_table[44] = make_ctx(6, 1);
+    set_core(16, 2, 100, 0);
+    bank_stall_pct = 0;
+    relink();
+    up_id = job_count;
+    queue_job(0, JOB_UP, 43, 8 * 40 + 5, 32 * 32, int'(DT_FP32), 0, 1, 32);
+    queue_job(1, JOB_MULTICAST, 44, 8 * 40 + 6, 32 * 32, int'(DT_FP32), 0, 6, 32);
+    drain();
+    check_jobs("vc share");
+    gap = jobs[up_id].last_wire - jobs[up_id+1].last_wire;
+    if (gap < -8 || gap > 8) begin
+      fail($sformatf("vc share: the VCs of port 5 finished %0d cycles apart", gap));
+    end
+    $display("step vc share: both VCs of port 5 finished within %0d cycles",
+             (gap < 0) ? -gap : gap);
+    set_core(4, 6, 80, 0);
+    bank_stall_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cancel of queued jobs and busy queries
+  // ---------------------------------------------------------------------------
+  task automatic step_cancel_busy();
+    int first;
+    int groups [12] = '{100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 109};
+    bit removed[12] = '{0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 0, 1};
+    first = job_count;
+    hold[0][1] = 1;
+    relink();
+    foreach (groups[index]) begin
+      ctx_table[groups[index]] = make_ctx(1, 1);
+    end
+    // Job 0 is long, so it is still reading when the lane stalls
+    for (int index = 0; index < 12; index++) begin
+      queue_job(1, JOB_MULTICAST, groups[index], 8 * index + 1, (index == 0) ? 4096 : 256,
+                int'(DT_E4M3), 0, index % K, (index == 0) ? 32 : 2);
+    end
+    wait_cycles(80);
+    if (job_count != first + 12) fail("cancel step: jobs not accepted");
+    ask_busy(100, 1);
+    ask_busy(100 + STARTED_AHEAD - 1, 1);
+    ask_busy(100 + STARTED_AHEAD, 0);
+    ask_busy(200, 0);
+    // Started job 1 runs, queued jobs 7, 9 and 11 are removed, 6, 8 and 10 stay
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(101 * 8 + 1);
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(107 * 8 + 1);
+    cancel_q_group.push_back(1);
+    cancel_q_entry.push_back(109 * 8);
+    wait_cycles(20);
+    foreach (groups[index]) begin
+      if (removed[index] && jobs[first+index].dones != 1) begin
+        fail($sformatf("cancelled job %0d not done", index));
+      end
+      if (!removed[index] && jobs[first+index].dones != 0) begin
+        fail($sformatf("job %0d done while the port had no credit", index));
+      end
+    end
+    ask_busy(100, 1);
+    ask_busy(109, 0);
+    hold[0][1] = 0;
+    drain();
+    check_jobs("cancel");
+    foreach (groups[index]) begin
+      if (removed[index] != (jobs[first+index].received == 0)) begin
+        fail($sformatf("cancel step: job %0d sent %0d packets", index, jobs[first+index].received));
+      end
+    end
+    ask_busy(100, 0);
+    ask_busy(101, 0);
+    $display("step cancel and busy: 3 queued jobs removed, started jobs finished");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Back-to-back multicast rounds with credits flowing
+  // ---------------------------------------------------------------------------
+  task automatic step_throughput(input int beats_low, input int beats_high);
+    int group;
+    int total_beats;
+    int jobs_here;
+    for (group = 50; group < 53; group++) begin
+      ctx_table[group] = make_ctx(8, 1);
+    end
+    set_core(16, 2, 100, 0);
+    bank_stall_pct = 0;
+    relink();
+    for (int port = 0; port < P; port++) begin
+      sent_beats[port] = 0;
+      first_beat[port] = -1;
+    end
+    // The first job waits for its read, the rest must follow without a gap
+    total_beats = 0;
+    jobs_here = 24;
+    measure_from = job_count + 1;
+    for (int index = 0; index < jobs_here; index++) begin
+      int beats;
+      beats = $urandom_range(beats_low, beats_high);
+      queue_job(1, JOB_MULTICAST, 50 + index / 8, next_seq, beats * 32, int'(DT_FP32), 0, index % K,
+                beats);
+      next_seq++;
+      if (index != 0) total_beats += beats + 1;
+    end
+    drain();
+    check_jobs("throughput");
+    for (int port = 0; port < P; port++) begin
+      int span;
+      span = last_beat[port] - first_beat[port] + 1;
+      $display("measured: port %0d sent %0d beats of %0d jobs (%0d to %0d beats) in %0d cycles",
+               port, sent_beats[port], jobs_here - 1, beats_low, beats_high, span);
+      if (sent_beats[port] != total_beats) fail("throughput: beat count");
+      if (span != total_beats) begin
+        fail($sformatf("throughput: port %0d took %0d cycles for %0d beats", port, span, total_beats
+             ));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random jobs on both lanes with cancels and busy queries
+  // ---------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
+  // Link of one port dropped and enable cleared in mid-traffic
+  // ---------------------------------------------------------------------------
+  task automatic step_link();
+    int lost;
+    for (int group = 60; group < 64; group++) begin
+      ctx_table[group] = make_ctx($urandom_range(1, 16), group != 60);
+    end
+    set_core(6, 8, 80, 0);
+    bank_stall_pct = 10;
+    relink();
+    lossy_port = 2;
+    lossy_from = job_count;
+    for (int index = 0; index < 60; index++) begin
+      int group;
+      int seq;
+      int dtype;
+      int kind;
+      while (pending[0].size() + pending[1].size() > 6) @(posedge clk);
+      do begin
+        group = $urandom_range(60, 63);
+        seq   = $urandom_range(0, 65535);
+      end while (entry_in_use(
+          group * 8 + seq % 8
+      ));
+      dtype = $urandom_range(0, 5);
+      kind  = (group == 60) ? $urandom_range(1, 4) : int'(JOB_MULTICAST);
+      if (kind == int'(JOB_REPLAY)) kind = int'(JOB_UP);
+      queue_job((kind == int'(JOB_MULTICAST)) ? 1 : 0, kin_job_e'(kind), group, seq, random_count(
+                dtype, $urandom_range(1, 32)), dtype, 0, $urandom_range(0, K - 1), 1);
+      wait_cycles($urandom_range(0, 12));
+      if (index == 20) begin
+        @(negedge clk);
+        link_ready[2] = 1'b0;
+      end
+      if (index == 26) begin
+        @(negedge clk);
+        link_ready[2] = 1'b1;
+      end
+      if (index == 40) begin
+        @(negedge clk);
+        enable = 1'b0;
+        wait_cycles(30);
+        @(negedge clk);
+        enable = 1'b1;
+      end
+    end
+    drain();
+    foreach (jobs[id]) begin
+      if (id >= lossy_from) jobs[id].lost_port = lossy_port;
+    end
+    check_jobs("link");
+    lost = 0;
+    foreach (jobs[id]) begin
+      if (id >= lossy_from) lost += jobs[id].total - jobs[id].received;
+    end
+    lossy_port = -1;
+    $display("step link: port 2 link dropped in mid-traffic, %0d packets lost on it", lost);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cancels among back-to-back one-cycle jobs, so that a cancelled job leaves
+  // the queue in the cycle another job ends
+  // ---------------------------------------------------------------------------
+  task automatic step_cancel_load();
+    int first;
+    int cancelled;
+    first = job_count;
+    for (int group = 70; group < 78; group++) begin
+      ctx_table[group] = make_ctx(2, 0);
+    end
+    set_core(16, 2, 100, 0);
+    relink();
+    for (int round = 0; round < 40; round++) begin
+      for (int index = 0; index < 8; index++) begin
+        queue_job(0, JOB_ACK_UP, 70 + index, 8 * round + index, 16, int'(DT_FP32), 0, 0, 0);
+      end
+      wait_cycles($urandom_range(2, 6));
+      cancel_q_group.push_back(0);
+      cancel_q_entry.push_back((70 + $urandom_range(4, 7)) * 8 + $urandom_range(4, 7));
+      cancel_q_group.push_back(0);
+      cancel_q_entry.push_back((70 + $urandom_range(4, 7)) * 8 + $urandom_range(4, 7));
+      wait_cycles($urandom_range(0, 8));
+    end
+    drain();
+    check_jobs("cancel under load");
+    cancelled = 0;
+    foreach (jobs[id]) begin
+      if (id >= first && jobs[id].received == 0) cancelled++;
+    end
+    if (cancelled == 0) fail("cancel under load: no job was removed");
+    $display("step cancel under load: %0d of %0d ack jobs removed", cancelled, job_count - first);
+  endtask
+
+  function automatic bit entry_in_use(input int entry);
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int index = 0; index < pending[lane].size(); index++) begin
+        if (int'(pending[lane][index].entry) == entry) return 1;
+      end
+      for (int index = 0; index < outstanding[lane].size(); index++) begin
+        if (int'(jobs[outstanding[lane][index]].job.entry) == entry) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic step_random(input int count);
+    int groups[$];
+    for (int index = 0; index < 12; index++) begin
+      int group;
+      group = 300 + 7 * index;
+      groups.push_back(group);
+      ctx_table[group] = make_ctx($urandom_range(1, 32), index % 3 != 0);
+    end
+    set_core(6, 12, 70, 3);
+    bank_stall_pct = 20;
+    relink();
+    measure_from = job_count;
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int dtype;
+      int seq;
+      int entry;
+      int kind;
+      int lane;
+      while (pending[0].size() + pending[1].size() > 6) @(posedge clk);
+      // Entries in use stay unique so that the bank model holds one result each
+      do begin
+        group = groups[$urandom_range(0, groups.size()-1)];
+        seq   = $urandom_range(0, 65535);
+        entry = group * 8 + seq % 8;
+      end while (entry_in_use(
+          entry
+      ));
+      dtype = $urandom_range(0, 5);
+      kind  = $urandom_range(0, 4);
+      lane  = (kind == int'(JOB_MULTICAST) || kind == int'(JOB_REPLAY)) ? 1 : 0;
+      queue_job(lane, kin_job_e'(kind), group, seq, random_count(dtype, $urandom_range(1, 32)),
+                dtype, $urandom_range(0, int'(ctx_table[group].children) - 1), $urandom_range(
+                0, K - 1), $urandom_range(0, 4));
+      wait_cycles($urandom_range(0, 30));
+      if ($urandom_range(0, 9) == 0) begin
+        cancel_q_group.push_back(int'($urandom_range(0, 3) == 0));
+        cancel_q_entry.push_back(entry);
+      end
+      if ($urandom_range(0, 3) == 0 && !query_pending && !query_valid) begin
+        @(negedge clk);
+        query_valid = 1'b1;
+        query_group = GROUP_W'(groups[$urandom_range(0, groups.size()-1)]);
+      end
+    end
+    drain();
+    check_jobs("random");
+    $display("step random: %0d jobs, busy answers %0d set and %0d clear", count, queries_busy,
+             queries_idle);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 400;
+    cyc            = 0;
+    job_count      = 0;
+    next_seq       = 8;
+    rst_n          = 1'b0;
+    enable         = 1'b0;
+    link_ready     = '0;
+    query_valid    = 1'b0;
+    query_group    = '0;
+    query_pending  = 0;
+    bank_stall_pct = 10;
+    bank_latency   = 4;
+    prev_stall     = '0;
+    lossy_port     = -1;
+    lossy_from     = 0;
+    measure_from   = 0;
+    set_core(4, 6, 80, 0);
+    for (int port = 0; port < P; port++) begin
+      first_beat[port] = -1;
+      for (int vc = 0; vc < V; vc++) begin
+        hold[port][vc]         = 0;
+        stretch_end[port][vc]  = 0;
+        in_packet[port][vc]    = 0;
+        packets_seen[port][vc] = 0;
+        packet_count[port][vc] = 0;
+      end
+    end
+    wait_cycles(10);
+    rst_n = 1'b1;
+    wait_cycles(5);
+    enable = 1'b1;
+    link_ready = '1;
+
+    step_multicast();
+    step_parent_jobs();
+    step_vc_pass();
+    step_vc_share();
+    step_cancel_busy();
+    step_throughput(2, 32);
+    step_throughput(1, 1);
+    step_link();
+    step_cancel_load();
+    set_core(4, 6, 80, 0);
+    step_random(random_jobs);
+
+    wait_cycles(10);
+    for (int port = 0; port < P; port++) begin
+      for (int vc = 0; vc < V; vc++) begin
+        if (packet_count[port][vc] != packets_seen[port][vc]) begin
+          fail($sformatf(
+               "port %0d vc %0d: %0d packet pulses for %0d packets",
+               port,
+               vc,
+               packet_count[port][vc],
+               packets_seen[port][vc]
+               ));
+        end
+      end
+    end
+    $display("jobs %0d, packets %0d, cycles %0d", job_count, count_received(), cyc);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+# =============================================================================
+# tests.mk : replicator and egress port tests
+# =============================================================================
+
+EGRESS_TB_F := dv/unit/egress/tb_egress.f
+EGRESS_TB   := dv/unit/egress
+
+$(eval $(call kin_test,egress_unit,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,,41))
+$(eval $(call kin_test,egress_random,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+random_jobs=1500,42))

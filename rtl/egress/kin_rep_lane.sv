@@ -1,0 +1,362 @@
+// =============================================================================
+// kin_rep_lane.sv : replicator lane of one virtual channel
+// =============================================================================
+
+module kin_rep_lane
+  import kin_pkg::*;
+  import kin_egress_pkg::*;
+#(
+    parameter logic LANE = 1'b0
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // jobs
+    input  logic                            i_job_valid,
+    output logic                            o_job_ready,
+    input  kin_job_t                        i_job,
+    output logic                            o_done_valid,
+    output logic            [  ENTRY_W-1:0] o_done_entry,
+    input  logic                            i_cancel_valid,
+    input  logic                            i_cancel_group,
+    input  logic            [  ENTRY_W-1:0] i_cancel_entry,
+    // running jobs of a group
+    input  logic            [  GROUP_W-1:0] i_query_group,
+    output logic                            o_query_match,
+    // context lookup, shared with the other lane
+    output logic                            o_lookup_req,
+    output logic            [  GROUP_W-1:0] o_lookup_group,
+    input  logic                            i_lookup_grant,
+    // Only the child ports, counts and parent fields are taken
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  kin_ctx_t                        i_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // result reads of this lane, one per bank
+    output logic            [NUM_BANKS-1:0] o_rread_valid,
+    input  logic            [NUM_BANKS-1:0] i_rread_ready,
+    output kin_rread_req_t                  o_rread_req,
+    input  logic            [NUM_BANKS-1:0] i_rbeat_valid,
+    output logic            [NUM_BANKS-1:0] o_rbeat_ready,
+    input  kin_rread_beat_t [NUM_BANKS-1:0] i_rbeat,
+    // beats to the ports
+    output logic            [NUM_PORTS-1:0] o_push,
+    input  logic            [NUM_PORTS-1:0] i_port_ready,
+    output kin_lane_beat_t                  o_beat
+);
+
+  localparam int STARTED_COUNT_W = $clog2(STARTED_DEPTH + 1);
+  localparam int RUN_PTR_W = $clog2(RUN_DEPTH);
+  localparam int RUN_COUNT_W = $clog2(RUN_DEPTH + 1);
+  localparam int REP_JOB_W = $bits(kin_rep_job_t);
+
+  // ---------------------------------------------------------------------------
+  // Job queue
+  // ---------------------------------------------------------------------------
+  logic                   head_valid;
+  logic                   head_cancelled;
+  kin_job_t               head_job;
+  logic                   head_pop;
+  logic                   drop_valid;
+  logic     [ENTRY_W-1:0] drop_entry;
+  logic                   drop_take;
+  logic                   start;
+  logic                   emit_end;
+
+  kin_rep_queue u_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push_valid    (i_job_valid),
+      .o_push_ready    (o_job_ready),
+      .i_push_job      (i_job),
+      .i_cancel_valid  (i_cancel_valid),
+      .i_cancel_group  (i_cancel_group),
+      .i_cancel_entry  (i_cancel_entry),
+      .o_head_valid    (head_valid),
+      .o_head_cancelled(head_cancelled),
+      .o_head_job      (head_job),
+      .i_pop           (head_pop),
+      .o_drop_valid    (drop_valid),
+      .o_drop_entry    (drop_entry),
+      .i_drop_take     (drop_take)
+  );
+
+  // A cancelled job leaves the queue in a cycle with no job end, so that
+  // one done pulse per cycle carries both kinds.
+  assign drop_take = !emit_end;
+  assign start = o_lookup_req && i_lookup_grant;
+  assign head_pop = start;
+
+  // ---------------------------------------------------------------------------
+  // Context lookup
+  // ---------------------------------------------------------------------------
+  logic                               lookup_valid_r  [2];
+  kin_job_t                           lookup_job_r    [2];
+  logic         [STARTED_COUNT_W-1:0] started_count;
+  logic         [    RUN_COUNT_W-1:0] run_count_r;
+  logic         [STARTED_COUNT_W+1:0] started_claimed;
+  logic                               started_push;
+  kin_rep_job_t                       started_job;
+
+  assign started_claimed = (STARTED_COUNT_W + 2)'(started_count) +
+      (STARTED_COUNT_W + 2)'(lookup_valid_r[0]) + (STARTED_COUNT_W + 2)'(lookup_valid_r[1]);
+
+  assign o_lookup_req = head_valid && !head_cancelled &&
+      (started_claimed < (STARTED_COUNT_W + 2)'(STARTED_DEPTH)) &&
+      (run_count_r < RUN_COUNT_W'(RUN_DEPTH));
+  assign o_lookup_group = head_job.entry[ENTRY_W-1:3];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lookup_valid_r[0] <= 1'b0;
+      lookup_valid_r[1] <= 1'b0;
+    end else begin
+      lookup_valid_r[0] <= start;
+      lookup_valid_r[1] <= lookup_valid_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lookup_job_r[0] <= head_job;
+    lookup_job_r[1] <= lookup_job_r[0];
+  end
+
+  // Context arrives with the job in the second stage
+  always_comb begin
+    started_job              = '0;
+    started_job.job          = lookup_job_r[1];
+    started_job.children     = i_ctx.children;
+    started_job.child_port   = i_ctx.child_port;
+    started_job.parent_child = i_ctx.parent_child;
+    started_job.parent_port  = i_ctx.parent_port;
+    started_job.last_bytes   = last_beat_bytes(lookup_job_r[1].count, lookup_job_r[1].dtype);
+    case (lookup_job_r[1].kind)
+      JOB_MULTICAST: started_job.reads = READS_W'((i_ctx.children + NCHILD_W'(7)) >> 3);
+      JOB_ACK_UP:    started_job.reads = '0;
+      default:       started_job.reads = READS_W'(1);
+    endcase
+  end
+
+  assign started_push = lookup_valid_r[1];
+
+  // ---------------------------------------------------------------------------
+  // Started jobs
+  // ---------------------------------------------------------------------------
+  logic         started_valid;
+  logic         started_pop;
+  kin_rep_job_t started_head;
+  logic         started_ready;
+
+  kin_fifo #(
+      .WIDTH(REP_JOB_W),
+      .DEPTH(STARTED_DEPTH)
+  ) u_started (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(started_push),
+      .o_ready(started_ready),
+      .i_data (started_job),
+      .o_valid(started_valid),
+      .i_ready(started_pop),
+      .o_data (started_head),
+      .o_count(started_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Result read requests
+  // ---------------------------------------------------------------------------
+  // A job moves to the emit FIFO when its reads begin, so that the emit stage
+  // sends its header while the bank finds the chain.
+  logic         [READS_W-1:0] reads_left_r;
+  logic         [ENTRY_W-1:0] read_entry_r;
+  logic         [BEATS_W-1:0] read_beats_r;
+  logic         [ BANK_W-1:0] read_bank_r;
+  logic                       read_accept;
+  logic                       emit_ready;
+  logic                       emit_valid;
+  kin_rep_job_t               emit_head;
+  logic                       emit_pop;
+
+  assign started_pop = started_valid && emit_ready && (reads_left_r == '0);
+  assign read_accept = (reads_left_r != '0) && i_rread_ready[read_bank_r];
+
+  always_comb begin
+    o_rread_valid = '0;
+    if (reads_left_r != '0) begin
+      o_rread_valid[read_bank_r] = 1'b1;
+    end
+  end
+
+  assign o_rread_req.entry = read_entry_r;
+  assign o_rread_req.beats = read_beats_r;
+  assign o_rread_req.lane  = LANE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reads_left_r <= '0;
+    end else if (started_pop) begin
+      reads_left_r <= started_head.reads;
+    end else if (read_accept) begin
+      reads_left_r <= reads_left_r - READS_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started_pop) begin
+      read_entry_r <= started_head.job.entry;
+      read_beats_r <= started_head.job.beats;
+      read_bank_r  <= started_head.job.bank;
+    end
+  end
+
+  // The emit FIFO needs no count, its ready alone gates the pop above
+  /* verilator lint_off PINCONNECTEMPTY */
+  kin_fifo #(
+      .WIDTH(REP_JOB_W),
+      .DEPTH(EMIT_DEPTH)
+  ) u_emit_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(started_pop),
+      .o_ready(emit_ready),
+      .i_data (started_head),
+      .o_valid(emit_valid),
+      .i_ready(emit_pop),
+      .o_data (emit_head),
+      .o_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Emit stage
+  // ---------------------------------------------------------------------------
+  kin_rep_emit #(
+      .LANE(LANE)
+  ) u_emit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (emit_valid),
+      .i_job        (emit_head),
+      .o_job_pop    (emit_pop),
+      .i_rbeat_valid(i_rbeat_valid),
+      .o_rbeat_ready(o_rbeat_ready),
+      .i_rbeat      (i_rbeat),
+      .o_end        (emit_end),
+      .o_push       (o_push),
+      .i_port_ready (i_port_ready),
+      .o_beat       (o_beat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Running jobs, in start order
+  // ---------------------------------------------------------------------------
+  logic [RUN_DEPTH-1:0]              run_valid_r;
+  logic [RUN_DEPTH-1:0][GROUP_W-1:0] run_group_r;
+  logic [RUN_DEPTH-1:0][ENTRY_W-1:0] run_entry_r;
+  logic [RUN_PTR_W-1:0]              run_head_r;
+  logic [RUN_PTR_W-1:0]              run_tail_r;
+  logic [RUN_DEPTH-1:0]              run_match;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_valid_r <= '0;
+      run_head_r  <= '0;
+      run_tail_r  <= '0;
+      run_count_r <= '0;
+    end else begin
+      if (start) begin
+        run_valid_r[run_tail_r] <= 1'b1;
+        run_tail_r              <= run_tail_r + RUN_PTR_W'(1);
+      end
+      if (emit_end) begin
+        run_valid_r[run_head_r] <= 1'b0;
+        run_head_r              <= run_head_r + RUN_PTR_W'(1);
+      end
+      run_count_r <= run_count_r + RUN_COUNT_W'(start) - RUN_COUNT_W'(emit_end);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      run_group_r[run_tail_r] <= head_job.entry[ENTRY_W-1:3];
+      run_entry_r[run_tail_r] <= head_job.entry;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < RUN_DEPTH; slot++) begin
+      run_match[slot] = run_valid_r[slot] && (run_group_r[slot] == i_query_group);
+    end
+  end
+
+  assign o_query_match = |run_match;
+
+  // ---------------------------------------------------------------------------
+  // Job done
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid <= 1'b0;
+    end else begin
+      o_done_valid <= emit_end || drop_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit_end) begin
+      o_done_entry <= run_entry_r[run_head_r];
+    end else if (drop_valid) begin
+      o_done_entry <= drop_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_run_depth_power_of_two :
+  assert property (@(posedge i_clk) (RUN_DEPTH & (RUN_DEPTH - 1)) == 0);
+
+  a_started_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_push |-> started_ready);
+
+  a_end_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_end |-> run_valid_r[run_head_r]);
+
+  a_end_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_end |-> run_entry_r[run_head_r] == emit_head.job.entry);
+
+  a_run_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_count_r == RUN_COUNT_W'($countones(
+      run_valid_r
+  )));
+
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !run_valid_r[run_tail_r]);
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lookup_grant |-> o_lookup_req);
+
+  a_read_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rread_valid != '0 && !read_accept |=> $stable(
+      o_rread_valid
+  ) && $stable(
+      o_rread_req
+  ));
+
+  a_read_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rread_valid));
+
+  a_rbeat_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rbeat_ready));
+
+  a_job_kind_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid |-> (LANE == 1'b1) == (i_job.kind == JOB_MULTICAST || i_job.kind == JOB_REPLAY));
+
+  a_job_valid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && !o_job_ready |=> i_job_valid);
+`endif
+
+endmodule
