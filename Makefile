@@ -1,0 +1,260 @@
+# =============================================================================
+# Makefile : lint, test and elaboration flow of Khoper-INA
+# =============================================================================
+
+SHELL := /bin/bash
+
+BUILD     ?= $(CURDIR)/build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+PYTHON    ?= python3
+
+FLOW_HOME ?= /opt/orfs/flow
+
+# Parallel jobs for every target, kept at four by default so that top-level
+# test builds stay within the memory of a 24 GB machine
+JOBS ?= 4
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+include syn/macros.mk
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+# One entry per build as FILELIST:TOP or FILELIST:TOP:FLAGS, where FLAGS is a
+# comma-separated list of -DNAME and -GNAME=VALUE options for every tool. lint
+# and elab run on every entry. The RAM entries with macro-sized shapes only
+# differ from the defaults in elab, where SYNTHESIS selects the macro tiling.
+SHIPPED_BUILDS := \
+    rtl/common/common.f:kin_ffs \
+    rtl/common/common.f:kin_ffs_from \
+    rtl/common/common.f:kin_fifo \
+    rtl/common/common.f:kin_rr_arb \
+    rtl/common/common.f:kin_rr_arb2 \
+    rtl/common/common.f:kin_ram_1rw \
+    rtl/common/common.f:kin_ram_1r1w \
+    rtl/common/common.f:kin_ram_1rw:-GDEPTH=1024,-GWIDTH=1034 \
+    rtl/common/common.f:kin_ram_1r1w:-GDEPTH=8192,-GWIDTH=40 \
+    rtl/kin_top.f:kin_top
+
+comma := ,
+build_field = $(word $2,$(subst :, ,$1))
+build_flags = $(subst $(comma), ,$(call build_field,$1,3))
+build_name  = $(call build_field,$1,2)$(subst =,_,$(subst $(comma),,$(subst -,_,$(call build_field,$1,3))))
+build_entry = $(strip $(foreach entry,$(SHIPPED_BUILDS),$(if $(filter $1,$(call build_name,$(entry))),$(entry))))
+
+BUILD_NAMES := $(foreach entry,$(SHIPPED_BUILDS),$(call build_name,$(entry)))
+
+.PHONY: all lint elab test model synth pnr coverage formal mutants clean help
+.PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES)) elab-reject
+
+all: lint elab test
+
+help:
+	@echo "targets: lint elab test model synth pnr coverage formal mutants clean"
+	@echo "make test TESTS=\"name ...\" runs a subset; BUILD=$(BUILD)"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+LINT_VLT   := rtl/lint/verilator.vlt
+LINT_SLANG := rtl/lint/slang.f
+
+lint: $(addprefix lint-,$(BUILD_NAMES))
+	@echo "lint: $(words $(BUILD_NAMES)) builds clean"
+
+$(addprefix lint-,$(BUILD_NAMES)): lint-%:
+	@entry='$(call build_entry,$*)'; \
+	 [ -n "$$entry" ] || { echo "lint: no shipped build named $*"; exit 1; }; \
+	 file=$(call build_field,$(call build_entry,$*),1); \
+	 top=$(call build_field,$(call build_entry,$*),2); \
+	 flags='$(call build_flags,$(call build_entry,$*))'; \
+	 mkdir -p $(BUILD)/lint; \
+	 if ! $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $$file --top-module $$top $$flags \
+	      > $(BUILD)/lint/$*.verilator.log 2>&1; then \
+	   cat $(BUILD)/lint/$*.verilator.log; echo "lint: verilator failed on $*"; exit 1; \
+	 fi; \
+	 if ! $(SLANG) -f $(LINT_SLANG) -f $$file --top $$top $$flags \
+	      > $(BUILD)/lint/$*.slang.log 2>&1; then \
+	   cat $(BUILD)/lint/$*.slang.log; echo "lint: slang failed on $*"; exit 1; \
+	 fi; \
+	 echo "lint $*: verilator and slang clean"
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+ELAB_LIBS := $(foreach macro,$(KIN_MACROS),$(ASAP7_LIB)/$(macro).lib)
+
+elab: $(addprefix elab-,$(BUILD_NAMES)) elab-reject
+	@echo "elab: $(words $(BUILD_NAMES)) builds clean"
+
+$(addprefix elab-,$(BUILD_NAMES)): elab-%:
+	@entry='$(call build_entry,$*)'; \
+	 [ -n "$$entry" ] || { echo "elab: no shipped build named $*"; exit 1; }; \
+	 mkdir -p $(BUILD)/elab; \
+	 if ! TMPDIR=/tmp KIN_FILELIST=$(call build_field,$(call build_entry,$*),1) \
+	      KIN_TOP=$(call build_field,$(call build_entry,$*),2) \
+	      KIN_FLAGS='$(call build_flags,$(call build_entry,$*))' \
+	      KIN_LIBS='$(ELAB_LIBS)' KIN_RTLIL=$(BUILD)/elab/$*.il \
+	      $(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null 2>&1; then \
+	   tail -n 30 $(BUILD)/elab/$*.log; echo "elab: yosys checks failed on $*"; exit 1; \
+	 fi; \
+	 echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# A RAM shape with no fitting macro must stop elaboration
+elab-reject:
+	@mkdir -p $(BUILD)/elab
+	@if $(SLANG) -D SYNTHESIS -f rtl/common/common.f --top kin_ram_1rw -G DEPTH=8192 -G WIDTH=8 \
+	     > $(BUILD)/elab/reject.log 2>&1; then \
+	   echo "elab: kin_ram_1rw accepted an 8192x8 array with no fitting macro"; exit 1; \
+	 elif ! grep -q "no fakeram7 tiling fits" $(BUILD)/elab/reject.log; then \
+	   cat $(BUILD)/elab/reject.log; echo "elab: unfit RAM shape failed for another reason"; exit 1; \
+	 fi; \
+	 echo "elab reject: unfit RAM shape stops elaboration"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+# A fragment registers a test in one line:
+#   $(eval $(call kin_test,NAME,TOP,FILELISTS,SOURCES,PLUSARGS,SEED[,VFLAGS]))
+# FILELISTS and SOURCES are paths from the repository root, and file lists are
+# read first. VFLAGS takes extra Verilator options such as parameter overrides
+# (-GDEPTH=5). Tests with the same TOP, files and VFLAGS share one build.
+TEST_NAMES :=
+
+define kin_test
+TEST_NAMES += $(1)
+$(1)_TOP       := $(2)
+$(1)_FILELISTS := $(3)
+$(1)_SOURCES   := $(4)
+$(1)_PLUSARGS  := $(5)
+$(1)_SEED      := $(6)
+$(1)_VFLAGS    := $(7)
+$(1)_KEY       := $$(shell printf '%s' '$(2)|$(3)|$(4)|$(7)' | md5sum | cut -c1-12)
+endef
+
+include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
+
+TEST_TIMEOUT    ?= 1200
+TEST_BUILD_JOBS ?= 1
+TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial unique \
+                   --timescale 1ns/1ps --build-jobs $(TEST_BUILD_JOBS) $(LINT_VLT)
+KNOWN_FAILURES  := dv/tests/known_failures.txt
+
+TESTS ?= $(TEST_NAMES)
+RUN_TESTS := $(TESTS)
+
+# The summary waits for lint and elab when they run in the same make, so that
+# it is the last line printed.
+test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint elab,$(MAKECMDGOALS))
+	@REGISTERED_TESTS='$(TEST_NAMES)' scripts/test_summary.sh $(BUILD)/test $(KNOWN_FAILURES) $(RUN_TESTS)
+
+# One build rule per distinct build, taken from the first test that uses it
+define kin_build_rule
+$(BUILD)/test/build/$($(1)_KEY)/status: FORCE
+	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache scripts/run_test.sh build $$(@D) \
+	  $($(1)_TOP) $(TEST_VFLAGS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
+endef
+
+$(foreach name,$(TEST_NAMES),$(if $(BUILT_$($(name)_KEY)),,\
+  $(eval BUILT_$($(name)_KEY) := 1)$(eval $(call kin_build_rule,$(name)))))
+
+$(foreach name,$(TEST_NAMES),\
+  $(eval $(BUILD)/test/$(name)/status: $(BUILD)/test/build/$($(name)_KEY)/status))
+
+$(BUILD)/test/%/status: FORCE
+	@if [ -z '$($*_TOP)' ]; then \
+	   mkdir -p $(@D); echo "FAIL not a registered test" > $@; \
+	 else \
+	   scripts/run_test.sh run $(@D) $(BUILD)/test/build/$($*_KEY) $($*_SEED) $(TEST_TIMEOUT) \
+	     $($*_PLUSARGS); \
+	 fi
+
+.PHONY: FORCE
+FORCE:
+
+# -----------------------------------------------------------------------------
+# Protocol models
+# -----------------------------------------------------------------------------
+# Every model/*.m is checked by rumur. A model that runs past MODEL_TIMEOUT
+# seconds fails.
+MODEL_TIMEOUT ?= 300
+MODELS := $(wildcard model/*.m)
+
+model:
+	@[ -n "$(MODELS)" ] || { echo "model: no rumur models in model/"; exit 1; }
+	@command -v rumur > /dev/null || { echo "model: rumur not found (apt-get install rumur)"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@failed=0; \
+	 for source in $(MODELS); do \
+	   name=$$(basename $$source .m); \
+	   start=$$(date +%s); \
+	   if ! rumur --output $(BUILD)/model/$$name.c $$source > $(BUILD)/model/$$name.log 2>&1; then \
+	     echo "model $$name: FAILED, rumur error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
+	   fi; \
+	   if ! cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
+	        >> $(BUILD)/model/$$name.log 2>&1; then \
+	     echo "model $$name: FAILED, compile error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
+	   fi; \
+	   timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name >> $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
+	   seconds=$$(( $$(date +%s) - start )); \
+	   if [ $$rc -eq 124 ]; then \
+	     echo "model $$name: FAILED, time-out after $(MODEL_TIMEOUT) s"; failed=1; \
+	   elif [ $$rc -ne 0 ]; then \
+	     echo "model $$name: FAILED in $$seconds s, see $(BUILD)/model/$$name.log"; failed=1; \
+	   else \
+	     echo "model $$name: passed in $$seconds s, $$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \
+	   fi; \
+	 done; \
+	 exit $$failed
+
+# -----------------------------------------------------------------------------
+# Synthesis with the stock OpenROAD flow
+# -----------------------------------------------------------------------------
+# Runs the flow to the floorplan, whose timing is the first after synthesis,
+# and fails on negative setup slack at the slow corner. SYN_FLAGS takes -D and
+# -G options, and SYN_NAME keeps a reduced build apart from the full one.
+SYN_TOP      ?= kin_top
+SYN_FILELIST ?= rtl/kin_top.f
+SYN_FLAGS    ?=
+SYN_NAME     ?= $(SYN_TOP)
+SYN_CORES    ?= $(shell nproc)
+SYN_WORK     := $(BUILD)/syn/$(SYN_NAME)
+SYN_REPORTS  := $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
+
+ORFS := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
+    KIN_TOP=$(SYN_TOP) KIN_FILELIST=$(SYN_FILELIST) KIN_FLAGS='$(SYN_FLAGS)'
+
+synth:
+	@[ -f $(SYN_FILELIST) ] || { echo "synth: $(SYN_FILELIST) not found"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@start=$$(date +%s); \
+	 if ! (cd $(SYN_WORK) && $(ORFS) floorplan) > $(SYN_WORK)/synth.log 2>&1; then \
+	   tail -n 30 $(SYN_WORK)/synth.log; echo "synth: flow failed, see $(SYN_WORK)/synth.log"; exit 1; \
+	 fi; \
+	 report=$(SYN_REPORTS)/2_floorplan_final.rpt; \
+	 tns=$$(awk '/^tns max/ {print $$3}' $$report 2> /dev/null); \
+	 slack=$$(awk '/^worst slack max/ {print $$4}' $$report 2> /dev/null); \
+	 area=$$(awk '/Chip area for top module/ {print $$NF}' $(SYN_REPORTS)/synth_stat.txt 2> /dev/null); \
+	 if [ -z "$$tns" ] || [ -z "$$slack" ] || [ -z "$$area" ]; then \
+	   echo "synth: timing or area missing from $(SYN_REPORTS)"; exit 1; \
+	 fi; \
+	 echo "synth $(SYN_NAME): area $$area um2, worst setup slack $$slack ps, tns $$tns ps" \
+	      "(slow corner, before placement, $$(( $$(date +%s) - start )) s)"; \
+	 if awk -v slack="$$slack" 'BEGIN { exit !(slack + 0 < 0) }'; then \
+	   echo "synth: negative setup slack"; exit 1; \
+	 fi
+
+# -----------------------------------------------------------------------------
+# Targets not built yet
+# -----------------------------------------------------------------------------
+pnr coverage formal mutants:
+	@echo "make $@: not built yet"
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)

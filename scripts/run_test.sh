@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_test.sh : build or run one Verilator test
+# =============================================================================
+#
+# Usage: run_test.sh build DIR TOP VERILATOR_ARGS...
+#        run_test.sh run DIR BUILD_DIR SEED TIMEOUT PLUSARGS...
+# Each mode writes DIR/status as "PASS" or "FAIL <reason>" and exits 0 once the
+# status is written, so that one failing test does not stop a parallel make.
+
+set -u
+mode=$1
+dir=$2
+shift 2
+mkdir -p "$dir"
+rm -f "$dir/status"
+
+status() {
+  echo "$*" > "$dir/status"
+  exit 0
+}
+
+# -----------------------------------------------------------------------------
+# Build, sharing compiled runtime objects between builds through ccache
+# -----------------------------------------------------------------------------
+if [ "$mode" = "build" ]; then
+  top=$1
+  shift
+  if command -v ccache > /dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_DIR=${CCACHE_DIR:-$dir/../ccache}
+  fi
+  command -v "${VERILATOR:-verilator}" > /dev/null || status "FAIL verilator not found"
+  rm -f "$dir/sim"
+  if ! "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
+      > "$dir/build.log" 2>&1; then
+    status "FAIL build error, see $dir/build.log"
+  fi
+  status "PASS"
+fi
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+build_dir=$1
+seed=$2
+limit=$3
+shift 3
+
+build_status=$(cat "$build_dir/status" 2> /dev/null || echo "FAIL no build status")
+[ "$build_status" = "PASS" ] || status "${build_status}"
+
+timeout "$limit" "$build_dir/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" \
+  > "$dir/run.log" 2>&1
+rc=$?
+if [ $rc -eq 124 ]; then
+  status "FAIL wall-clock time-out after $limit s, see $dir/run.log"
+elif [ $rc -ne 0 ]; then
+  status "FAIL exit code $rc, see $dir/run.log"
+elif grep -q "TEST FAILED" "$dir/run.log"; then
+  status "FAIL $(grep -m1 'TEST FAILED' "$dir/run.log")"
+elif ! grep -qx "TEST PASSED" "$dir/run.log"; then
+  status "FAIL no TEST PASSED line, see $dir/run.log"
+fi
+status "PASS"

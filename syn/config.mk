@@ -1,0 +1,63 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# =============================================================================
+#
+# Used as DESIGN_CONFIG by the stock flow. KIN_TOP, KIN_FILELIST and
+# KIN_FLAGS select the build (KIN_FLAGS takes -D and -G options for slang).
+
+KIN_ROOT     := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KIN_TOP      ?= kin_top
+KIN_FILELIST ?= rtl/kin_top.f
+KIN_FLAGS    ?=
+
+include $(KIN_ROOT)/syn/macros.mk
+
+# Source files of a file list, following nested -f lists
+kin_expand = $(if $1,$(foreach token,$(shell sed -e 's|//.*||' $(KIN_ROOT)/$1), \
+    $(if $(filter %.f,$(token)),$(call kin_expand,$(token)), \
+    $(addprefix $(KIN_ROOT)/,$(filter %.sv %.v,$(token))))))
+
+# ------------------------------------------------------------------------------
+# Design
+# ------------------------------------------------------------------------------
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(KIN_TOP)
+export DESIGN_NICKNAME    = $(KIN_TOP)
+export VERILOG_FILES      = $(call kin_expand,$(KIN_FILELIST))
+export SDC_FILE           = $(KIN_ROOT)/syn/constraint.sdc
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = $(KIN_FLAGS)
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+
+# Empty, so adders are not mapped onto the platform's full-adder cells
+export ADDER_MAP_FILE    :=
+
+# ------------------------------------------------------------------------------
+# Macros
+# ------------------------------------------------------------------------------
+export ADDITIONAL_LEFS    = $(foreach macro,$(KIN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(KIN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO   = 2 2
+
+# The fake macros have no layout
+export GDS_ALLOW_EMPTY    = fake.*
+
+# ------------------------------------------------------------------------------
+# Corners
+# ------------------------------------------------------------------------------
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ------------------------------------------------------------------------------
+# Floorplan
+# ------------------------------------------------------------------------------
+export CORE_UTILIZATION   = 40
+export CORE_ASPECT_RATIO  = 1
+export PLACE_DENSITY      = 0.60
