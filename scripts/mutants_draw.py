@@ -2,27 +2,7 @@
 # =============================================================================
 # mutants_draw.py : draw RTL lines and their faults for mutants
 # =============================================================================
-"""Draw one-line RTL faults into the mutant table.
-
-Candidate lines come from rtl/<unit>/*.sv of the seven units. A line is left
-out if it is blank, a comment, a declaration, a loop or generate header, a
-system task, inside a `ifdef or `ifndef block (assertions and synthesis-only
-tiling), in a function that only parameters call, in a file that no unit test
-reads, or if no operator applies to it.
-
-A line is control if one of its identifiers has a control word (valid, ready,
-state, ptr, count, credit, enable, grant, push, pop, ...) as one of its
-underscore-separated parts, or a part ending in valid or ready (tvalid), and
-data otherwise.
-
-Each class is split over the units in proportion to the unit's candidate lines
-of that class, largest remainder first, with at least one per unit. Within a
-unit and class the lines are drawn by shuf with a fixed random source, so the
-draw is reproducible. The fault is the first operator match on the line, ties
-going to the earlier operator in OPERATORS.
-
-With an existing table the draw only adds rows, skipping lines already drawn.
-"""
+"""Draw one-line RTL faults into the mutant table."""
 
 import argparse
 import re
@@ -48,6 +28,9 @@ TABLE_NOTE = [
     "# equivalent.",
 ]
 
+# A line is control if one of its identifiers has one of these words as an
+# underscore-separated part, or a part ending in valid or ready (tvalid), and
+# data otherwise.
 CONTROL_WORDS = {
     "valid", "vld", "ready", "rdy", "state", "fsm", "ptr", "pointer", "count",
     "counter", "cnt", "credit", "credits", "en", "enable", "busy", "full",
@@ -59,6 +42,10 @@ CONTROL_WORDS = {
     "dispatch", "load",
 }
 
+# Left out as well as blank lines and comments: declarations, loop and generate
+# headers, system tasks, lines inside `ifdef or `ifndef (assertions and the
+# synthesis-only tiling), functions that only parameters call, files that no
+# unit test reads, and lines no operator applies to.
 DECLARATION = re.compile(
     r"^\s*(module|endmodule|package|endpackage|import|input|output|inout|"
     r"logic|wire|reg|bit|int|integer|byte|parameter|localparam|typedef|"
@@ -255,6 +242,7 @@ def op_invert_if(text):
             return
 
 
+# The fault is the first match on the line, ties going to the earlier entry
 OPERATORS = [
     ("eq_ne", op_eq_ne),
     ("and_or", op_and_or),
@@ -451,6 +439,9 @@ def shuf(items, count, seed):
     return result.stdout.splitlines()
 
 
+# Each class is split over the units in proportion to their candidate lines of
+# that class, at least one each, the rest by largest remainder. shuf draws
+# within a unit and class from a fixed random source, so a draw repeats.
 def quotas(sizes, total):
     units = [unit for unit in UNITS if sizes.get(unit, 0) > 0]
     share = {unit: 1 for unit in units}
@@ -466,6 +457,7 @@ def quotas(sizes, total):
     return share
 
 
+# A later draw keeps every row and adds new ones on lines not yet drawn
 def read_table(path):
     rows = []
     if not path.exists():
@@ -478,7 +470,7 @@ def read_table(path):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="1")
@@ -486,6 +478,10 @@ def main():
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--list", action="store_true", help="print the candidates only")
     args = parser.parse_args()
+
+    for count in (args.control, args.data):
+        if 0 < count < len(UNITS):
+            parser.error(f"a class draws 0 or at least {len(UNITS)} lines, one per unit")
 
     root = Path(args.root).resolve()
     table = root / args.table
@@ -517,6 +513,8 @@ def main():
 
     new_rows = []
     for kind, total in (("control", args.control), ("data", args.data)):
+        if total == 0:
+            continue
         sizes = {unit: len(candidates.get((unit, kind), [])) for unit in UNITS}
         for unit, count in quotas(sizes, total).items():
             rows = candidates[(unit, kind)]
