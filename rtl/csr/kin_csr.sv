@@ -431,14 +431,18 @@ module kin_csr
   logic        rd_log;
   logic        rd_count;
   logic [31:0] child_word;
+  logic [6:0]  log_offset;
   kin_error_t  log_pick;
 
   assign rd_child_port = (rd_addr[15:5] == 11'h00A) && (rd_addr[1:0] == 2'b00);
   assign rd_pool       = (rd_addr[15:7] == 9'h004) && (rd_addr[3:2] != 2'b11) && (rd_addr[1:0] == 2'b00);
   assign rd_tx         = (rd_addr[15:6] == 10'h010) && (rd_addr[1:0] == 2'b00);
-  assign rd_log        = (rd_addr[15:7] == 9'h010) && rd_addr[6] && (rd_addr[1:0] == 2'b00);
+  assign rd_log        = (rd_addr[15:8] == 8'h08) && (rd_addr[7:6] != 2'b00) && (rd_addr[7:6] != 2'b11)
+                      && (rd_addr[1:0] == 2'b00);
   assign rd_count      = (rd_addr[15:9] == 7'h08) && (rd_addr[1:0] == 2'b00);
-  assign log_pick      = log_entry[rd_addr[6:3]];
+  // Entries start at 0x0840, so the index is taken after removing that base
+  assign log_offset    = rd_addr[6:0] - 7'h40;
+  assign log_pick      = log_entry[log_offset[6:3]];
 
   always_comb begin
     child_word = '0;
@@ -503,7 +507,8 @@ module kin_csr
     wr_known_ro = 1'b0;
     if (((wr_addr[15:7] == 9'h004) && (wr_addr[3:2] != 2'b11) && (wr_addr[1:0] == 2'b00))
         || ((wr_addr[15:6] == 10'h010) && (wr_addr[1:0] == 2'b00))
-        || ((wr_addr[15:7] == 9'h010) && wr_addr[6] && (wr_addr[1:0] == 2'b00))
+        || ((wr_addr[15:8] == 8'h08) && (wr_addr[7:6] != 2'b00) && (wr_addr[7:6] != 2'b11)
+            && (wr_addr[1:0] == 2'b00))
         || ((wr_addr[15:9] == 7'h08) && (wr_addr[1:0] == 2'b00))) begin
       wr_known_ro = 1'b1;
     end
@@ -516,7 +521,7 @@ module kin_csr
 
   // Protection bits are accepted and ignored
   logic unused_inputs;
-  assign unused_inputs = ^{i_axil_awprot, i_axil_arprot, rd_en, log_pick.valid};
+  assign unused_inputs = ^{i_axil_awprot, i_axil_arprot, rd_en, log_pick.valid, log_offset[2:0]};
 
   assign o_enable   = enable_r;
   assign o_fair_num = fair_num_r;
