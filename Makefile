@@ -252,9 +252,16 @@ synth:
 # -----------------------------------------------------------------------------
 # Targets not built yet
 # -----------------------------------------------------------------------------
-pnr coverage formal mutants:
+pnr coverage formal:
 	@echo "make $@: not built yet"
 	@exit 1
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	@scripts/mutants_run.sh --build $(BUILD)/mutants --jobs 2 --build-jobs 2 \
+	  --units "common ingress track store reduce egress csr"
 
 clean:
 	rm -rf $(BUILD)

@@ -90,19 +90,39 @@ run_copy() {
       printf 'gone\t0\t%s no longer exists\n' "$file" > "$work/result"
       return
     fi
-    current=$(sed -n "${line}p" "$work/src/$file")
-    current=${current%"${current##*[![:space:]]}"}
-    if [ "$current" != "$old" ]; then
-      printf 'gone\t0\tline %s of %s no longer holds the old text\n' "$line" "$file" > "$work/result"
+    # A line moved by edits above it is followed to the nearest line with the
+    # same text, and a tie between two such lines counts as gone
+    local -a text
+    local index distance nearest="" best="" tie=0 moved=""
+    mapfile -t text < "$work/src/$file"
+    for index in "${!text[@]}"; do
+      current=${text[index]}
+      current=${current%"${current##*[![:space:]]}"}
+      [ "$current" = "$old" ] || continue
+      distance=$((index + 1 - line))
+      distance=${distance#-}
+      if [ -z "$best" ] || [ "$distance" -lt "$best" ]; then
+        best=$distance
+        nearest=$((index + 1))
+        tie=0
+      elif [ "$distance" -eq "$best" ]; then
+        tie=1
+      fi
+    done
+    if [ -z "$nearest" ] || [ $tie -eq 1 ]; then
+      printf 'gone\t0\tline %s of %s no longer holds the old text\n' "$line" "$file" \
+        > "$work/result"
       return
     fi
-    local -a text
-    mapfile -t text < "$work/src/$file"
+    if [ "$nearest" -ne "$line" ]; then
+      moved=" (line moved from $line to $nearest)"
+      line=$nearest
+    fi
     text[line - 1]=$new
     printf '%s\n' "${text[@]}" > "$work/src/$file"
   fi
 
-  timeout "$limit" make -C "$work/src" test TESTS="$test" BUILD="$work/build" JOBS=1 \
+  timeout "$limit" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C "$work/src" test TESTS="$test" BUILD="$work/build" JOBS=1 \
     TEST_BUILD_JOBS="$build_jobs" > "$work/make.log" 2>&1
   local rc=$?
   local seconds=$((SECONDS - start))
@@ -124,6 +144,9 @@ run_copy() {
     printf 'error\t%s\t%s\n' "$seconds" "$status" > "$work/result"
   else
     printf 'killed\t%s\t%s\n' "$seconds" "${status#FAIL }" > "$work/result"
+  fi
+  if [ -n "$moved" ] && [ -f "$work/result" ]; then
+    sed -i "s|\$|$moved|" "$work/result"
   fi
 
   # Keep the logs and drop the copy and the objects
@@ -211,7 +234,7 @@ for id in "${selected[@]}"; do
     "${seconds:-0}" "$detail"
 done
 
-echo "mutants: ${#selected[@]} run, ${count[killed]:-0} killed, ${count[survived]:-0} survived," \
+echo "mutants: ${#selected[@]} rows, ${count[killed]:-0} killed, ${count[survived]:-0} survived," \
   "${count[waived]:-0} waived, ${count[no-build]:-0} no-build, ${count[gone]:-0} line gone," \
   "${count[time-out]:-0} time-out, ${count[not-run]:-0} not run, ${count[error]:-0} error" \
   "in $((SECONDS - start)) s"
