@@ -273,7 +273,8 @@ module kin_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
-    end else if (i_cmd_done && (cmd_r.op == CMD_READ) && (i_cmd_status == CST_OK)) begin
+    end else if (i_cmd_done && (cmd_r.op == CMD_READ)
+                 && ((i_cmd_status == CST_OK) || (i_cmd_status == CST_INVALID))) begin
       stage_r <= i_cmd_ctx;
     end else if (wr_en && wr_stage) begin
       case (wr_addr)

@@ -242,7 +242,11 @@ module kin_gct
               cmd_state_nxt     = CS_GROUP;
             end
           end
-          default: ;
+          default: begin
+            if (stored_ctx.state == GS_INVALID) begin
+              cmd_status_nxt = CST_INVALID;
+            end
+          end
         endcase
       end
 

@@ -341,7 +341,8 @@ module tb_kin_gct;
     kin_cmd_status_e status;
     kin_ctx_t        ctx_out;
     run(CMD_READ, group, '0, status, ctx_out);
-    if (status != CST_OK) fail("read refused");
+    // A group that is not installed reads back with INVALID and its last context
+    if (status != ((model[group].state == GS_INVALID) ? CST_INVALID : CST_OK)) fail("read status");
     if (ctx_out.state != model[group].state) fail($sformatf("read of %0d state differs", group));
     // A closed group keeps its context with the bumped epoch
     if (written[group] && ctx_out != model[group]) fail($sformatf("read of %0d differs", group));
