@@ -68,7 +68,8 @@ module kin_ingress_vc
     logic     bad;
     hdr = kin_hdr_t'(header);
     bad = (hdr.magic != HDR_MAGIC) || (hdr.kind > 2'd2) || (hdr.opcode > 2'd2) ||
-        (hdr.dtype > 3'd5) || (hdr.count == '0) || (hdr.count > max_count(hdr.dtype)) ||
+        (hdr.dtype > 3'd5) ||
+        ((hdr.kind != 2'(KIND_ACK)) && ((hdr.count == '0) || (hdr.count > max_count(hdr.dtype)))) ||
         (keep != 16'hffff) || (last != (hdr.kind == 2'(KIND_ACK)));
     if (VC == int'(VC_CONTRIB)) begin
       bad = bad || (hdr.kind == 2'(KIND_RESULT));
