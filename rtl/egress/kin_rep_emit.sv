@@ -134,7 +134,7 @@ module kin_rep_emit
     hdr.group  = job.entry[ENTRY_W-1:3];
     hdr.epoch  = job.epoch;
     hdr.seq    = job.seq;
-    hdr.count  = job.count;
+    hdr.count  = ack ? '0 : job.count;
   end
 
   // ---------------------------------------------------------------------------

@@ -542,7 +542,8 @@ module tb_kin_egress;
     if (int'(data[60:56]) != pkt.child) begin
       fail($sformatf("port %0d: child %0d, expected %0d", port, data[60:56], pkt.child));
     end
-    if (data[76:64] != j.count) fail($sformatf("port %0d: count", port));
+    // An acknowledgement carries a count of zero
+    if (data[76:64] != ((pkt.kind == int'(KIND_ACK)) ? '0 : j.count)) fail($sformatf("port %0d: count", port));
     if ((data[127:0] & ~known) != '0) fail($sformatf("port %0d: reserved header bits set", port));
     if (data[BEAT_W-1:128] != '0) fail($sformatf("port %0d: header bits above 127 set", port));
     if (keep != '1) fail($sformatf("port %0d: header tkeep not all ones", port));
