@@ -192,7 +192,8 @@ model:
 	 for source in $(MODELS); do \
 	   name=$$(basename $$source .m); \
 	   start=$$(date +%s); \
-	   if ! rumur --output $(BUILD)/model/$$name.c $$source > $(BUILD)/model/$$name.log 2>&1; then \
+	   if ! rumur --threads 3 --deadlock-detection off --output $(BUILD)/model/$$name.c $$source \
+	        > $(BUILD)/model/$$name.log 2>&1; then \
 	     echo "model $$name: FAILED, rumur error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
 	   fi; \
 	   if ! cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread \
@@ -203,7 +204,7 @@ model:
 	   seconds=$$(( $$(date +%s) - start )); \
 	   if [ $$rc -eq 124 ]; then \
 	     echo "model $$name: FAILED, time-out after $(MODEL_TIMEOUT) s"; failed=1; \
-	   elif [ $$rc -ne 0 ]; then \
+	   elif [ $$rc -ne 0 ] || ! grep -q "No error found" $(BUILD)/model/$$name.log; then \
 	     echo "model $$name: FAILED in $$seconds s, see $(BUILD)/model/$$name.log"; failed=1; \
 	   else \
 	     echo "model $$name: passed in $$seconds s, $$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \

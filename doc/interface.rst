@@ -1,0 +1,1080 @@
+=======================================
+Khoper-INA In-Network All-Reduce Engine
+=======================================
+
+-------------------------
+Interface Specification
+-------------------------
+
+1. Description
+==============
+
+Khoper-INA aggregates gradients inside a 64-port 400G switch. It sits beside the switch core and connects to
+it through eight 1,024-bit AXI4-Stream ports in each direction. Children of a reduction group send
+contributions to the engine, the engine reduces every chunk once all of the group's children have delivered
+it, and the result is sent up to a parent engine or, at the root of the tree, multicast back to every child.
+
+The engine supports 1,024 concurrent reduction groups of 1 to 32 children each. It computes sum, minimum and
+maximum over FP32, BF16, FP16, FP8 E4M3, FP8 E5M2 and INT32. Every result is bit-identical whatever order the
+children's contributions arrive in, because the reduction order is fixed by child index.
+
+The engine runs on one clock, ``i_clk``, at 480 MHz. It has one synchronous active-low reset, ``i_rst_n``.
+Software configures it through a 32-bit AXI4-Lite port and is notified through one level interrupt.
+
+2. Ports
+========
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+The engine has the following global signals.
+
+============  =========  =====  ==========================================================
+Signal        Direction  Width  Description
+============  =========  =====  ==========================================================
+i_clk         in         1      Engine clock, 480 MHz
+i_rst_n       in         1      Synchronous reset, active low
+o_irq         out        1      Interrupt, active-high level (section 8.5)
+============  =========  =====  ==========================================================
+
+2.2 Switch ports
+----------------
+
+Each of the eight switch ports has one receive stream, one transmit stream, credit signals for both
+directions and a link-ready output. The signals below are arrays indexed by port, ``p`` = 0 to 7.
+
+=================  =========  ======  ===============================================================
+Signal             Direction  Width   Description
+=================  =========  ======  ===============================================================
+i_rx_tvalid[p]     in         1       Receive beat valid
+o_rx_tready[p]     out        1       Receive ready, equal to o_link_ready[p]
+i_rx_tdata[p]      in         1024    Receive data
+i_rx_tkeep[p]      in         128     Receive byte enables
+i_rx_tlast[p]      in         1       Last beat of a packet
+i_rx_tuser[p]      in         8       Receive sideband (section 3.2)
+o_rx_credit[p]     out        2       Credit return, one bit per virtual channel, one credit per pulse
+o_link_ready[p]    out        1       Engine side of the port is initialised (section 4.3)
+o_tx_tvalid[p]     out        1       Transmit beat valid
+i_tx_tready[p]     in         1       Transmit ready
+o_tx_tdata[p]      out        1024    Transmit data
+o_tx_tkeep[p]      out        128     Transmit byte enables
+o_tx_tlast[p]      out        1       Last beat of a packet
+o_tx_tuser[p]      out        8       Transmit sideband (section 3.2)
+i_tx_credit[p]     in         2       Credits from the switch core, one bit per virtual channel
+=================  =========  ======  ===============================================================
+
+2.3 AXI4-Lite
+-------------
+
+The register port is an AXI4-Lite slave with 32-bit data that decodes a 64 KB window. Protection bits are
+accepted and ignored.
+
+================  =========  =====  ==============================================
+Signal            Direction  Width  Description
+================  =========  =====  ==============================================
+i_axil_awvalid    in         1      Write address valid
+o_axil_awready    out        1      Write address ready
+i_axil_awaddr     in         16     Write byte address
+i_axil_awprot     in         3      Ignored
+i_axil_wvalid     in         1      Write data valid
+o_axil_wready     out        1      Write data ready
+i_axil_wdata      in         32     Write data
+i_axil_wstrb      in         4      Write byte strobes
+o_axil_bvalid     out        1      Write response valid
+i_axil_bready     in         1      Write response ready
+o_axil_bresp      out        2      Write response (section 8.1)
+i_axil_arvalid    in         1      Read address valid
+o_axil_arready    out        1      Read address ready
+i_axil_araddr     in         16     Read byte address
+i_axil_arprot     in         3      Ignored
+o_axil_rvalid     out        1      Read data valid
+i_axil_rready     in         1      Read data ready
+o_axil_rdata      out        32     Read data
+o_axil_rresp      out        2      Read response (section 8.1)
+================  =========  =====  ==============================================
+
+3. Packets
+==========
+
+3.1 Packet structure
+--------------------
+
+A packet is one header beat followed by 1 to 32 payload beats. An acknowledgement is the header beat alone.
+The header beat carries the reduction header in ``tdata[127:0]``. Bits above 127 of the header beat are
+reserved: the engine ignores them on input and drives them to zero on output.
+
+A payload beat carries 128 bytes. Element ``i`` of a packet occupies bytes ``i*E`` to ``i*E+E-1`` of the
+payload, little-endian, where ``E`` is the element size of the data type (table 3.4). Payload beat ``b``
+carries payload bytes ``128*b`` to ``128*b+127``, so byte ``k`` of a beat is ``tdata[8*k+7:8*k]``.
+
+The number of payload beats of a packet follows from its header:
+
+    B = ceil(count * E / 128)
+
+The packet must satisfy these rules:
+
+* ``tlast`` is set on payload beat ``B`` and on no earlier beat. An acknowledgement has ``tlast`` set on its
+  header beat.
+* The header beat has ``tkeep[15:0]`` all set. The rest of its ``tkeep`` is ignored.
+* Every payload beat but the last has every ``tkeep`` bit set. The last beat's ``tkeep`` has exactly its low
+  ``count*E - 128*(B-1)`` bits set.
+* Contributions and acknowledgements travel on virtual channel 0 and results on virtual channel 1.
+
+Beats of the two virtual channels may be interleaved beat by beat on one port. Within one virtual channel the
+beats of a packet are contiguous. The engine transmits under the same rules, and its result and partial
+packets have every byte beyond the element count set to zero.
+
+3.2 Sideband
+------------
+
+The ``tuser`` field has the same layout in both directions.
+
+======  ========  ==================================================================================
+Bits    Field     Description
+======  ========  ==================================================================================
+0       vc        Virtual channel: 0 contributions and acknowledgements, 1 results
+6:1     ext_port  External switch port: the source on receive, the destination on transmit
+7       poison    Set on the ``tlast`` beat of a packet that the switch found corrupt; ignored elsewhere
+======  ========  ==================================================================================
+
+3.3 Reduction header
+--------------------
+
+The reduction header occupies the low 128 bits of the header beat. Reserved fields are driven to zero by
+the engine and ignored on receive.
+
+=========  =========  =====================================================================================
+Bits       Field      Description
+=========  =========  =====================================================================================
+7:0        magic      Magic and version, 8'hA1
+9:8        kind       0 contribution, 1 result, 2 acknowledgement, 3 reserved
+11:10      opcode     0 sum, 1 minimum, 2 maximum, 3 reserved
+14:12      dtype      Data type (table 3.4)
+15         reserved
+25:16      group      Reduction group, 0 to 1,023
+31:26      reserved
+39:32      epoch      Group epoch
+55:40      seq        Chunk sequence number, compared modulo 2^16
+60:56      child      Child index of the sender (contribution, acknowledgement) or the receiver (result)
+63:61      reserved
+76:64      count      Element count, 1 to the maximum of table 3.4 (ignored in an acknowledgement)
+127:77     reserved
+=========  =========  =====================================================================================
+
+3.4 Data types
+--------------
+
+The data type field selects the element format and the number of elements per beat.
+
+=====  ======  ====================  ============  ===============  ===============
+Code   Type    Format                Element size  Elements/beat    Maximum count
+=====  ======  ====================  ============  ===============  ===============
+0      FP32    IEEE binary32         4 bytes       32               1,024
+1      BF16    bfloat16              2 bytes       64               2,048
+2      FP16    IEEE binary16         2 bytes       64               2,048
+3      E4M3    OCP FP8 E4M3FN        1 byte        128              4,096
+4      E5M2    OCP FP8 E5M2          1 byte        128              4,096
+5      INT32   two's complement      4 bytes       32               1,024
+6, 7   --      reserved
+=====  ======  ====================  ============  ===============  ===============
+
+3.5 Header checks in the port
+-----------------------------
+
+A port checks the format of every header and drops a packet that fails. It counts the drop once per packet
+under the reason of table 6.6.
+
+* Magic other than 8'hA1, reserved kind, opcode or data type, count of zero or above the type's maximum, or a
+  kind on the wrong virtual channel: the packet is malformed.
+* A contribution or result with ``tlast`` on its header beat, or an acknowledgement without it: malformed.
+* ``tlast`` before beat ``B`` or missing on beat ``B``, or a ``tkeep`` that breaks the rules of section 3.1:
+  length error. When this is found after the packet was admitted and its payload began to land, it is a late
+  error (section 6.4).
+* ``poison`` on the ``tlast`` beat: poisoned. On an admitted packet this is a late error.
+
+When ``tlast`` is missing on beat ``B``, the port discards beats until the next ``tlast`` on that virtual
+channel and counts one length error.
+
+4. Flow Control
+===============
+
+4.1 Receive credits
+-------------------
+
+Each port holds a credit FIFO per virtual channel: 32 beats for contributions and 16 beats for results. Every
+beat received, header beats included, takes one credit. The engine returns one credit, as a one-cycle pulse
+on ``o_rx_credit[p][vc]``, for every beat that leaves the FIFO, whether the beat is kept or dropped. At most
+one credit per virtual channel is returned per cycle.
+
+``o_rx_tready`` equals ``o_link_ready``. The engine accepts every beat offered while the link is ready. A
+beat that arrives on a virtual channel for which the switch core holds no credit is dropped and counted as
+``NO_CREDIT`` on that port. The engine keeps its own count of credits outstanding per virtual channel to
+detect this.
+
+Headers are checked and admitted ahead of the FIFO head. A port therefore streams back-to-back packets on
+one virtual channel without a gap when every packet is three beats or longer (section 9).
+
+4.2 Transmit credits
+--------------------
+
+The engine holds a credit counter per port and virtual channel for the switch core's buffers. Each counter
+is zero after reset and is incremented by every pulse on ``i_tx_credit[p][vc]``. A beat is sent on a virtual
+channel only while its counter is nonzero, and it takes one credit. ``o_tx_tvalid`` then stays high, with the
+beat unchanged, until ``i_tx_tready`` is high. The engine chooses between the two virtual channels beat by
+beat, in round-robin order among the channels that have a beat and a credit, so a result never waits behind
+a contribution that has no credit.
+
+4.3 Link-ready
+--------------
+
+``o_link_ready[p]`` is low in reset and while the global enable (section 8.3) is clear. It rises at most 8
+cycles after reset ends and enable is set, and stays high until the next reset.
+
+While ``o_link_ready[p]`` is low, ``o_rx_tready[p]`` is low and the engine sends nothing on port ``p``. The
+switch core must then zero its credit counters for the port, abandon any packet it was sending to the engine,
+and treat an unfinished packet from the engine as aborted.
+
+When ``o_link_ready[p]`` rises, the switch core holds the engine's full allotment, 32 credits on virtual
+channel 0 and 16 on virtual channel 1, without any credit pulse. It may send a beat in the first cycle after
+the rise. The switch core returns its own allotment for the transmit direction as pulses on
+``i_tx_credit``.
+
+4.4 Reset
+---------
+
+The engine has one clock domain, so a reset always resets the whole engine. While ``i_rst_n`` is low, no
+switch port accepts a beat and no AXI4-Lite channel accepts a transfer (every ready output is low). The
+switch ports accept beats again once link-ready rises. After reset:
+
+* every group is invalid and every slot of the operand store is free;
+* every counter, the error log and the interrupt status are zero;
+* no beat is transmitted, and every transmit credit counter is zero;
+* the global enable is clear, so every link-ready output is low until software sets it.
+
+The AXI4-Lite port accepts a transfer in the first cycle after reset ends. A reset of the engine alone in
+mid-traffic is safe: every packet in flight in either direction is abandoned under the link-ready protocol,
+and every group must be installed again.
+
+5. Arithmetic
+=============
+
+5.1 Widening
+------------
+
+Every element is first widened to IEEE binary32. The widening is exact for BF16, FP16, E4M3 and E5M2,
+subnormal values included. E4M3 follows the OCP E4M3FN format, which has no infinity, a largest finite value
+of 448 and NaN encoded as S.1111.111. INT32 elements stay 32-bit integers.
+
+5.2 Reduction order
+-------------------
+
+A group of up to eight children is reduced in the fixed order
+
+    ((c0 + c1) + (c2 + c3)) + ((c4 + c5) + (c6 + c7))
+
+where ``ck`` is the contribution of child ``k`` and ``+`` is the operator of section 5.3. A position without
+a child (a child index at or above the group's child count) is absent, and a node with one absent input
+passes the other input through. A single-child group therefore passes its contribution through unchanged,
+except that a NaN becomes the canonical NaN of its type.
+
+A group of 9 to 32 children is reduced in two levels. Children ``8r`` to ``8r+7`` form row ``r``, each row
+is reduced in the order above to a binary32 or INT32 partial ``Pr``, and the partials are reduced in the order
+``((P0 + P1) + (P2 + P3))`` with absent rows passed through. Partials are not rounded to the output type.
+
+5.3 Operators
+-------------
+
+Each node of the tree applies the group's opcode as follows.
+
+==========  =========================================================  ===================================
+Opcode      Floating-point types                                       INT32
+==========  =========================================================  ===================================
+sum         binary32 addition, round to nearest even, subnormals kept  addition modulo 2^32
+minimum     IEEE 754-2019 minimum                                      signed minimum
+maximum     IEEE 754-2019 maximum                                      signed maximum
+==========  =========================================================  ===================================
+
+A sum that is exactly zero is +0, except that (-0) + (-0) is -0. Minimum and maximum return NaN if either
+input is NaN and order -0 below +0. Every NaN produced by a node is the binary32 quiet NaN 0x7FC00000.
+
+5.4 Output rounding
+-------------------
+
+The binary32 result is rounded once to the output type, to nearest even, with subnormal results kept.
+
+* E4M3 saturates: a value whose magnitude rounds above 448, infinity included, becomes 448 with its sign.
+* BF16, FP16 and E5M2 overflow to infinity of the same sign.
+* Every NaN is written as the canonical quiet NaN of the type.
+* Bytes beyond the element count of the last beat are zero.
+
+The canonical NaN of each type is listed below.
+
+======  ==============
+Type    Canonical NaN
+======  ==============
+FP32    0x7FC00000
+BF16    0x7FC0
+FP16    0x7E00
+E4M3    0x7F
+E5M2    0x7E
+======  ==============
+
+6. Groups and Chunks
+====================
+
+6.1 Group context
+-----------------
+
+Each group has a context that software writes with an install command. Its fields are listed below.
+
+==============  =====================================================================================
+Field           Description
+==============  =====================================================================================
+epoch           Epoch carried by every packet of the group
+start_seq       Sequence number of the group's first chunk
+children        Child count n, 1 to 32
+opcode          Reduction operator (section 5.3)
+dtype           Data type (table 3.4)
+root            Set when this engine is the root of the group's tree
+parent_port     External port of the parent engine (non-root only)
+parent_child    This engine's child index at the parent (non-root only)
+child_port[c]   External port of child c, for c = 0 to n-1
+reserve         Slots reserved for the group in each bank it uses, 0 to 1,024
+timeout         Chunk timeout in units of 1,024 cycles, 0 for none
+==============  =====================================================================================
+
+The contributions of child ``c`` are held in bank ``c mod 8`` of the operand store, so a group of ``n``
+children uses banks 0 to ``min(n, 8) - 1``.
+
+6.2 Commands
+------------
+
+Software issues one command at a time through the registers of section 8.4. A command ends with a status
+code and sets ``IRQ_STATUS.CMD_DONE``.
+
+* Install writes a context. It fails with ``BUSY`` if the group is not invalid, and with ``BAD_ARG`` if a
+  field is out of range. It fails with ``NO_SPACE`` unless, in every bank the group uses, the slots not
+  allocated or charged, less every other group's unfilled reservation, are at least ``reserve``. The
+  reservation is claimed in the same step as the check. Install initialises the group's eight tracker entries
+  to serve sequences ``start_seq`` to ``start_seq + 7``.
+* Read returns the context of a group in the staging registers, including its state and epoch. For a group
+  that is not installed it ends with ``INVALID``, and the staging registers still show the group's state and
+  last epoch.
+* Retire removes a group that has drained. It fails with ``EPOCH`` unless the epoch given equals the group's
+  epoch, and with ``BUSY`` while any chunk of the group is collecting, in the tree, or retained with a
+  replicator job queued or running. A retired group is invalid and its slots and reservation are returned.
+* Abort removes a group at once. The epoch is incremented and the group's queued replicator jobs are
+  cancelled in the same step. Packets of the group with the old epoch are then dropped as ``EPOCH``. The
+  group is then quiesced: packets of the group still landing stop writing at their next beat and are counted
+  as ``DISCARD``, chunk issue pauses until the tree holds no chunk, and the engine waits until no replicator
+  job of the group is running. Every entry is then discarded, every slot freed, the reservation returned and
+  the group made invalid. A replicator job that was already running finishes with the epoch captured when its
+  result became final.
+
+The command status codes are listed below.
+
+=====  ==========  ================================================================
+Code   Name        Meaning
+=====  ==========  ================================================================
+0      OK          Command completed
+1      BUSY        Group in the wrong state for the command
+2      NO_SPACE    Reservation does not fit (install)
+3      EPOCH       Epoch does not match (retire)
+4      INVALID     Group is not installed (read, retire, abort)
+5      BAD_ARG     Field out of range (install)
+=====  ==========  ================================================================
+
+6.3 Chunk tracking
+------------------
+
+The engine tracks each group's chunks in eight entries, one for each value of the sequence number modulo 8.
+An entry serves one sequence at a time and records, per child, whether a contribution header for that
+sequence was seen and whether its payload is stored. There is no group-wide base sequence, because results
+can become final out of order.
+
+A child follows the window rule: it sends chunk ``s`` only after it holds the result of chunk ``s - 4``. A
+contribution for chunk ``s`` therefore proves that its sender holds result ``s - 4``. When every child has been
+seen for chunk ``s``, the entry that serves ``s - 4`` is released. Its sequence advances to ``s + 4`` at once,
+its queued replicator jobs are cancelled, and its slots are freed as soon as no job is reading them. A release
+applies only while the entry still serves ``s - 4``.
+
+A result stays retained until its entry is released, or until every child has acknowledged it. An
+acknowledgement from child ``c`` for chunk ``s`` states that ``c`` holds result ``s``. When every child has
+acknowledged, the result's slots are freed and the entry stays complete at the same sequence until it is
+released.
+
+At a non-root engine the reduced chunk is a partial. It is sent to the parent and retained, and the parent's
+result later lands over it in place. The parent's result becomes final only after its ``tlast`` checks pass.
+The engine then multicasts it to every child and sends an acknowledgement for it to the parent.
+
+6.4 Chunk outcomes
+------------------
+
+The outcome of a contribution for chunk ``s`` from child ``c`` depends on the entry that ``s`` maps to. The
+group checks of section 6.5 come first. The sequence ``e`` that the entry serves is compared with ``s`` modulo
+2^16, and ``s - e`` is always a multiple of 8.
+
+===============================================  ===========================================================
+Entry state and condition                        Outcome
+===============================================  ===========================================================
+``s`` older than ``e``                           Dropped as ``STALE``
+``s`` at least 8 ahead of ``e``                  Dropped as ``OVERRUN``
+Collecting, child ``c`` already stored           Dropped as ``DUPLICATE``
+Collecting, count differs from the chunk's       Dropped as ``COUNT``
+Collecting, slot account refuses the payload     Dropped as ``NO_SPACE``
+Collecting, otherwise                            Admitted; the first admitted contribution sets the count
+Discarding                                       Dropped as ``DISCARD``
+Every child stored, not yet final                Dropped as ``DUPLICATE``
+Final result retained                            Retransmission: payload dropped as ``REPLAY``, result
+                                                 replayed to child ``c`` alone on the result channel
+Partial sent up, parent's result not yet final   Retransmission: payload dropped as ``REPLAY``, partial
+                                                 sent to the parent again
+Complete, every child acknowledged               Dropped as ``DUPLICATE``
+===============================================  ===========================================================
+
+Every contribution that passes the group checks and has ``s`` equal to ``e`` marks child ``c`` as seen,
+whatever its outcome, so that the release of ``s - 4`` proceeds even when a payload was refused.
+
+A result from the parent for chunk ``s`` is admitted only at a non-root engine whose entry serves ``s`` with
+the partial sent up and with the same count. It lands over the partial and becomes final when its ``tlast``
+checks pass. A result that matches no such entry is dropped as ``UNEXPECTED``, or as ``COUNT`` when only the
+count differs.
+
+An acknowledgement for chunk ``s`` is taken when the entry serves ``s`` and holds a final result. A repeated
+acknowledgement is dropped as ``DUPLICATE`` and any other as ``UNEXPECTED``.
+
+Two contributions of one child for one chunk that arrive within two cycles of each other are both counted
+against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. A
+retransmission that finds the replicator's job queue for its channel full is dropped as ``DUPLICATE`` without a
+replay, and the child's next retransmission gets it. A second result from the parent while the first is still
+landing is dropped as ``DUPLICATE``.
+
+A chunk is discarded when it times out while collecting, or when one of its packets fails after its payload
+began to land (a late length error or poison). The entry then refuses contributions (``DISCARD``), packets of
+the chunk still landing stop writing at their next beat and are counted as ``DISCARD``, and once none is
+landing the chunk's slots are freed and the entry returns to empty collecting at the same sequence, with
+nothing stored and no count, while the seen bitmap is kept (section 10.4.2). The children's retransmissions
+then collect it again. A late error on a parent's
+result discards the chunk in the same way, and the children's retransmissions repair it.
+
+A chunk times out when it is still collecting longer than the group's timeout after its first contribution
+was admitted. The timeout is checked by a background sweep with a fixed share of the tracker's bandwidth, so a
+chunk is discarded between ``timeout`` and ``timeout`` plus the sweep period after its first admission
+(section 9).
+
+6.5 Group checks
+----------------
+
+Every packet that passes the port's format checks is looked up by group. The checks are made in the order
+below, and the first that fails gives the drop reason.
+
+1. The group is installed and not being aborted or retired, else ``UNKNOWN_GROUP``.
+2. The epoch equals the group's epoch, else ``EPOCH``.
+3. The opcode and data type equal the group's, the child index is below the child count, and the source
+   external port is ``child_port[child]``, else ``BAD_FIELD``. For a result the source must be
+   ``parent_port`` and the child index ``parent_child`` at a non-root engine. A result at the root is
+   ``UNEXPECTED``.
+
+6.6 Drop reasons
+----------------
+
+Every dropped packet is counted once in the drop counter of its receive port and the reason below. A beat
+without credit is counted per beat.
+
+====  =============  ===================================================================
+Code  Name           Cause
+====  =============  ===================================================================
+1     NO_CREDIT      Beat received while the switch core held no credit (per beat)
+2     MALFORMED      Header format check failed (section 3.5)
+3     LENGTH         Length or ``tkeep`` error
+4     POISON         Poison on ``tlast``
+5     UNKNOWN_GROUP  Group not installed, or being aborted or retired
+6     EPOCH          Epoch differs from the group's
+7     BAD_FIELD      Opcode, type, child index or source port does not match the group
+8     DUPLICATE      Child already stored, or acknowledgement repeated
+9     STALE          Sequence older than the entry's
+10    OVERRUN        Sequence 8 or more ahead of the entry's
+11    NO_SPACE       Slot account refused the payload
+12    DISCARD        Chunk discarding, or packet stopped by a discard or abort
+13    COUNT          Element count differs from the chunk's
+14    UNEXPECTED     Result or acknowledgement that matches no waiting entry
+15    REPLAY         Retransmission: payload dropped and the result replayed or resent
+====  =============  ===================================================================
+
+6.7 Slot accounts
+-----------------
+
+Admission charges all ``B`` payload slots of a packet to the group's account in the packet's bank before any
+beat is written, so a landing beat always finds a free slot. A group below its reservation in that bank is
+always admitted. Above it, the group draws on the bank's shared slots only while its shared use, including the
+new packet, stays within ``FAIR_NUM/16`` of the shared slots still free. A packet that is refused is dropped at
+once as ``NO_SPACE``. It never waits at the head of its credit FIFO. Slots return to the account as they are
+freed.
+
+The result of chunk ``s`` of group ``g`` overwrites, beat for beat, the contribution of child
+``((s + g) mod 8) mod min(n, 8)``, and the other children's slots are freed as they are read. Results never
+need free slots.
+
+6.8 Results and replication
+---------------------------
+
+At the root, the result of a chunk is multicast on the result channel to every child. The copy for child
+``c`` leaves on port ``c mod 8`` with ``tuser.ext_port = child_port[c]``. At a non-root engine the partial
+leaves on virtual channel 0 as a contribution of child ``parent_child`` on port ``s mod 8`` with
+``tuser.ext_port = parent_port``. The header of every packet sent is rewritten as below.
+
+=========  =====================================================================================
+Field      Value
+=========  =====================================================================================
+magic      8'hA1
+kind       Result to a child, contribution (partial) or acknowledgement to the parent
+opcode     The group's opcode
+dtype      The group's data type
+group      The group
+epoch      The epoch captured when the result or partial became final
+seq        The chunk sequence
+child      The destination child, or ``parent_child`` toward the parent
+count      The chunk's element count (zero in an acknowledgement)
+=========  =====================================================================================
+
+Jobs are queued per virtual channel, so a result never waits behind a partial. A multicast reads each result
+beat once for every round of up to eight children and sends it on those ports together. The first beats of a
+result can leave before its last beat is written, but never before they are written.
+
+7. Concurrent Requests
+======================
+
+Where requests meet on one resource, the outcome is as listed below.
+
+================================================  =================================================================
+Case                                              Outcome
+================================================  =================================================================
+Two admissions for one entry in one cycle         Applied in admission order. The second sees the first's update.
+Two admissions to one bank in one cycle           Charged in admission order. The second can be refused for space.
+Contributions of one chunk landing on two ports   Independent. The chunk is ready when both have landed.
+A duplicate arriving while the original lands     Dropped as ``DUPLICATE``. The original lands unchanged.
+A retransmission while the chunk is being         Dropped as ``DUPLICATE``. The child gets the multicast.
+reduced
+Release while a replay or multicast runs          The running job finishes. Queued jobs are cancelled, and the
+                                                  slots are freed after the running job ends.
+Abort during a multicast                          The running multicast finishes with the captured epoch. The
+                                                  abort completes after it.
+Discard while a packet of the chunk lands         The packet stops writing at its next beat. Whether its last
+                                                  beat lands first is free, and the chunk is discarded either way.
+A command while another runs                      The write to ``CMD`` gets ``SLVERR`` and is not executed.
+AXI4-Lite read and write in one cycle             Both are served. A read of the register being written returns
+                                                  the value before the write.
+Credit pulse and a beat on one channel            Both counted in the same cycle.
+================================================  =================================================================
+
+8. Registers
+============
+
+8.1 Access
+----------
+
+Registers are 32 bits wide at word-aligned byte addresses. Write strobes are honoured per byte on read-write
+registers. Reserved bits read as zero and ignore writes. Responses are given below.
+
+=========  =====  ==================================================================================
+Response   Code   When
+=========  =====  ==================================================================================
+OKAY       0      Access to a defined register
+SLVERR     2      Write to a read-only register, or to ``CMD`` while a command is busy
+DECERR     3      Access to an address with no register (reads return zero)
+=========  =====  ==================================================================================
+
+Access types are RO (read only), RW (read and write), W1S (write one to set), W1C (write one to clear) and
+WO (write only, reads return zero).
+
+8.2 Register map
+----------------
+
+The register map is summarised below. ``p`` is a port, 0 to 7, ``k`` a bank, 0 to 7, and ``r`` a drop
+reason, 0 to 15.
+
+=====================  ======================  ======  ==============================================
+Offset                 Name                    Access  Description
+=====================  ======================  ======  ==============================================
+0x0000                 ID                      RO      0x4B494E41
+0x0004                 VERSION                 RO      0x00010000
+0x0008                 CAPS0                   RO      Ports, banks, groups
+0x000C                 CAPS1                   RO      Slots per bank, children, beat bytes
+0x0010                 CTRL                    RW      Enable and fairness
+0x0014                 STATUS                  RO      Enable, command busy, link-ready
+0x0020                 IRQ_STATUS              W1C     Interrupt status
+0x0024                 IRQ_ENABLE              RW      Interrupt enable
+0x0100                 CMD                     WO      Starts a group command
+0x0104                 CMD_STATUS              RO      Command busy, done and status code
+0x0110                 STG_CTRL                RW      Staged children, opcode, type, root, epoch
+0x0114                 STG_SEQ                 RW      Staged start sequence
+0x0118                 STG_PARENT              RW      Staged parent port and child index
+0x011C                 STG_RESERVE             RW      Staged reservation
+0x0120                 STG_TIMEOUT             RW      Staged timeout
+0x0124                 STG_STATE               RO      Group state from the last read command
+0x0140 + 4*w           STG_CHILD_PORT[w]       RW      Child ports 4w to 4w+3, w = 0 to 7
+0x0200 + 16*k          POOL_AVAIL[k]           RO      Slots neither allocated nor charged in bank k
+0x0204 + 16*k          POOL_UNFILLED[k]        RO      Unfilled reservations in bank k
+0x0208 + 16*k          POOL_FREE[k]            RO      Free slots in bank k
+0x0300                 RESULTS_FINAL           RO      Results that became final
+0x0304                 TIMEOUTS                RO      Chunks discarded by timeout
+0x0400 + 8*p + 4*vc    TX_PACKETS[p][vc]       RO      Packets transmitted
+0x0800                 ERRLOG_STATUS           RO      Error log count and overflow
+0x0804                 ERRLOG_POP              WO      Removes the oldest error log entry
+0x0840 + 8*i           ERRLOG_ENTRY[i]         RO      Error log entry i, word 0, i = 0 to 15
+0x0844 + 8*i           ERRLOG_SEQ[i]           RO      Error log entry i, word 1
+0x1000 + 64*p + 4*r    PORT_COUNT[p][r]        RO      Accepted packets (r = 0) and drops per reason
+=====================  ======================  ======  ==============================================
+
+Counters are 32 bits, count up from zero after reset and wrap.
+
+8.3 Identification and control
+------------------------------
+
+The identification and control registers have the fields below.
+
+===========  ======  ======  =======  ========================================================
+Register     Bits    Access  Reset    Description
+===========  ======  ======  =======  ========================================================
+CAPS0        7:0     RO      8        Ports
+CAPS0        15:8    RO      8        Banks
+CAPS0        31:16   RO      1024     Groups
+CAPS1        15:0    RO      1024     Slots per bank
+CAPS1        23:16   RO      32       Largest child count
+CAPS1        31:24   RO      128      Bytes per beat
+CTRL         0       W1S     0        ENABLE: set to raise link-ready; cleared only by reset
+CTRL         11:8    RW      8        FAIR_NUM: shared-pool fraction, in sixteenths
+STATUS       0       RO      0        ENABLE
+STATUS       1       RO      0        CMD_BUSY
+STATUS       15:8    RO      0        Link-ready of ports 0 to 7
+===========  ======  ======  =======  ========================================================
+
+8.4 Group command interface
+---------------------------
+
+Software writes the staging registers and then ``CMD``. The command runs while ``CMD_STATUS.BUSY`` is set,
+and on completion sets ``CMD_STATUS.DONE``, the status code and ``IRQ_STATUS.CMD_DONE``. A read command loads
+the staging registers with the group's context.
+
+===============  ======  ======  =====  ============================================================
+Register         Bits    Access  Reset  Description
+===============  ======  ======  =====  ============================================================
+CMD              1:0     WO      --     Command: 0 install, 1 read, 2 retire, 3 abort
+CMD              25:16   WO      --     Group
+CMD_STATUS       0       RO      0      BUSY
+CMD_STATUS       1       RO      0      DONE, cleared when the next command starts
+CMD_STATUS       6:4     RO      0      Status code of the last command (section 6.2)
+STG_CTRL         5:0     RW      0      Children, 1 to 32
+STG_CTRL         7:6     RW      0      Opcode
+STG_CTRL         10:8    RW      0      Data type
+STG_CTRL         11      RW      0      Root
+STG_CTRL         23:16   RW      0      Epoch (for retire, the epoch to match)
+STG_SEQ          15:0    RW      0      Start sequence
+STG_PARENT       5:0     RW      0      Parent external port
+STG_PARENT       12:8    RW      0      This engine's child index at the parent
+STG_RESERVE      10:0    RW      0      Reserved slots per bank used
+STG_TIMEOUT      11:0    RW      0      Chunk timeout, units of 1,024 cycles, 0 for none
+STG_STATE        1:0     RO      0      0 invalid, 1 active, 2 closing
+STG_CHILD_PORT   5:0     RW      0      External port of child 4w
+STG_CHILD_PORT   13:8    RW      0      External port of child 4w+1
+STG_CHILD_PORT   21:16   RW      0      External port of child 4w+2
+STG_CHILD_PORT   29:24   RW      0      External port of child 4w+3
+===============  ======  ======  =====  ============================================================
+
+8.5 Interrupts and error log
+----------------------------
+
+The interrupt output is high while any bit of ``IRQ_STATUS`` is set whose bit in ``IRQ_ENABLE`` is also
+set. Status bits are set by hardware and cleared by writing one.
+
+==============  ====  ======  =====  ==================================================================
+Register        Bit   Access  Reset  Description
+==============  ====  ======  =====  ==================================================================
+IRQ_STATUS      0     W1C     0      CMD_DONE: a group command completed
+IRQ_STATUS      1     W1C     0      ERROR: an entry was added to the error log
+IRQ_STATUS      2     W1C     0      ERRLOG_OVERFLOW: an error was lost because the log was full
+IRQ_STATUS      3     W1C     0      TIMEOUT: a chunk was discarded by timeout
+IRQ_ENABLE      3:0   RW      0      Enables for the bits above
+==============  ====  ======  =====  ==================================================================
+
+The error log holds the oldest 16 drops found by group lookup (reasons 5 to 14), in arrival order. Entry 0 is
+the oldest. Writing ``ERRLOG_POP`` removes entry 0 and moves the others down. An error that finds the log full
+is lost and sets ``ERRLOG_OVERFLOW``.
+
+==============  ======  ======  =================================================
+Register        Bits    Access  Description
+==============  ======  ======  =================================================
+ERRLOG_STATUS   4:0     RO      Entries held, 0 to 16
+ERRLOG_STATUS   8       RO      Overflow since the last pop
+ERRLOG_ENTRY    3:0     RO      Drop reason
+ERRLOG_ENTRY    6:4     RO      Receive port
+ERRLOG_ENTRY    12:8    RO      Child index
+ERRLOG_ENTRY    25:16   RO      Group
+ERRLOG_SEQ      15:0    RO      Chunk sequence
+==============  ======  ======  =================================================
+
+9. Performance
+==============
+
+The engine is specified for the throughput below. Measured figures are in the README, each with the make
+target that measured it.
+
+* Two headers are admitted per cycle across all ports. A port streams back-to-back packets at full rate when
+  they are three beats or longer. Back-to-back one-beat chunks on every port are admitted at half rate.
+* The tree takes one pass per cycle. Consecutive chunks issue without a bubble.
+* A multicast round takes ``B + 1`` cycles on every port it uses.
+* Unloaded, the first result beat leaves at most 48 cycles after the last beat of the last contribution,
+  for groups of up to eight children.
+
+10. Protocol Model Check
+========================
+
+The recovery protocol of the chunk tracker (timeouts, duplicates, retention,
+replay, acknowledgement, release and abort) and the admission pipeline that
+reads and writes tracker entries are checked in rumur before the recovery RTL
+was written. Both models are in ``model/`` and run with ``make model``, outside
+CI. This section gives what the models cover, their results, the rules they
+added to the specification and the cases they leave out.
+
+10.1 Models
+-----------
+
+The message-level model (``model/kin_chunk_protocol.m``) contains the root
+engine of one group, two hosts as its children and a network between them.
+The network loses, duplicates and reorders packets. Hosts keep the window,
+retransmit on their own timeout and acknowledge each result. The engine runs
+chunk timeouts, late errors on tlast (length error or poison), refusals for
+space, element count checks, release, acknowledgement free, replay and group
+abort with reinstall in a new epoch. Every message that a state does not
+expect stops the run with an error.
+
+The pipeline model (``model/kin_admission_pipeline.m``) is cycle accurate. Two
+admission lanes each read an entry (sequence, state, seen, stored,
+acknowledged and count) in stage 1, compute in stage 2 and write in stage 3.
+A stage 1 read takes the value of the youngest stage 2 or stage 3 write to
+the same entry in either lane. Release, issue, completion, discard and
+acknowledgement free enter the same pipeline as internal operations. A
+reference tracker that applies every request at once, in entry order, runs
+beside the pipeline and is compared with it.
+
+The sizes of both models are reduced as the following table shows.
+
+.. list-table:: Model sizes
+   :header-rows: 1
+
+   * - Parameter
+     - Engine
+     - Message model
+     - Pipeline model
+   * - Children per group
+     - 1 to 32
+     - 2
+     - 2
+   * - Window (chunks outstanding per child)
+     - 4
+     - 2
+     - 2
+   * - Tracker entries per group
+     - 8
+     - 4
+     - 4
+   * - Sequence numbers
+     - modulo 2^16
+     - modulo 16
+     - chunks 2 to 4
+   * - Release on chunk s
+     - s - 4
+     - s - 2
+     - s - 2
+
+With the reduced window, chunk s releases chunk s - 2, whose entry then
+serves s + 2. In the message model every sequence number is shifted down by a
+multiple of four after each step, so entry 0 always serves 0. This keeps entry
+indices and distances and removes copies of the same state.
+
+10.2 Properties
+---------------
+
+The message model checks the properties below. Each is an assertion at the
+step that could break it, except progress, which is a rumur liveness
+property (from every reachable state a state that satisfies it can be
+reached).
+
+.. list-table:: Message model properties
+   :header-rows: 1
+
+   * - Property
+     - Check
+   * - Every final result combines exactly one contribution of each child
+     - At reduction every child's stored payload carries the sequence of the
+       chunk, and each host checks the data of every result it accepts
+   * - No result is freed while a child may still need it
+     - At every free, every host holds the result
+   * - No job reads freed or reused slots
+     - At the end of every job the entry still serves the job's chunk and
+       holds its result, unless the job owns the slots after a free
+   * - Entries are reused only for the sequence they serve
+     - Release finds its entry serving the released chunk, in state final
+       or done, and the entries of a group never span half the sequence
+       space
+   * - Release happens once per chunk
+     - A second release finds the entry serving another chunk
+   * - No overrun from a child that keeps the window
+     - A contribution four ahead of its entry is an error
+   * - Progress
+     - Host 0 passes a chunk boundary at 0 and 2 modulo 4 from every state
+       (the hosts are symmetric), which excludes deadlock and livelock
+
+The pipeline model checks that no update is lost (every stage 3 write equals
+the reference entry after that request, and every entry with no write in
+flight equals the reference entry), that no contribution is counted twice
+(no child is admitted twice into one chunk between discards), that release
+happens exactly once per sequence, and that a request sees every earlier
+write to its entry, including one from the previous cycle.
+
+10.3 Results
+------------
+
+The table below gives the final runs. Both were run on an 8-core machine
+that other builds were loading (load average 6 to 20), with three verifier
+threads, so the times are upper bounds.
+
+.. list-table:: Model check results
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - Message model
+     - 4,360,383
+     - 22,863,347
+     - 275 s (4 min 36 s wall)
+     - no error, liveness holds
+   * - Pipeline model
+     - 596,318
+     - 2,886,236
+     - 74 s
+     - no error
+
+Each model was also run with one rule put back as it was before a fix, or
+weakened, to show that the checks catch it. These runs are on copies, and
+each failed as listed in section 10.5.
+
+10.4 Rules added to the specification
+-------------------------------------
+
+The models needed the rules below, which the earlier rules left open or which
+a counterexample showed to be wrong. They are stated at full size (window 4,
+eight entries).
+
+10.4.1 Install and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the model, install sets the entries of chunks start to start + 3 empty and
+the entries that chunks start - 4 to start - 1 would use to done with no
+retained result, so that chunks start to start + 3 release a real entry. The
+engine instead makes those entries serve chunks start + 4 to start + 7 at
+install (section 6.2), so the release that chunks start to start + 3 raise
+finds its entry serving a later chunk and does nothing. Both leave the same
+entries after the first four releases. Release of
+chunk s - 4 is triggered when the seen bitmap of chunk s becomes full, and
+only then. A release finds its entry serving s - 4 in state final or done.
+It advances the entry to s + 4 and clears its bitmaps and count at once,
+cancels the queued jobs of the entry, and frees the result slots when no job
+reads them.
+
+10.4.2 Discard
+~~~~~~~~~~~~~~
+
+A discard (timeout or late error) clears the stored bitmap and the fixed
+element count of the chunk and keeps the seen bitmap. The entry returns to
+empty at the same sequence once no packet of the chunk is landing. Keeping
+the seen bitmap makes release happen once per chunk. Clearing the count lets
+a chunk whose count was fixed by a wrong contribution collect again.
+
+10.4.3 Acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~
+
+A child sends one ACK for each result it accepts, and none for a duplicate
+result. When the last child acknowledges, the entry goes to done, its queued
+jobs are cancelled, and the result slots are freed when no job reads them, as
+at release. An ACK for a done entry or for an older sequence is dropped and
+counted.
+
+10.4.4 Replicator jobs
+~~~~~~~~~~~~~~~~~~~~~~
+
+A multicast and a send up are never dropped, and the job queue keeps room for
+them. A replay is not queued while the multicast of the same result is still
+queued, or while a replay of the same result to the same child is queued. A
+replay or a resend is queued only while at least half of the job queue is
+free. Otherwise it is not queued, and the child's next retransmission asks
+again. The contribution that asks for a replay is dropped and counted as a
+replay request in every case.
+
+10.4.5 Results from the parent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A result from the parent is dropped and counted while a send-up or resend job
+of its entry is reading the retained partial. Admitting the result cancels
+the queued send-up and resend jobs of the entry. While the result lands, a
+contribution for the entry is dropped and counted as a duplicate, and no
+resend is queued, because the result overwrites the retained partial in
+place.
+
+10.4.6 Sequence comparison
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A header whose sequence is behind its entry by 1 to 2^15 chunks is stale. One
+that is ahead by 8 to 2^15 - 1 chunks overruns the window. The rules assume
+that no packet lives longer than the time the group takes to advance 2^15
+chunks, so that sequence numbers do not alias.
+
+10.4.7 Admission pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The admission pipeline handles requests as if one were applied at a time,
+lane 0 before lane 1 within a cycle. Two requests for the same entry are
+never in stage 1 together, so lane 1 holds its header for one cycle when
+lane 0 carries the same entry. A stage 1 read takes the youngest stage 2 or
+stage 3 write to its entry from either lane.
+
+Internal operations take lane 0 ahead of any header, one per cycle. Every
+internal operation carries the sequence it was raised for and is checked
+again in stage 2 against the forwarded entry. Issue applies only to a
+collecting entry with every child stored, discard only to a collecting
+entry, and acknowledgement free only to a final entry with every child
+acknowledged. Otherwise they do nothing. Release and completion that find
+their entry in another state are errors. Chunk s does not issue before the
+release of chunk s - 4 has entered the pipeline. The timeout sweep reads the
+state array without forwarding, and its discard is checked again in the
+pipeline.
+
+10.5 Counterexamples
+--------------------
+
+Every counterexample found while the models were written is listed below
+with the fix now in section 10.4. The test list names the top-level test that
+repeats each one.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - Id
+     - Model
+     - Failing case
+     - Fix
+   * - MC-1
+     - message
+     - A copy of child 0's contribution arrives after chunk 0 is final and
+       queues a replay. The multicast is delivered and both children
+       acknowledge. The replay starts, and the last ACK frees the result
+       slots at once while the replay reads them.
+     - Acknowledgement free leaves the slots of a running job to be freed
+       when it ends (10.4.3).
+   * - MC-2
+     - message
+     - Both children retransmit chunk 0 while its multicast is queued. Two
+       replays and the multicast fill the three-place job queue, and the
+       multicast of chunk 1 finds no room.
+     - No replay while the multicast is queued, and replays only while half
+       the queue is free (10.4.4).
+   * - MC-3
+     - message (non-root)
+     - A child's retransmission queues a resend of partial 0. The parent's
+       result for chunk 0 starts to land over the retained partial while
+       the resend reads it, so the resend sends a half-overwritten partial.
+     - The parent's result is refused while a send-up or resend runs, and
+       no resend is queued while the result lands (10.4.5).
+   * - MC-4
+     - message
+     - Child 0's contribution for chunk 0 carries a wrong element count and
+       fixes the chunk's count. Child 1's contribution is dropped for its
+       count, and the chunk times out. With the count kept over the discard
+       every later contribution is dropped, and the group never progresses
+       (liveness fails).
+     - Discard clears the count (10.4.2).
+   * - MC-5
+     - message
+     - Both contributions of chunk 0 arrive and release chunk -2. The chunk
+       times out, and with the seen bitmap cleared the retransmissions fill
+       it again and release chunk -2 a second time, from an entry that now
+       serves chunk 2.
+     - Discard keeps the seen bitmap (10.4.2).
+   * - PL-1
+     - pipeline
+     - Child 0 and child 1 send chunk 2 on the two lanes in one cycle. Both
+       read the entry with nothing stored, and lane 1's write drops child
+       0's stored bit. With two copies of one child's contribution, both are
+       admitted and the child is counted twice.
+     - Lane 1 waits a cycle on a same-entry pair (10.4.7).
+   * - PL-2
+     - pipeline
+     - The last contribution of chunk 2 raises the release of chunk 0 and
+       the issue of chunk 2. Issue and completion go first, the children
+       send chunk 4, and chunk 4 reaches entry 0 while it still serves
+       chunk 0, so it is dropped as an overrun.
+     - Chunk s issues only after the release of s - 4 has entered the
+       pipeline (10.4.7).
+   * - PL-3
+     - pipeline
+     - Internal operations waited while headers kept arriving, and a
+       four-place operation queue overflowed.
+     - Internal operations take lane 0 ahead of headers (10.4.7).
+
+MC-1, MC-4 and MC-5 were repeated on copies of the final message model with
+the rule put back. A copy of the final pipeline model without stage 2
+forwarding fails in three cycles: a repeated contribution in the cycle after
+the first is admitted again.
+
+10.6 Cases left out
+-------------------
+
+The message model was cut down to run in under five minutes and leaves out
+these cases:
+
+- The non-root engine with its parent. It was modelled, as a second engine
+  acting as a one-child root above the first, and found MC-3. The model with
+  both cases passed 12.8 million states in ten minutes without finishing, and
+  the non-root case alone, without faults, passed four million states in
+  five minutes without finishing, so it was removed. The rules of 4.5 ran
+  without error over the states those runs explored, which is not a full
+  check.
+- More than one disturbance per run. A run has one loss, duplicate, slow
+  landing (which can then time out or fail on tlast), refusal for space,
+  wrong count or abort. The network holds two packets, and a third is lost.
+- A chunk in the tree while an abort quiesces, because issue and the tree
+  pass are one step. Retire is not modelled apart from abort.
+- A multicast is one step. Replays have a separate running phase.
+- Hosts retransmit only when no copy of their packet or of the result is on
+  its way and no queued job will send the result. Other retransmissions are
+  the same as network duplicates.
+- Packets of chunk s - 4 leave the network when chunk s is released, in
+  place of the packet lifetime of 4.6.
+
+The pipeline model sends chunks 2 to 4 only, allows one extra header
+(retransmission, stale copy or repeated ACK) and one discard from the sweep,
+and takes a chunk as ready when every child is stored, without the ports'
+landing registers. It does not model abort, the non-root states or slot
+accounting.
+
+10.7 Running the models
+-----------------------
+
+``make model`` runs each model in ``model/`` with these commands, here for the
+message model:
+
+.. code-block:: sh
+
+   rumur --threads 3 --deadlock-detection off model/kin_chunk_protocol.m \
+         -o build/model/kin_chunk_protocol.c
+   cc -O2 -mcx16 -o build/model/kin_chunk_protocol \
+         build/model/kin_chunk_protocol.c -lpthread
+   build/model/kin_chunk_protocol
+
+A run passes only if the verifier exits with 0 and prints "No error found".
+Deadlock detection is off because the pipeline model ends its finite runs in
+idle cycles, and the message model checks progress with liveness
+properties, which also catch deadlock.

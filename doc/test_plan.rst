@@ -1,0 +1,153 @@
+=======================================
+Khoper-INA Test Plan: Protocol Cases
+=======================================
+
+1. Cases from the protocol models
+=================================
+
+Each counterexample of the protocol models (interface specification, section 10.5) becomes a directed
+top-level test. The cases are stated at full size below. None of them is written as a test yet. They are
+listed in the known issues of the README until they are.
+
+::
+
+   Each case is stated at full size (window 4, eight tracker entries per group,
+   release of chunk s - 4 on chunk s).  "Group G" is installed at the root unless
+   the case says otherwise, with two children c0 (port 0) and c1 (port 1), start
+   sequence S, and a chunk of 4 beats.  Expected values of result data come from
+   the reference model.  Drop counters are the per-port drop counters named by
+   their reason.  Every case ends by checking that each bank reads free plus
+   allocated equal to 1,024 and that the group's accounts read zero once the
+   group is retired.
+
+   T-MC-1  ack free during a running replay  (counterexample MC-1)
+     Stimulus:
+       1. c0 sends chunk S, c1 sends chunk S.  Withhold result-VC egress credits
+          on port 0 after the multicast of result S has been sent to both.
+       2. c0 sends chunk S again (a retransmission), so a replay of result S to
+          c0 is queued; give port 0 one credit so that the replay starts and
+          then stalls after its header.
+       3. c0 and c1 send ACK for chunk S while the replay is stalled.
+       4. Return the credits on port 0.
+     Expected:
+       - The replay to c0 completes with result S, bit-identical to the
+         multicast copy.
+       - Entry S goes to done after the second ACK; its result slots are freed
+         only after the replay's last beat (allocated slots in the result bank
+         drop by 4 after the replay ends, not before).
+       - A further copy of c0's chunk S is dropped and counted as duplicate.
+
+   T-MC-2  replay flood while the multicast is queued  (counterexample MC-2)
+     Stimulus:
+       1. Withhold result-VC egress credits on ports 0 and 1.
+       2. c0 and c1 send chunks S and S + 1; then both send chunk S again three
+          times each while results S and S + 1 are final and their multicasts
+          are queued.
+       3. Return all credits.
+     Expected:
+       - Every copy is dropped and counted (replay reason).  No replay is
+         queued while the multicast of S is queued, and no multicast is lost.
+       - Both children receive results S and S + 1 at least once, and every
+         copy carries the reference data.
+       - The group then runs chunks S + 2 to S + 9 to completion (no hang).
+
+   T-MC-3  parent result while a resend reads the partial  (counterexample MC-3)
+     Stimulus (engine installed as non-root, parent on port 7):
+       1. c0 and c1 send chunk S; the engine sends partial S up.
+       2. c1 sends chunk S again, so a resend of partial S is queued.  Withhold
+          contribution-VC egress credits on the parent's port so that the
+          resend starts and stalls after its header.
+       3. The parent sends result S while the resend is stalled.
+       4. Return the credits; the resend completes.  The parent, seeing the
+          resend as a retransmission, sends result S again.
+       5. While the second result S is landing (stall its payload on the input
+          side), c0 sends chunk S again.
+     Expected:
+       - The first result S is dropped and counted; the resend carries partial
+         S unchanged (bit-identical to the first send up).
+       - The second result S becomes final after its tlast checks, is
+         multicast to c0 and c1 with the parent's data, and the engine sends
+         one ACK for S to the parent.
+       - The contribution in step 5 is dropped and counted as duplicate, and no
+         resend follows it.
+
+   T-MC-4  wrong element count fixes the chunk, then times out  (MC-4)
+     Stimulus:
+       1. c0 sends chunk S with element count 100 (FP32) while the group uses
+          512; then c1 sends chunk S with count 512.
+       2. Wait for the chunk timeout.
+       3. c0 and c1 retransmit chunk S with count 512.
+     Expected:
+       - c1's first packet is dropped and counted (count reason).
+       - The chunk is discarded at the timeout; its slots are freed.
+       - The retransmissions are admitted, and result S (count 512) is correct.
+
+   T-MC-5  discard after the chunk was fully seen  (counterexample MC-5)
+     Stimulus:
+       1. Run chunks S to S + 3 to completion on both children.
+       2. c0 sends chunk S + 4 (slow: stall its payload after beat 1), c1 sends
+          chunk S + 4; this releases chunk S.
+       3. c0's packet ends with poison on tlast, which discards chunk S + 4.
+       4. c0 and c1 retransmit chunk S + 4.
+     Expected:
+       - Chunk S is released once: its entry serves S + 8 after step 2 and
+         again after step 4 (no second release, no error log entry).
+       - Result S + 4 is correct after step 4; chunk S + 8 from both children
+         is admitted afterwards.
+
+   T-PL-1  same entry on both admission lanes in one cycle  (PL-1)
+     Stimulus:
+       1. Present the headers of c0 and c1 for chunk S in the same cycle on
+          ports 0 and 1, with both ports' FIFOs otherwise empty.
+       2. Present two copies of c0's chunk S + 1 in the same cycle on ports 0
+          and 2 (the switch core may route one child's packets over two ports).
+       3. c1 sends chunk S + 1.
+     Expected:
+       - Chunk S is admitted from both children and its result is correct.
+       - Of the two copies in step 2 exactly one is admitted; the other is
+         dropped and counted as duplicate, and only one copy's slots are
+         charged.
+
+   T-PL-2  next chunk right after a result  (PL-2)
+     Stimulus:
+       1. Both children send chunks S to S + 3 back to back.
+       2. Each child sends chunk S + 4 in the first cycle in which it holds
+          result S (ingress model reacts to the result's last beat at once).
+     Expected:
+       - Chunk S + 4 from both children is admitted (no overrun drop), and the
+         group runs to S + 12 without a drop.
+
+   T-PL-3  acknowledgement and release in the same cycle
+     Stimulus:
+       1. Run chunks S to S + 3.  Hold c1's ACK for chunk S.
+       2. c0 and c1 send chunk S + 4 (this releases chunk S) and, in the same
+          cycle as c1's chunk S + 4 header, c1's ACK for S arrives on another
+          port.
+     Expected:
+       - The ACK for S is dropped and counted (stale), or, if it is admitted
+         before the release, chunk S goes to done and is then released; in
+         both orders entry S serves S + 8 afterwards and the result slots of S
+         are freed exactly once.
+
+   T-AB-1  abort with half the operands present
+     Stimulus:
+       1. c0 sends chunks S and S + 1; c1 sends chunk S only; stall c0's chunk
+          S + 1 payload mid-packet.
+       2. Abort group G with its current epoch E.
+       3. Release the stalled payload; c0 and c1 send chunk S + 1 with epoch E.
+       4. Install G again with epoch E + 1 and start S; both children send
+          chunk S with epoch E and then with epoch E + 1.
+     Expected:
+       - The abort completes with an interrupt only after the stalled packet
+         stops writing; its remaining beats are counted as dropped.
+       - After the abort the group's accounts read zero in every bank.
+       - Packets with epoch E are dropped and counted (epoch reason) after the
+         abort; result S of epoch E + 1 is correct and carries epoch E + 1.
+
+   T-INS-1  first chunks after install
+     Stimulus:
+       1. Install G with start S; both children send chunks S to S + 3 in any
+          order, then S + 4.
+     Expected:
+       - Chunks S to S + 3 complete with no release error; chunk S + 4 releases
+         chunk S exactly once.
