@@ -455,7 +455,7 @@ module kin_csr
   always_comb begin
     rd_data = '0;
     rd_resp = RESP_OKAY;
-    unique case (1'b1)
+    case (1'b1)
       rd_child_port: rd_data = child_word;
       rd_pool: begin
         case (rd_addr[3:2])
@@ -481,7 +481,7 @@ module kin_csr
           ADDR_CAPS0:         rd_data = CAPS0_VALUE;
           ADDR_CAPS1:         rd_data = CAPS1_VALUE;
           ADDR_CTRL:          rd_data = {20'd0, fair_num_r, 7'd0, enable_r};
-          ADDR_STATUS:        rd_data = {16'd0, 8'(i_link_ready), 6'd0, cmd_busy_r, enable_r};
+          ADDR_STATUS:        rd_data = {16'd0, i_link_ready, 6'd0, cmd_busy_r, enable_r};
           ADDR_IRQ_STATUS:    rd_data = 32'(irq_status_r);
           ADDR_IRQ_ENABLE:    rd_data = 32'(irq_enable_r);
           ADDR_CMD:           rd_data = '0;
