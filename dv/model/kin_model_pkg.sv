@@ -1,0 +1,777 @@
+// =============================================================================
+// kin_model_pkg.sv : transaction-level reference model of the engine
+// =============================================================================
+
+package kin_model_pkg;
+
+  import kin_pkg::*;
+
+  `include "kin_model_arith.svh"
+
+  typedef logic [BEAT_W-1:0] beat_t;
+  typedef logic [KEEP_W-1:0] keep_t;
+
+  // ---------------------------------------------------------------------------
+  // Failure report
+  // ---------------------------------------------------------------------------
+  function automatic void kin_fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "%s", reason);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Format helpers
+  // ---------------------------------------------------------------------------
+  function automatic int elem_bytes(input int dtype);
+    case (dtype)
+      DT_FP32, DT_INT32: return 4;
+      DT_BF16, DT_FP16:  return 2;
+      default:           return 1;
+    endcase
+  endfunction
+
+  function automatic int beats_of(input int count, input int dtype);
+    return (count * elem_bytes(dtype) + KEEP_W - 1) / KEEP_W;
+  endfunction
+
+  function automatic int last_bytes(input int count, input int dtype);
+    return count * elem_bytes(dtype) - KEEP_W * (beats_of(count, dtype) - 1);
+  endfunction
+
+  function automatic int max_elements(input int dtype);
+    return MAX_BEATS * KEEP_W / elem_bytes(dtype);
+  endfunction
+
+  function automatic keep_t keep_mask(input int bytes);
+    keep_t mask;
+    mask = '0;
+    for (int k = 0; k < bytes; k++) mask[k] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic beat_t byte_mask(input int bytes);
+    beat_t mask;
+    mask = '0;
+    for (int k = 0; k < bytes; k++) mask[8*k+:8] = 8'hFF;
+    return mask;
+  endfunction
+
+  function automatic int result_child_of(input int seq, input int group, input int children);
+    int width;
+    width = (children < 8) ? children : 8;
+    return ((seq + group) % 8) % width;
+  endfunction
+
+  function automatic string drop_name(input int reason);
+    kin_drop_e value;
+    value = kin_drop_e'(reason);
+    return value.name();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packet
+  // ---------------------------------------------------------------------------
+  // Beat 0 is the header. The beat lists are built by finish() and can then be
+  // edited to make length, tkeep and tlast faults.
+  class kin_packet;
+    kin_hdr_t          hdr;
+    beat_t             header_high;
+    beat_t             payload[$];
+    int                vc;
+    int                ext_port;
+    bit                poison;
+    bit                ignore_credit;
+    int                port;
+    longint            first_cycle;
+    longint            last_cycle;
+    bit                optional;
+    bit                retransmission;
+    beat_t             data[$];
+    keep_t             keep[$];
+    bit                last[$];
+
+    function new();
+      hdr         = '0;
+      header_high = '0;
+      hdr.magic   = HDR_MAGIC;
+    endfunction
+
+    function automatic int beats();
+      return beats_of(int'(hdr.count), int'(hdr.dtype));
+    endfunction
+
+    function automatic void finish();
+      beat_t head;
+      data.delete();
+      keep.delete();
+      last.delete();
+      head           = header_high;
+      head[HDR_W-1:0] = hdr;
+      data.push_back(head);
+      keep.push_back({{(KEEP_W - 16) {1'b0}}, 16'hFFFF});
+      last.push_back(payload.size() == 0);
+      foreach (payload[b]) begin
+        data.push_back(payload[b]);
+        keep.push_back((b == payload.size() - 1) ?
+                       keep_mask(last_bytes(int'(hdr.count), int'(hdr.dtype))) : '1);
+        last.push_back(b == payload.size() - 1);
+      end
+    endfunction
+
+    function automatic kin_packet copy();
+      kin_packet other;
+      other = new();
+      other.hdr           = hdr;
+      other.header_high   = header_high;
+      other.payload       = payload;
+      other.vc            = vc;
+      other.ext_port      = ext_port;
+      other.poison        = poison;
+      other.ignore_credit = ignore_credit;
+      other.port          = port;
+      other.optional      = optional;
+      other.data          = data;
+      other.keep          = keep;
+      other.last          = last;
+      return other;
+    endfunction
+
+    function automatic string describe();
+      return $sformatf("port %0d vc %0d kind %0d group %0d epoch %0d seq %0d child %0d count %0d ext %0d",
+                       port, vc, hdr.kind, hdr.group, hdr.epoch, hdr.seq, hdr.child, hdr.count,
+                       ext_port);
+    endfunction
+  endclass
+
+  // Payload of a contribution, with junk beyond the count that the engine must
+  // ignore
+  function automatic void fill_payload(kin_packet packet, input bit junk);
+    int    beats;
+    beat_t value;
+    beats = packet.beats();
+    packet.payload.delete();
+    for (int b = 0; b < beats; b++) begin
+      for (int w = 0; w < BEAT_W / 32; w++) value[32*w+:32] = $urandom();
+      if (b == beats - 1 && !junk) value &= byte_mask(last_bytes(int'(packet.hdr.count), int'(packet.hdr.dtype)));
+      packet.payload.push_back(value);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group context
+  // ---------------------------------------------------------------------------
+  class kin_context;
+    int epoch;
+    int start_seq;
+    int children;
+    int opcode;
+    int dtype;
+    bit root;
+    int parent_port;
+    int parent_child;
+    int child_port[MAX_CHILDREN];
+    int reserve;
+    int timeout;
+
+    function new();
+      epoch        = 0;
+      start_seq    = 0;
+      children     = 1;
+      opcode       = OP_SUM;
+      dtype        = DT_FP32;
+      root         = 1'b1;
+      parent_port  = 0;
+      parent_child = 0;
+      foreach (child_port[c]) child_port[c] = c;
+      reserve      = 0;
+      timeout      = 0;
+    endfunction
+
+    function automatic kin_context copy();
+      kin_context other;
+      other = new();
+      other.epoch        = epoch;
+      other.start_seq    = start_seq;
+      other.children     = children;
+      other.opcode       = opcode;
+      other.dtype        = dtype;
+      other.root         = root;
+      other.parent_port  = parent_port;
+      other.parent_child = parent_child;
+      other.child_port   = child_port;
+      other.reserve      = reserve;
+      other.timeout      = timeout;
+      return other;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Chunk tracker entry
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    ENTRY_COLLECT,
+    ENTRY_FINAL,
+    ENTRY_PARTIAL,
+    ENTRY_ACKED
+  } entry_state_e;
+
+  class kin_entry;
+    int           seq;
+    entry_state_e state;
+    bit           seen[MAX_CHILDREN];
+    bit           stored[MAX_CHILDREN];
+    bit           acked[MAX_CHILDREN];
+    int           count;
+    int           epoch;
+    bit           uncertain;
+    kin_packet    operand[MAX_CHILDREN];
+    beat_t        result[$];
+
+    function new(input int first_seq);
+      seq = first_seq;
+      clear();
+    endfunction
+
+    function automatic void clear();
+      state     = ENTRY_COLLECT;
+      count     = 0;
+      uncertain = 1'b0;
+      foreach (seen[c]) begin
+        seen[c]    = 1'b0;
+        stored[c]  = 1'b0;
+        acked[c]   = 1'b0;
+        operand[c] = null;
+      end
+      result.delete();
+    endfunction
+  endclass
+
+  class kin_group;
+    bit         valid;
+    kin_context ctx;
+    kin_entry   entry[ENTRIES_PER_GROUP];
+    int         charged[NUM_BANKS];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Model
+  // ---------------------------------------------------------------------------
+  // Outcomes are decided when a packet has been sent in full. NO_SPACE is never
+  // predicted. A packet of a group above its reservation is admitted in the
+  // model and marked uncertain, because the engine may refuse it for space.
+  class kin_model;
+    kin_group       group[NUM_GROUPS];
+    int             fair_num;
+    longint         predicted[NUM_PORTS][NUM_DROP_REASONS];
+    longint         uncertain[NUM_PORTS];
+    longint         packets_in[NUM_PORTS];
+    longint         results_final;
+    kin_packet      expected[string][$];
+    int             expected_required;
+    longint         matched;
+    bit             verbose;
+
+    function new();
+      foreach (group[g]) begin
+        group[g]       = new();
+        group[g].valid = 1'b0;
+        group[g].ctx   = new();
+      end
+      fair_num = 8;
+      reset();
+    endfunction
+
+    // Reset of the engine
+    function automatic void reset();
+      foreach (group[g]) begin
+        group[g].valid = 1'b0;
+        foreach (group[g].charged[k]) group[g].charged[k] = 0;
+      end
+      foreach (predicted[p, r]) predicted[p][r] = 0;
+      foreach (uncertain[p]) uncertain[p] = 0;
+      foreach (packets_in[p]) packets_in[p] = 0;
+      results_final     = 0;
+      expected.delete();
+      expected_required = 0;
+      fair_num          = 8;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Slot accounts
+    // -------------------------------------------------------------------------
+    function automatic int banks_used(input int g);
+      return (group[g].ctx.children < NUM_BANKS) ? group[g].ctx.children : NUM_BANKS;
+    endfunction
+
+    function automatic int unfilled(input int g, input int bank);
+      if (!group[g].valid || bank >= banks_used(g)) return 0;
+      return (group[g].ctx.reserve > group[g].charged[bank]) ?
+             group[g].ctx.reserve - group[g].charged[bank] : 0;
+    endfunction
+
+    function automatic int bank_charged(input int bank);
+      int total;
+      total = 0;
+      foreach (group[g]) if (group[g].valid) total += group[g].charged[bank];
+      return total;
+    endfunction
+
+    function automatic int bank_unfilled(input int bank, input int except);
+      int total;
+      total = 0;
+      foreach (group[g]) if (g != except) total += unfilled(g, bank);
+      return total;
+    endfunction
+
+    function automatic void charge(input int g, input int bank, input int slots);
+      group[g].charged[bank] += slots;
+      if (group[g].charged[bank] < 0) kin_fail($sformatf("model: group %0d bank %0d account below zero", g, bank));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Commands
+    // -------------------------------------------------------------------------
+    function automatic kin_cmd_status_e install(input int g, input kin_context ctx);
+      if (group[g].valid) return CST_BUSY;
+      if (ctx.children < 1 || ctx.children > MAX_CHILDREN || ctx.opcode > OP_MAX || ctx.dtype > DT_INT32 ||
+          ctx.reserve > BANK_SLOTS || ctx.parent_child >= MAX_CHILDREN) begin
+        return CST_BAD_ARG;
+      end
+      for (int k = 0; k < ((ctx.children < NUM_BANKS) ? ctx.children : NUM_BANKS); k++) begin
+        if (BANK_SLOTS - bank_charged(k) - bank_unfilled(k, g) < ctx.reserve) return CST_NO_SPACE;
+      end
+      group[g].valid = 1'b1;
+      group[g].ctx   = ctx.copy();
+      foreach (group[g].charged[k]) group[g].charged[k] = 0;
+      for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
+        int seq;
+        seq = (ctx.start_seq + e) & 16'hFFFF;
+        group[g].entry[seq % ENTRIES_PER_GROUP] = new(seq);
+      end
+      return CST_OK;
+    endfunction
+
+    function automatic kin_cmd_status_e retire(input int g, input int epoch);
+      if (!group[g].valid) return CST_INVALID;
+      if (epoch != group[g].ctx.epoch) return CST_EPOCH;
+      foreach (group[g].entry[e]) begin
+        if (group[g].entry[e].state == ENTRY_COLLECT && group[g].entry[e].count != 0) return CST_BUSY;
+      end
+      group[g].valid = 1'b0;
+      foreach (group[g].charged[k]) group[g].charged[k] = 0;
+      return CST_OK;
+    endfunction
+
+    // Queued jobs are cancelled, so every replay still expected becomes
+    // optional
+    function automatic kin_cmd_status_e abort(input int g);
+      if (!group[g].valid) return CST_INVALID;
+      group[g].valid = 1'b0;
+      foreach (group[g].charged[k]) group[g].charged[k] = 0;
+      cancel_group(g);
+      return CST_OK;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Expected transmissions
+    // -------------------------------------------------------------------------
+    // The specification names no port for an acknowledgement to the parent,
+    // so one is accepted on any port
+    function automatic string key_of(input int port, input int kind, input int g, input int seq,
+                                     input int child);
+      if (kind == KIND_ACK) return $sformatf("p* k%0d g%0d s%0d c%0d", kind, g, seq, child);
+      return $sformatf("p%0d k%0d g%0d s%0d c%0d", port, kind, g, seq, child);
+    endfunction
+
+    function automatic void expect_packet(kin_packet packet);
+      string key;
+      packet.finish();
+      key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+      expected[key].push_back(packet);
+      if (!packet.optional) expected_required++;
+    endfunction
+
+    function automatic void cancel_group(input int g);
+      foreach (expected[key]) begin
+        foreach (expected[key][i]) begin
+          if (int'(expected[key][i].hdr.group) == g && !expected[key][i].optional) begin
+            expected[key][i].optional = 1'b1;
+            expected_required--;
+          end
+        end
+      end
+    endfunction
+
+    function automatic kin_packet make_out(input int g, kin_entry entry, input int kind, input int child,
+                                           input int port, input int ext_port);
+      kin_packet packet;
+      packet = new();
+      packet.hdr.kind   = kind;
+      packet.hdr.opcode = group[g].ctx.opcode;
+      packet.hdr.dtype  = group[g].ctx.dtype;
+      packet.hdr.group  = g;
+      packet.hdr.epoch  = entry.epoch;
+      packet.hdr.seq    = entry.seq;
+      packet.hdr.child  = child;
+      packet.hdr.count  = (kind == KIND_ACK) ? 0 : entry.count;
+      packet.vc         = (kind == KIND_RESULT) ? VC_RESULT : VC_CONTRIB;
+      packet.ext_port   = ext_port;
+      packet.port       = port;
+      if (kind != KIND_ACK) packet.payload = entry.result;
+      return packet;
+    endfunction
+
+    function automatic void send_result(input int g, kin_entry entry, input int child, input bit optional);
+      kin_packet packet;
+      packet = make_out(g, entry, KIND_RESULT, child, child % NUM_PORTS, group[g].ctx.child_port[child]);
+      packet.optional = optional;
+      expect_packet(packet);
+    endfunction
+
+    function automatic void send_up(input int g, kin_entry entry, input bit optional);
+      kin_packet packet;
+      packet = make_out(g, entry, KIND_CONTRIB, group[g].ctx.parent_child, entry.seq % NUM_PORTS,
+                        group[g].ctx.parent_port);
+      packet.optional = optional;
+      expect_packet(packet);
+    endfunction
+
+    function automatic void send_ack(input int g, kin_entry entry);
+      kin_packet packet;
+      packet = make_out(g, entry, KIND_ACK, group[g].ctx.parent_child, entry.seq % NUM_PORTS,
+                        group[g].ctx.parent_port);
+      expect_packet(packet);
+    endfunction
+
+    // Monitor side: every packet sent by the engine must be expected and match
+    function automatic void check_out(kin_packet packet);
+      string     key;
+      kin_packet want;
+      key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+      if (!expected.exists(key) || expected[key].size() == 0) begin
+        kin_fail($sformatf("unexpected packet: %s", packet.describe()));
+      end
+      want = expected[key].pop_front();
+      if (!want.optional) expected_required--;
+      if (expected[key].size() == 0) expected.delete(key);
+      if (packet.hdr !== want.hdr) begin
+        kin_fail($sformatf("header mismatch on %s: seen %h expected %h", packet.describe(), packet.hdr,
+                           want.hdr));
+      end
+      if (packet.vc != want.vc || packet.ext_port != want.ext_port) begin
+        kin_fail($sformatf("sideband mismatch on %s: expected vc %0d ext %0d", packet.describe(), want.vc,
+                           want.ext_port));
+      end
+      if (packet.payload.size() != want.payload.size()) begin
+        kin_fail($sformatf("length mismatch on %s: %0d beats, expected %0d", packet.describe(),
+                           packet.payload.size(), want.payload.size()));
+      end
+      foreach (want.payload[b]) begin
+        if (packet.payload[b] !== want.payload[b]) begin
+          for (int k = 0; k < KEEP_W; k++) begin
+            if (packet.payload[b][8*k+:8] !== want.payload[b][8*k+:8]) begin
+              kin_fail($sformatf("data mismatch on %s: beat %0d byte %0d seen %h expected %h (word %h vs %h)",
+                                 packet.describe(), b, k, packet.payload[b][8*k+:8], want.payload[b][8*k+:8],
+                                 packet.payload[b][8*(k/4*4)+:32], want.payload[b][8*(k/4*4)+:32]));
+            end
+          end
+        end
+      end
+      matched++;
+    endfunction
+
+    function automatic string missing();
+      string text;
+      text = "";
+      foreach (expected[key]) begin
+        foreach (expected[key][i]) begin
+          if (!expected[key][i].optional) text = {text, " [", expected[key][i].describe(), "]"};
+        end
+      end
+      return text;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reduction
+    // -------------------------------------------------------------------------
+    function automatic void reduce(input int g, kin_entry entry);
+      logic [MAX_CHILDREN-1:0]             present;
+      logic [MAX_CHILDREN-1:0][BEAT_W-1:0] operands;
+      int                                  beats;
+      int                                  dtype;
+      int                                  valid;
+      dtype = group[g].ctx.dtype;
+      beats = beats_of(entry.count, dtype);
+      entry.result.delete();
+      present = '0;
+      for (int c = 0; c < group[g].ctx.children; c++) present[c] = 1'b1;
+      for (int b = 0; b < beats; b++) begin
+        valid    = (b == beats - 1) ? last_bytes(entry.count, dtype) : KEEP_W;
+        operands = '0;
+        for (int c = 0; c < group[g].ctx.children; c++) begin
+          operands[c] = entry.operand[c].payload[b] & byte_mask(valid);
+        end
+        entry.result.push_back(kin_arith_reduce(kin_dtype_e'(dtype), kin_op_e'(group[g].ctx.opcode), present,
+                                                operands, valid));
+      end
+    endfunction
+
+    // Every child stored: the chunk is reduced and the result is final or sent
+    function automatic void complete(input int g, kin_entry entry);
+      int beats;
+      int keeper;
+      beats  = beats_of(entry.count, group[g].ctx.dtype);
+      keeper = result_child_of(entry.seq, g, group[g].ctx.children);
+      reduce(g, entry);
+      entry.epoch = group[g].ctx.epoch;
+      for (int c = 0; c < group[g].ctx.children; c++) begin
+        if (c != keeper) charge(g, c % NUM_BANKS, -beats);
+        entry.operand[c] = null;
+      end
+      if (group[g].ctx.root) begin
+        entry.state = ENTRY_FINAL;
+        results_final++;
+        for (int c = 0; c < group[g].ctx.children; c++) send_result(g, entry, c, 1'b0);
+      end else begin
+        entry.state = ENTRY_PARTIAL;
+        send_up(g, entry, 1'b0);
+      end
+    endfunction
+
+    function automatic void free_entry(input int g, kin_entry entry);
+      int beats;
+      beats = beats_of(entry.count, group[g].ctx.dtype);
+      if (entry.state == ENTRY_COLLECT) begin
+        for (int c = 0; c < group[g].ctx.children; c++) if (entry.stored[c]) charge(g, c % NUM_BANKS, -beats);
+      end else if (entry.state != ENTRY_ACKED) begin
+        charge(g, result_child_of(entry.seq, g, group[g].ctx.children), -beats);
+      end
+    endfunction
+
+    // Release of the entry that serves seq
+    function automatic void release_entry(input int g, input int seq);
+      kin_entry entry;
+      entry = group[g].entry[seq % ENTRIES_PER_GROUP];
+      if (entry.seq != seq) return;
+      free_entry(g, entry);
+      foreach (expected[key]) begin
+        foreach (expected[key][i]) begin
+          if (int'(expected[key][i].hdr.group) == g && int'(expected[key][i].hdr.seq) == seq &&
+              expected[key][i].hdr.kind == KIND_RESULT && !expected[key][i].optional &&
+              entry.uncertain) begin
+            expected[key][i].optional = 1'b1;
+            expected_required--;
+          end
+        end
+      end
+      entry.clear();
+      entry.seq = (seq + ENTRIES_PER_GROUP) & 16'hFFFF;
+    endfunction
+
+    // Chunk discarded by a late error or a timeout
+    function automatic void discard(input int g, input int seq);
+      kin_entry entry;
+      entry = group[g].entry[seq % ENTRIES_PER_GROUP];
+      if (entry.seq != seq) return;
+      // A late error on the parent's result leaves the partial retained
+      if (entry.state == ENTRY_COLLECT) begin
+        free_entry(g, entry);
+        entry.clear();
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Received packet
+    // -------------------------------------------------------------------------
+    function automatic kin_drop_e group_check(input int port, kin_packet packet);
+      int g;
+      g = packet.hdr.group;
+      if (!group[g].valid) return DROP_UNKNOWN_GROUP;
+      if (packet.hdr.epoch != group[g].ctx.epoch) return DROP_EPOCH;
+      if (packet.hdr.kind == KIND_RESULT) begin
+        if (group[g].ctx.root) return DROP_UNEXPECTED;
+        if (packet.hdr.opcode != group[g].ctx.opcode || packet.hdr.dtype != group[g].ctx.dtype ||
+            packet.hdr.child != group[g].ctx.parent_child || packet.ext_port != group[g].ctx.parent_port) begin
+          return DROP_BAD_FIELD;
+        end
+        return DROP_NONE;
+      end
+      if (packet.hdr.opcode != group[g].ctx.opcode || packet.hdr.dtype != group[g].ctx.dtype ||
+          packet.hdr.child >= group[g].ctx.children ||
+          packet.ext_port != group[g].ctx.child_port[packet.hdr.child]) begin
+        return DROP_BAD_FIELD;
+      end
+      return DROP_NONE;
+    endfunction
+
+    // Format checks of the port, for packets the testbench built on purpose
+    function automatic kin_drop_e format_check(kin_packet packet);
+      int beats;
+      if (packet.hdr.magic != HDR_MAGIC || packet.hdr.kind == 2'd3 || packet.hdr.opcode == 2'd3 ||
+          packet.hdr.dtype > DT_INT32) begin
+        return DROP_MALFORMED;
+      end
+      if (packet.hdr.kind != KIND_ACK &&
+          (packet.hdr.count == 0 || packet.hdr.count > max_elements(packet.hdr.dtype))) begin
+        return DROP_MALFORMED;
+      end
+      if ((packet.hdr.kind == KIND_RESULT) != (packet.vc == VC_RESULT)) return DROP_MALFORMED;
+      if ((packet.hdr.kind == KIND_ACK) != packet.last[0]) return DROP_MALFORMED;
+      if (packet.hdr.kind == KIND_ACK) return packet.poison ? DROP_POISON : DROP_NONE;
+      beats = beats_of(packet.hdr.count, packet.hdr.dtype);
+      if (packet.data.size() != beats + 1) return DROP_LENGTH;
+      for (int b = 1; b <= beats; b++) begin
+        if (packet.last[b] != (b == beats)) return DROP_LENGTH;
+        if (packet.keep[b] !== ((b == beats) ? keep_mask(last_bytes(packet.hdr.count, packet.hdr.dtype)) : '1)) begin
+          return DROP_LENGTH;
+        end
+      end
+      return packet.poison ? DROP_POISON : DROP_NONE;
+    endfunction
+
+    function automatic void count(input int port, input kin_drop_e reason);
+      predicted[port][reason]++;
+      if (verbose) $display("model: port %0d outcome %s", port, reason.name());
+    endfunction
+
+    // Outcome of a packet that the engine received in full on port
+    function automatic kin_drop_e receive(input int port, kin_packet packet);
+      kin_drop_e format;
+      kin_drop_e reason;
+      format = format_check(packet);
+      packets_in[port]++;
+      if (format == DROP_MALFORMED) begin
+        count(port, format);
+        return format;
+      end
+      reason = lookup(port, packet, format);
+      count(port, reason);
+      return reason;
+    endfunction
+
+    function automatic kin_drop_e lookup(input int port, kin_packet packet, input kin_drop_e format);
+      int        g;
+      int        seq;
+      int        child;
+      int        distance;
+      kin_entry  entry;
+      kin_drop_e reason;
+      g      = packet.hdr.group;
+      seq    = packet.hdr.seq;
+      child  = packet.hdr.child;
+      reason = group_check(port, packet);
+      if (reason != DROP_NONE) return (format != DROP_NONE) ? format : reason;
+      entry    = group[g].entry[seq % ENTRIES_PER_GROUP];
+      distance = 16'(seq - entry.seq);
+      distance = (distance >= 32768) ? distance - 65536 : distance;
+
+      // Acknowledgement
+      if (packet.hdr.kind == KIND_ACK) begin
+        if (format != DROP_NONE) return format;
+        if (distance != 0 || !(entry.state == ENTRY_FINAL || entry.state == ENTRY_ACKED)) return DROP_UNEXPECTED;
+        if (entry.acked[child]) return DROP_DUPLICATE;
+        entry.acked[child] = 1'b1;
+        if (all_set(entry.acked, group[g].ctx.children)) begin
+          charge(g, result_child_of(entry.seq, g, group[g].ctx.children), -beats_of(entry.count,
+                 group[g].ctx.dtype));
+          entry.state = ENTRY_ACKED;
+        end
+        return DROP_NONE;
+      end
+
+      // Result from the parent
+      if (packet.hdr.kind == KIND_RESULT) begin
+        if (distance != 0 || entry.state != ENTRY_PARTIAL) return (format != DROP_NONE) ? format : DROP_UNEXPECTED;
+        if (packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
+        if (format != DROP_NONE) return format;
+        entry.result  = packet.payload;
+        foreach (entry.result[b]) begin
+          if (b == entry.result.size() - 1) entry.result[b] &= byte_mask(last_bytes(entry.count, group[g].ctx.dtype));
+        end
+        entry.epoch   = group[g].ctx.epoch;
+        entry.state   = ENTRY_FINAL;
+        results_final++;
+        for (int c = 0; c < group[g].ctx.children; c++) send_result(g, entry, c, 1'b0);
+        send_ack(g, entry);
+        return DROP_NONE;
+      end
+
+      // Contribution
+      if (distance < 0) return (format != DROP_NONE) ? format : DROP_STALE;
+      if (distance >= ENTRIES_PER_GROUP) return (format != DROP_NONE) ? format : DROP_OVERRUN;
+      entry.seen[child] = 1'b1;
+      if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
+      case (entry.state)
+        ENTRY_COLLECT: begin
+          if (entry.stored[child]) return (format != DROP_NONE) ? format : DROP_DUPLICATE;
+          if (entry.count != 0 && packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
+          if (format != DROP_NONE) begin
+            discard(g, seq);
+            return format;
+          end
+          admit(g, entry, packet);
+          return DROP_NONE;
+        end
+        ENTRY_FINAL: begin
+          if (format != DROP_NONE) return format;
+          send_result(g, entry, child, entry.uncertain);
+          return DROP_REPLAY;
+        end
+        ENTRY_PARTIAL: begin
+          if (format != DROP_NONE) return format;
+          send_up(g, entry, entry.uncertain);
+          return DROP_REPLAY;
+        end
+        default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;
+      endcase
+    endfunction
+
+    function automatic bit all_set(input bit flags[MAX_CHILDREN], input int children);
+      for (int c = 0; c < children; c++) if (!flags[c]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function automatic void admit(input int g, kin_entry entry, kin_packet packet);
+      int child;
+      int bank;
+      int beats;
+      child = packet.hdr.child;
+      bank  = child % NUM_BANKS;
+      beats = packet.beats();
+      if (group[g].charged[bank] + beats > group[g].ctx.reserve) begin
+        entry.uncertain = 1'b1;
+        uncertain[packet.port]++;
+      end
+      charge(g, bank, beats);
+      entry.count          = packet.hdr.count;
+      entry.stored[child]  = 1'b1;
+      entry.operand[child] = packet;
+      if (all_set(entry.stored, group[g].ctx.children)) complete(g, entry);
+    endfunction
+
+    // Engine reported a refusal for space of the last uncertain packet: undo its
+    // admission so that its retransmission is admitted
+    function automatic void refused(input int port, kin_packet packet);
+      kin_entry entry;
+      int       g;
+      g     = packet.hdr.group;
+      entry = group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+      if (entry.state != ENTRY_COLLECT || !entry.stored[packet.hdr.child]) begin
+        kin_fail($sformatf("model: refusal of a packet it did not hold: %s", packet.describe()));
+      end
+      entry.stored[packet.hdr.child]  = 1'b0;
+      entry.operand[packet.hdr.child] = null;
+      charge(g, packet.hdr.child % NUM_BANKS, -packet.beats());
+      predicted[port][DROP_NONE]--;
+      predicted[port][DROP_NO_SPACE]++;
+      uncertain[port]--;
+      if (entry.count != 0) begin
+        bit any;
+        any = 1'b0;
+        foreach (entry.stored[c]) any |= entry.stored[c];
+        if (!any) entry.count = 0;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,521 @@
+// =============================================================================
+// tb_kin_top.sv : top-level testbench of the engine
+// =============================================================================
+
+module tb_kin_top;
+
+  import kin_pkg::*;
+  import kin_model_pkg::*;
+  import kin_bfm_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and watchdog
+  // ---------------------------------------------------------------------------
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  longint watchdog_limit;
+  string  test_name;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.042 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > watchdog_limit) kin_fail($sformatf("watchdog: %0d cycles in test %s", cycle, test_name));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine
+  // ---------------------------------------------------------------------------
+  logic       [NUM_PORTS-1:0]              rx_tvalid;
+  logic       [NUM_PORTS-1:0]              rx_tready;
+  logic       [NUM_PORTS-1:0][BEAT_W-1:0]  rx_tdata;
+  logic       [NUM_PORTS-1:0][KEEP_W-1:0]  rx_tkeep;
+  logic       [NUM_PORTS-1:0]              rx_tlast;
+  kin_tuser_t [NUM_PORTS-1:0]              rx_tuser;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] rx_credit;
+  logic       [NUM_PORTS-1:0]              link_ready;
+  logic       [NUM_PORTS-1:0]              tx_tvalid;
+  logic       [NUM_PORTS-1:0]              tx_tready;
+  logic       [NUM_PORTS-1:0][BEAT_W-1:0]  tx_tdata;
+  logic       [NUM_PORTS-1:0][KEEP_W-1:0]  tx_tkeep;
+  logic       [NUM_PORTS-1:0]              tx_tlast;
+  kin_tuser_t [NUM_PORTS-1:0]              tx_tuser;
+  logic       [NUM_PORTS-1:0][NUM_VCS-1:0] tx_credit;
+
+  logic        awvalid;
+  logic        awready;
+  logic [15:0] awaddr;
+  logic [2:0]  awprot;
+  logic        wvalid;
+  logic        wready;
+  logic [31:0] wdata;
+  logic [3:0]  wstrb;
+  logic        bvalid;
+  logic        bready;
+  logic [1:0]  bresp;
+  logic        arvalid;
+  logic        arready;
+  logic [15:0] araddr;
+  logic [2:0]  arprot;
+  logic        rvalid;
+  logic        rready;
+  logic [31:0] rdata;
+  logic [1:0]  rresp;
+  logic        irq;
+
+  kin_top dut (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_rx_tvalid    (rx_tvalid),
+    .o_rx_tready    (rx_tready),
+    .i_rx_tdata     (rx_tdata),
+    .i_rx_tkeep     (rx_tkeep),
+    .i_rx_tlast     (rx_tlast),
+    .i_rx_tuser     (rx_tuser),
+    .o_rx_credit    (rx_credit),
+    .o_link_ready   (link_ready),
+    .o_tx_tvalid    (tx_tvalid),
+    .i_tx_tready    (tx_tready),
+    .o_tx_tdata     (tx_tdata),
+    .o_tx_tkeep     (tx_tkeep),
+    .o_tx_tlast     (tx_tlast),
+    .o_tx_tuser     (tx_tuser),
+    .i_tx_credit    (tx_credit),
+    .i_axil_awvalid (awvalid),
+    .o_axil_awready (awready),
+    .i_axil_awaddr  (awaddr),
+    .i_axil_awprot  (awprot),
+    .i_axil_wvalid  (wvalid),
+    .o_axil_wready  (wready),
+    .i_axil_wdata   (wdata),
+    .i_axil_wstrb   (wstrb),
+    .o_axil_bvalid  (bvalid),
+    .i_axil_bready  (bready),
+    .o_axil_bresp   (bresp),
+    .i_axil_arvalid (arvalid),
+    .o_axil_arready (arready),
+    .i_axil_araddr  (araddr),
+    .i_axil_arprot  (arprot),
+    .o_axil_rvalid  (rvalid),
+    .i_axil_rready  (rready),
+    .o_axil_rdata   (rdata),
+    .o_axil_rresp   (rresp),
+    .o_irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------
+  kin_driver_state  drv[NUM_PORTS];
+  kin_monitor_state mon[NUM_PORTS];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : gen_port
+    kin_port_driver driver (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .o_tvalid     (rx_tvalid[p]),
+      .i_tready     (rx_tready[p]),
+      .o_tdata      (rx_tdata[p]),
+      .o_tkeep      (rx_tkeep[p]),
+      .o_tlast      (rx_tlast[p]),
+      .o_tuser      (rx_tuser[p]),
+      .i_credit     (rx_credit[p]),
+      .i_link_ready (link_ready[p])
+    );
+
+    kin_port_monitor monitor (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_tvalid     (tx_tvalid[p]),
+      .o_tready     (tx_tready[p]),
+      .i_tdata      (tx_tdata[p]),
+      .i_tkeep      (tx_tkeep[p]),
+      .i_tlast      (tx_tlast[p]),
+      .i_tuser      (tx_tuser[p]),
+      .o_credit     (tx_credit[p]),
+      .i_link_ready (link_ready[p])
+    );
+
+    initial begin
+      drv[p]        = new(p);
+      mon[p]        = new(p);
+      driver.state  = drv[p];
+      monitor.state = mon[p];
+    end
+  end
+
+  kin_axil_host host (
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .o_awvalid (awvalid),
+    .i_awready (awready),
+    .o_awaddr  (awaddr),
+    .o_awprot  (awprot),
+    .o_wvalid  (wvalid),
+    .i_wready  (wready),
+    .o_wdata   (wdata),
+    .o_wstrb   (wstrb),
+    .i_bvalid  (bvalid),
+    .o_bready  (bready),
+    .i_bresp   (bresp),
+    .o_arvalid (arvalid),
+    .i_arready (arready),
+    .o_araddr  (araddr),
+    .o_arprot  (arprot),
+    .i_rvalid  (rvalid),
+    .o_rready  (rready),
+    .i_rdata   (rdata),
+    .i_rresp   (rresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  kin_model  model;
+  bit        scoreboard_on;
+  longint    outcome_count[NUM_DROP_REASONS];
+
+  // Drops found by group lookup, oldest first, as the error log holds them
+  typedef struct {
+    int reason;
+    int port;
+    int child;
+    int group;
+    int seq;
+  } errlog_t;
+
+  errlog_t   errlog_expect[$];
+  bit        errlog_overflow;
+
+  // Results held by each child, by sequence modulo 8
+  int        held_seq[NUM_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+  longint    held_cycle[NUM_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+  longint    results_seen;
+
+  // Goodput of the measured window: first transmissions only, so that a
+  // contribution refused and sent again counts once
+  bit        perf_active;
+  longint    perf_start;
+  longint    perf_window_end;
+  longint    perf_first_beats;
+  longint    first_result_cycle;
+  longint    last_result_cycle;
+
+  function automatic void clear_held();
+    foreach (held_seq[g, c, e]) begin
+      held_seq[g][c][e]   = -1;
+      held_cycle[g][c][e] = 0;
+    end
+  endfunction
+
+  // Runs between clock edges, after every model of the edge has updated
+  always @(negedge clk) begin
+    if (scoreboard_on) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        while (drv[p].done.size() != 0) begin
+          kin_packet packet;
+          kin_drop_e outcome;
+          packet  = drv[p].done.pop_front();
+          outcome = model.receive(p, packet);
+          outcome_count[outcome]++;
+          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED) begin
+            if (errlog_expect.size() < 16) begin
+              errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
+                                      int'(packet.hdr.seq)});
+            end else begin
+              errlog_overflow = 1'b1;
+            end
+          end
+          if (perf_active && !packet.retransmission && packet.first_cycle > perf_start &&
+              packet.last_cycle <= perf_window_end) begin
+            perf_first_beats += packet.data.size();
+          end
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        while (mon[p].received.size() != 0) begin
+          kin_packet packet;
+          packet = mon[p].received.pop_front();
+          model.check_out(packet);
+          if (packet.hdr.kind == KIND_RESULT) begin
+            held_seq[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8]   = packet.hdr.seq;
+            held_cycle[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = cycle;
+            results_seen++;
+            if (first_result_cycle < 0) first_result_cycle = packet.first_cycle;
+            last_result_cycle = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Common steps
+  // ---------------------------------------------------------------------------
+  task automatic reset_engine(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    model.reset();
+    clear_held();
+    errlog_expect.delete();
+    errlog_overflow = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drv[p].flush();
+      drv[p].done.delete();
+      mon[p].received.delete();
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic enable_engine(input int fair_num);
+    logic [31:0] value;
+    int          waited;
+    host.write(host.REG_CTRL, {20'd0, 4'(fair_num), 7'd0, 1'b1});
+    model.fair_num = fair_num;
+    waited = 0;
+    while (link_ready !== '1) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 8) kin_fail($sformatf("link-ready %b %0d cycles after enable", link_ready, waited));
+    end
+    host.read(host.REG_STATUS, value);
+    if (value[0] !== 1'b1 || value[15:8] !== 8'hFF) kin_fail($sformatf("STATUS %h after enable", value));
+  endtask
+
+  task automatic start_engine();
+    reset_engine(8);
+    enable_engine(8);
+  endtask
+
+  task automatic install(input int g, input kin_context ctx, input int want = -1);
+    int              status;
+    kin_cmd_status_e expected;
+    expected = model.install(g, ctx);
+    host.install(g, ctx, status);
+    if (status != int'(expected)) begin
+      kin_fail($sformatf("install of group %0d returned status %0d, model %0d", g, status, expected));
+    end
+    if (want >= 0 && status != want) kin_fail($sformatf("install of group %0d status %0d, test wanted %0d", g,
+                                                        status, want));
+  endtask
+
+  function automatic kin_context root_context(input int children, input int opcode, input int dtype,
+                                              input int epoch, input int start_seq, input int reserve);
+    kin_context ctx;
+    ctx           = new();
+    ctx.children  = children;
+    ctx.opcode    = opcode;
+    ctx.dtype     = dtype;
+    ctx.epoch     = epoch;
+    ctx.start_seq = start_seq;
+    ctx.reserve   = reserve;
+    ctx.root      = 1'b1;
+    for (int c = 0; c < MAX_CHILDREN; c++) ctx.child_port[c] = (c * 7 + 3) % 64;
+    return ctx;
+  endfunction
+
+  // Contribution from child, sent on port child mod 8
+  function automatic kin_packet contribution(input int g, input int seq, input int child, input int count,
+                                             input bit junk = 1'b1);
+    kin_packet  packet;
+    kin_context ctx;
+    ctx    = model.group[g].ctx;
+    packet = new();
+    packet.hdr.kind   = KIND_CONTRIB;
+    packet.hdr.opcode = ctx.opcode;
+    packet.hdr.dtype  = ctx.dtype;
+    packet.hdr.group  = g;
+    packet.hdr.epoch  = ctx.epoch;
+    packet.hdr.seq    = seq;
+    packet.hdr.child  = child;
+    packet.hdr.count  = count;
+    packet.vc         = VC_CONTRIB;
+    packet.ext_port   = ctx.child_port[child];
+    packet.port       = child % NUM_PORTS;
+    fill_payload(packet, junk);
+    packet.finish();
+    return packet;
+  endfunction
+
+  function automatic kin_packet acknowledgement(input int g, input int seq, input int child);
+    kin_packet  packet;
+    kin_context ctx;
+    ctx    = model.group[g].ctx;
+    packet = new();
+    packet.hdr.kind   = KIND_ACK;
+    packet.hdr.opcode = ctx.opcode;
+    packet.hdr.dtype  = ctx.dtype;
+    packet.hdr.group  = g;
+    packet.hdr.epoch  = ctx.epoch;
+    packet.hdr.seq    = seq;
+    packet.hdr.child  = child;
+    packet.vc         = VC_CONTRIB;
+    packet.ext_port   = ctx.child_port[child];
+    packet.port       = child % NUM_PORTS;
+    packet.finish();
+    return packet;
+  endfunction
+
+  function automatic void send(kin_packet packet);
+    drv[packet.port].send(packet);
+  endfunction
+
+  function automatic bit drivers_idle();
+    for (int p = 0; p < NUM_PORTS; p++) if (!drv[p].idle() || drv[p].done.size() != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits until every packet is sent and every expected packet has arrived,
+  // then for quiet cycles in which nothing more may arrive
+  task automatic drain(input int limit = 200000, input int quiet = 300);
+    longint start;
+    start = cycle;
+    while (!drivers_idle() || model.expected_required != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        kin_fail($sformatf("results did not drain in %0d cycles, missing:%s", limit, model.missing()));
+      end
+    end
+    repeat (quiet) @(posedge clk);
+    @(negedge clk);
+    if (model.expected_required != 0) kin_fail($sformatf("missing packets:%s", model.missing()));
+  endtask
+
+  // Waits for one packet to be sent and its outcome decided
+  task automatic send_wait(kin_packet packet, input int settle = 100);
+    send(packet);
+    while (!drivers_idle()) @(posedge clk);
+    repeat (settle) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Every receive port's counters against the model
+  task automatic check_counters(input bit loose = 1'b0);
+    logic [31:0] value;
+    longint      total;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint nospace;
+      host.port_count(p, DROP_NO_SPACE, value);
+      nospace = value;
+      if (nospace > model.uncertain[p] + model.predicted[p][DROP_NO_SPACE] && !loose) begin
+        kin_fail($sformatf("port %0d: %0d NO_SPACE drops, model allows %0d", p, nospace,
+                           model.uncertain[p] + model.predicted[p][DROP_NO_SPACE]));
+      end
+      total = 0;
+      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+        longint want;
+        host.port_count(p, r, value);
+        want = model.predicted[p][r];
+        if (r == DROP_NO_CREDIT) begin
+          if (value < drv[p].no_credit_beats || value > drv[p].no_credit_beats + drv[p].maybe_no_credit_beats) begin
+            kin_fail($sformatf("port %0d: NO_CREDIT %0d, driver sent %0d beats without credit (%0d more possible)",
+                               p, value, drv[p].no_credit_beats, drv[p].maybe_no_credit_beats));
+          end
+          continue;
+        end
+        total += value;
+        if (r == DROP_NONE && !loose) want = want - (nospace - model.predicted[p][DROP_NO_SPACE]);
+        if (r == DROP_NO_SPACE && !loose) want = nospace;
+        if (loose && (r == DROP_NONE || r == DROP_NO_SPACE || r == DROP_DUPLICATE || r == DROP_REPLAY)) continue;
+        if (value != want) begin
+          for (int q = 0; q < NUM_DROP_REASONS; q++) begin
+            logic [31:0] other;
+            host.port_count(p, q, other);
+            $display("port %0d %-14s engine %0d model %0d", p, drop_name(q), other, model.predicted[p][q]);
+          end
+          kin_fail($sformatf("port %0d: PORT_COUNT[%s] = %0d, model %0d", p, drop_name(r), value, want));
+        end
+      end
+      if (total != model.packets_in[p]) begin
+        kin_fail($sformatf("port %0d: counters hold %0d packets, %0d were received", p, total,
+                           model.packets_in[p]));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        host.read(host.REG_TX_PACKETS + 16'(8 * p + 4 * v), value);
+        if (value != mon[p].packets[v]) begin
+          kin_fail($sformatf("TX_PACKETS[%0d][%0d] = %0d, monitor saw %0d", p, v, value, mon[p].packets[v]));
+        end
+      end
+    end
+    host.read(host.REG_RESULTS_FINAL, value);
+    if (!loose && value != model.results_final) begin
+      kin_fail($sformatf("RESULTS_FINAL = %0d, model %0d", value, model.results_final));
+    end
+  endtask
+
+  // Every contribution of one chunk, children in a random order
+  function automatic void send_chunk(input int g, input int seq, input int count, input bit shuffle = 1'b1);
+    int order[$];
+    for (int c = 0; c < model.group[g].ctx.children; c++) order.push_back(c);
+    if (shuffle) order.shuffle();
+    foreach (order[i]) send(contribution(g, seq, order[i], count));
+  endfunction
+
+  function automatic int random_count(input int dtype, input int beats);
+    int per_beat;
+    per_beat = KEEP_W / elem_bytes(dtype);
+    return (beats - 1) * per_beat + int'($urandom_range(per_beat, 1));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  `include "tb_kin_top_tests.svh"
+  `include "tb_kin_top_perf.svh"
+
+  initial begin
+    rst_n          = 1'b0;
+    scoreboard_on  = 1'b0;
+    perf_active    = 1'b0;
+    watchdog_limit = 2000000;
+    results_seen   = 0;
+    first_result_cycle = -1;
+    model          = new();
+    foreach (outcome_count[r]) outcome_count[r] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    model.verbose = $test$plusargs("verbose");
+    @(posedge clk);
+    clear_held();
+    scoreboard_on = 1'b1;
+    $display("test %s", test_name);
+    case (test_name)
+      "basic":         test_basic();
+      "types":         test_types();
+      "wide":          test_wide();
+      "passthrough":   test_passthrough();
+      "specials":      test_specials();
+      "vectors":       test_special_vectors();
+      "one_beat":      test_one_beat_directed();
+      "drops":         test_drops();
+      "no_credit":     test_no_credit();
+      "retransmit":    test_retransmit();
+      "acks":          test_acks();
+      "nonroot":       test_nonroot();
+      "abort":         test_abort();
+      "pool":          test_pool();
+      "install_space": test_install_space();
+      "backpressure":  test_backpressure();
+      "reset":         test_reset();
+      "registers":     test_registers();
+      "latency":       test_latency();
+      "throughput":    test_throughput(0);
+      "one_beat_rate": test_throughput(1);
+      "skew":          test_throughput(2);
+      "skew_lag":      test_throughput(3);
+      default:         kin_fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("results checked %0d, packets in %0d", model.matched, outcome_count.sum());
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
