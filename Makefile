@@ -48,7 +48,7 @@ build_entry = $(strip $(foreach entry,$(SHIPPED_BUILDS),$(if $(filter $1,$(call 
 
 BUILD_NAMES := $(foreach entry,$(SHIPPED_BUILDS),$(call build_name,$(entry)))
 
-.PHONY: all lint elab test model synth pnr coverage formal mutants clean help
+.PHONY: all lint elab test measure model synth pnr coverage formal mutants clean help
 .PHONY: $(addprefix lint-,$(BUILD_NAMES)) $(addprefix elab-,$(BUILD_NAMES)) elab-reject
 
 all: lint elab test
@@ -144,8 +144,16 @@ TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial uniq
                    --timescale 1ns/1ps --build-jobs $(TEST_BUILD_JOBS) $(LINT_VLT)
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
-TESTS ?= $(TEST_NAMES)
+# The long measurements at full size (200,000 cycles at about 60 cycles per CPU
+# second in Verilator) run only under `make measure`, outside CI, because each
+# takes about an hour.
+MEASURE_TESTS := top_throughput top_one_beat_rate top_skew top_skew_lag
+
+TESTS ?= $(filter-out $(MEASURE_TESTS),$(TEST_NAMES))
 RUN_TESTS := $(TESTS)
+
+measure:
+	@$(MAKE) --no-print-directory test TESTS="$(MEASURE_TESTS)" TEST_TIMEOUT=7200
 
 # The summary waits for lint and elab when they run in the same make, so that
 # it is the last line printed.

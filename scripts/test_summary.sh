@@ -61,6 +61,15 @@ for name in "${!known[@]}"; do
   fi
 done
 
+# Registered tests left out of this run, such as the long measurements
+skipped=0
+for name in ${REGISTERED_TESTS:-}; do
+  if ! printf '%s\n' "$@" | grep -qx "$name"; then
+    echo "SKIP  $name (not in this run)"
+    skipped=$((skipped + 1))
+  fi
+done
+
 echo "known failures: $known_failed, unexpected failures: $unexpected"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed, $skipped skipped"
 [ $unexpected -eq 0 ] && [ $bad_list -eq 0 ] && [ $# -gt 0 ]
