@@ -1,0 +1,214 @@
+=======================================
+Khoper-INA Microarchitecture
+=======================================
+
+1. Organisation
+===============
+
+The engine is built from eight blocks under ``kin_top``. Each block holds one or more units of the plan, and
+every block boundary is a set of valid/ready streams or fixed-latency lookups whose types are defined in
+``kin_pkg``. The blocks are listed below in the order a contribution meets them.
+
+==================  ======================================  =========================================================
+Block               Units                                   Contents
+==================  ======================================  =========================================================
+kin_ingress         ingress port (x8)                       Credit FIFOs per VC, credit return, link-ready, header
+                                                            checks, payload steering, late errors, landing registers
+kin_gct             group context table                     1,024 contexts, lookups for admission and the
+                                                            replicator, group command sequencing
+kin_slot_alloc      slot allocator                          Per-bank accounts, reservations, shared pool, fairness
+kin_chunk_control   admission, chunk tracker, recovery      Two-lane header pipeline, 8,192 tracker entries,
+                                                            release, acknowledgement, timeouts, discard, abort
+kin_store           write crossbar, bank (x8)               Staging, quarters of macros, free maps, chains, head and
+                                                            descriptor tables, read engines, free walker
+kin_reduce          ready scheduler, multi-pass sequencer,  Ready masks and two-level round-robin, row reads and
+                    reduction datapath                      stream alignment, unpack, tree, combiner, pack
+kin_egress          replicator, egress port (x8)            Job queues per VC, result reads, header rewrite,
+                                                            multicast rounds, transmit FIFOs and credits
+kin_csr             control and status                      AXI4-Lite slave, registers, counters, error log,
+                                                            interrupt
+==================  ======================================  =========================================================
+
+2. Identifiers
+==============
+
+A tracker entry is named by the group and the low three bits of the chunk sequence, ``{group, seq[2:0]}``,
+13 bits in all. Bank heads, chunk descriptors, landing registers and replicator jobs all carry this entry
+number, so no block converts between sequence and entry except admission.
+
+Contributions of child ``c`` are written to bank ``c mod 8``. The result of chunk ``s`` of group ``g`` is
+written over the contribution of the result child ``((s + g) mod 8) mod min(n, 8)``. The modulo by the child
+count is a constant table of 8 x 8 entries, because the RTL has no divide.
+
+3. Flow of a chunk
+==================
+
+A header beat is parsed as it enters its port's credit FIFO, so the admission decision is normally back
+before the header reaches the FIFO head. Admission looks up the group context, classifies the contribution
+against the tracker entry, and charges all of its payload slots to the group's account in the child's bank.
+The decision returns to the port, which steers the payload beats through the write crossbar into the bank or
+discards them. Each admitted packet holds a landing register in its port from the decision until the bank
+reports its last beat written.
+
+When the last child of a chunk is admitted, the tracker sends the chunk to the scheduler as a candidate. The
+scheduler holds it until no landing register names the entry, and then marks it ready. Ready chunks are issued
+one per cycle in round-robin order over groups. The sequencer reads one row beat from every bank that holds a
+child, aligns the eight streams and passes them through the tree. Each result beat is written in place over
+the result child's slot, and the other children's slots are freed as they are read.
+
+When result beat 0 is written, the tracker queues the replicator job. The replicator reads the result beat
+by beat, never ahead of the bank's written-beat count, and hands each beat to the egress ports of the round's
+children together. The result stays in the store until the entry is released or every child has acknowledged
+it.
+
+4. Ingress ports
+================
+
+Each port has two credit FIFOs, one per virtual channel, each a one-read one-write RAM of 32 rows of 1,155
+bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of its 32 rows, because a 16-row
+RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
+written into its FIFO, its header is checked from that register at t+2, and the request to admission can
+leave at t+3. The FIFO reads one beat ahead into a two-entry output register, so the head moves one beat per
+cycle per virtual channel.
+
+The port counts the credits the switch core holds per virtual channel: the allotment when link-ready rises,
+less one per beat received, plus one per pulse returned. A beat that arrives while that count is zero is not
+written and is counted as ``NO_CREDIT``. Link-ready rises when enable is set and both channels are idle, which
+after reset is the first cycle after reset ends when enable is already set.
+
+Every request takes a landing tag, one of four per virtual channel, in rotation. The tag's landing register
+is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
+beat or stop beat written. A header leaves the FIFO head only when its decision has arrived.
+
+5. Group context table and slot allocator
+=========================================
+
+The context table holds four copies of a 1,024 x 264-bit RAM, one for each admission lane, one for the
+replicator and one for commands, all written together. A lookup in cycle t is answered in t+2. A 1,024-bit
+flop array marks the groups written since reset, so reset writes no RAM word and commands are accepted from
+the first cycle after reset. Commands run one at a time. An abort writes the context as closing with the
+epoch incremented before the group operation is offered to the chunk control block.
+
+The slot allocator keeps, per bank, the slots charged to each group in RAM copies with a read-modify-write
+pipeline, and per bank the available slots and the unfilled reservations in flops. A charge in cycle t is
+answered in t+2, and two charges in one cycle are decided in lane order. Slots returned by a bank reach the
+decisions one cycle later. After reset the account RAMs are swept for 1,024 cycles, during which reservation
+claims wait.
+
+6. Chunk control
+================
+
+Admission and the chunk tracker form two lanes. Lane k takes every operation whose entry has ``entry[0] = k``,
+and each lane holds its half of the tracker (4,096 entries) in one RAM of 4,096 x 118 bits. An entry word holds
+the sequence, state, seen and stored bitmaps (the stored bitmap becomes the acknowledgement bitmap once the
+result is final), the chunk's count, the captured epoch and a coarse start time. Internal operations
+(completion, release, parent's result final, discard, sweep, install) run through the same lane pipeline as
+headers, so there is one read-modify-write path per entry.
+
+The lane pipeline has eight stages, listed below. A header accepted in cycle t is answered in t+7, with no
+stall, so decisions leave in request order.
+
+=====  =====================================================================
+Stage  Work
+=====  =====================================================================
+s0     Select: due sweep, then internal operations, then headers round-robin
+s1     Tracker RAM read and context lookup
+s2     Tracker word
+s3     Context checks
+s4     Classification and slot charge
+s5     Wait for the charge answer
+s6     Charge answer and tracker RAM write
+s7     Decision, candidate, jobs, frees and counters, registered
+=====  =====================================================================
+
+Every stage from s1 to s5 forwards the write made to the same entry in that cycle, and s4 takes the
+decisions of the two older operations on the same entry still in flight. A contribution decided while a
+charge for the same entry and child is still unanswered is a duplicate even if that charge fails.
+
+Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
+lane plus every idle slot, so each entry is visited at least every 32,768 cycles, and a chunk is discarded
+between ``timeout`` x 1,024 and (``timeout`` + 2) x 1,024 + 32,768 cycles after its first contribution. Four
+discards can run at once.
+
+7. Operand store
+================
+
+A slot is named by ``{quarter, index}``. Each quarter is a 256 x 1,024-bit data RAM (four 256x256 macros) and
+a 256 x 32-bit link RAM (one 256x32 macro), so a bank has 20 macros and the store 160. The link word holds the
+next slot of the chain, and also the entry and beat, which only assertions read.
+
+The write crossbar grants up to two streams per bank per cycle into a staging FIFO of 16 beats per bank that
+takes and gives two beats per cycle. The bank writes up to two beats per cycle in order. A first beat takes a
+slot and the next beat's slot from the quarters' candidate pools, which a 256-bit find-first-set per quarter
+refills from the free map each cycle, so the search is off the allocation path.
+
+Quarter accesses are granted in this order: reserved chain reads (the row reader, then the two result lanes),
+result writes, overwrite landing, the free walker, and the two payload lanes. To read a chain at one beat per
+cycle, the quarter of the next beat is reserved one cycle ahead, from the known slot or from the rotation
+guess, so the link RAM output only drives the reserved quarter's address.
+
+The head table holds 8,192 words of 24 bits, four to a row of a 2,048 x 96-bit RAM with a bit mask. The
+descriptor table holds 1,024 words of 21 bits (previous head, child, slots allocated), two to a row. A row
+request reaches its first beat about 6 cycles after it is accepted, plus 2 cycles for each further chain of
+the entry in that bank. A result read moves one beat per cycle and never passes the written-beat count. A
+parent's result lands over the retained partial at one beat per two cycles. The walker frees about one slot
+every two cycles.
+
+The staging figures below were measured by ``make test TESTS=store_traffic`` and
+``make test TESTS=store_traffic_port_banks``, with eight ports at full rate and chunk sizes uniform from 1 to 32
+beats, over 20,000 cycles after a warm-up of 2,000.
+
+===================================  ===============  ============  ============  ============================
+Bank choice                          Beats accepted   Staging peak  Staging mean  Quarter accesses per bank
+===================================  ===============  ============  ============  ============================
+Bank equal to port                   100.0%           3             1.15 to 1.19  1.88 per cycle
+Random bank per packet               79.5%            16            2.7 to 4.2    1.52 per cycle
+===================================  ===============  ============  ============  ============================
+
+When three or more ports write one bank at once, the crossbar's two grants per bank per cycle limit the rate
+and the staging fills. Result writes and reads were not part of this measurement.
+
+8. Reduction
+============
+
+The scheduler registers candidates and withdrawals, writes each chunk's descriptor into one of two 8,192 x
+33-bit RAMs (one per candidate lane), and keeps a candidate in a pending pool of 72 slots until none of the
+landing registers it named at arrival still names it. Ready chunks are marked in an 8,192-bit array and issued
+through a two-level round-robin over 32 blocks of 32 groups. The oldest ready chunk of a group is chosen by
+sequence bit 3 together with the entry index.
+
+The sequencer sends the row requests of a chunk to its banks, aligns the returned beats in FIFOs of 4 beats
+per bank, and passes one row of one beat per cycle to the datapath. For groups of 9 to 32 children the rows of
+a beat are passed in consecutive cycles, their binary32 partials are held in the partial buffer, and the
+combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
+
+The datapath has a latency of 15 cycles: unpack 1, three tree levels of 4 stages, and pack 2. The combiner adds
+11. The stages of the control path are listed below, counted from the cycle a port clears the last landing
+register of a chunk.
+
+=====  ===============================================================
+Cycle  Step
+=====  ===============================================================
+c+1    Landing registers sampled
+c+2    Pending slot drained
+c+4    Ready bit set and granted (one or two more to change block)
+c+5    Oldest chunk picked, descriptor read
+c+6    Row requests at the banks
+=====  ===============================================================
+
+9. Egress
+=========
+
+Each replicator lane holds a queue of 8 jobs, starts up to 6 ahead, and issues one result read per round of
+a multicast. For a job accepted in cycle t the context lookup starts at t+1, the read request leaves at t+5 and
+the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of
+the round has room. Each egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per
+channel.
+
+10. Control and status
+======================
+
+The AXI4-Lite slave holds one write and one read at a time. A write's address and data are taken in either
+order and applied one cycle after both are held, and a read is answered two cycles after its address is
+taken. The drop counters are 128 flop counters fed from registered events, and the error log is a 16-entry
+shift register filled in lane order.

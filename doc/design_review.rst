@@ -1,0 +1,116 @@
+==========================================
+Khoper-INA Design Review Record
+==========================================
+
+1. Scope
+========
+
+The architecture plan was reviewed before any RTL was written, by reviewers who had no part in it and were
+given only the requirements and the plan. Each finding below is a concrete case that the plan handled wrongly,
+the fix that the plan and the specification now carry, and the test that covers it. A second review of the
+revised plan followed, and its cases are in section 3. Architecture changes made later get the same review
+and are added here.
+
+A test marked "unit level" exercises the fix in its block's own testbench. "Not yet" means that no passing
+test shows the case at present.
+
+2. First review
+===============
+
+The findings of the first review are listed below.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix                                                 Covered by
+======  ==============================================  ========  ==================================================  ============================
+DR-1    A multicast started at result beat 0 reads      serious   The bank counts the result beats written and a      store_bank and egress_unit
+        beat 1 before the tree writes it, and at a                result read never passes that count. A parent's     (unit level)
+        non-root it overtakes the parent's result as              result becomes final only after its tlast checks.
+        it lands.
+DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    Not yet: the one-beat rate
+        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   test does not pass yet
+        admitted.                                                 one-beat traffic is admitted at half rate, which
+                                                                  the specification states.
+DR-3    Reclaiming a retained result under pressure     serious   No reclaim. A retained result is freed only at its  track_basic and track_random
+        frees the wrong bank's slot, and a child that             release or once every child has acknowledged it.    (unit level)
+        lost the result can never get it back, so its             Release of s-4 needs every child seen for s,
+        group hangs.                                              stored or not.
+DR-4    A non-root's partial waiting for contribution   serious   The replicator has one lane per virtual channel,    egress_unit (unit level)
+        credits blocks a multicast queued behind it.              each with its own job queue and read stream.
+DR-5    A discard frees the slots of a packet still     serious   The entry refuses contributions while discarding,   ingress_port and track_late
+        landing, whose later beats then overwrite                 landing packets stop at their next beat, and the    (unit level)
+        another group's operands.                                 slots are freed only once none is landing.
+DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level)
+        each block the other group's admitted child.              and its credits return. It never waits at the head
+                                                                  of its FIFO.
+DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   Not yet
+        multicast started sends bad data with a clean             checks, and a late error discards the chunk for
+        tlast.                                                    the children's retransmissions to repair.
+DR-8    A group-wide base pointer makes results that    serious   No base pointer. Each tracker entry holds its own   track_random (unit level)
+        become final out of order either stale a                  sequence. The protocol model reuses entries.
+        needed retransmission or overrun a legal
+        chunk.
+DR-9    A reset of the engine alone leaves the switch   serious   A link-ready output per port. While it is low the   ingress_port and egress_unit
+        core's credit counters out of step, and an                switch core zeroes its credits and abandons         (unit level)
+        unfinished output packet runs into the next               packets in both directions. When it rises both
+        header.                                                   sides hold their full allotment.
+DR-10   The store cannot hold the worst-case skew plus  serious   No reclaim. The skew target uses a random offset    Not yet: the skew tests do
+        four retained results per group.                          per child of 0 to 800 cycles. The pattern in which  not pass yet
+                                                                  every group's same child lags 800 cycles exceeds
+                                                                  one bank and is reported as measured.
+DR-11   With only the first beat choosing its quarter,  serious   Beat b of a chain is placed in quarter (q0 + b)     store_bank and store_traffic
+        the bank taking a result writes payload at                mod 4, so two streams collide at most once per      (unit level)
+        0.98 beats per cycle against 0.94 arriving.               chunk. Bank staging is sized by a per-quarter
+                                                                  simulation.
+DR-12   The chunk tracker needs more read-modify-       serious   Readiness comes from the ports' landing registers.  track tests (unit level)
+        writes per chunk than one RAM port gives, and             The tracker runs two lanes, each taking one
+        the timeout sweep starves.                                operation per cycle, and the sweep has a forced
+                                                                  slot every 8 cycles.
+DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Not yet: no synthesis run
+        far too large for synthesis and layout here.              reduced size. Synthesis keeps the lane operator's
+                                                                  hierarchy. The combiner has 64 lanes used twice.
+DR-14   At a non-root every chunk costs 9(B + 1) beats  minor     Throughput targets are measured with the engine as  Not yet: the throughput test
+        each way, so contributions cannot fill the                root.                                               does not pass yet
+        ports.
+DR-15   A 16-beat credit FIFO has no margin over the    minor     FIFOs of 32 contribution and 16 result beats, with  ingress_port (unit level)
+        credit round trip, and admission at the FIFO              headers admitted ahead of the FIFO head.
+        head leaves a gap after every packet.
+DR-16   A single-cycle round-robin over 1,024 groups    minor     Two-level arbiter over 32 blocks of 32 groups with  common_rr_arb2_full (unit
+        is about 23 logic levels.                                 registered summaries.                               level)
+DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level)
+        release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when
+                                                                  it ends.
+DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       Not yet
+        and its cancel sends old data with the new                entries, which an abort does not change, and the
+        epoch.                                                    abort cancels queued jobs right after the bump.
+======  ==============================================  ========  ==================================================  ============================
+
+3. Second review
+================
+
+The second review worked six further cases through the revised plan. Each held for the plan, and the
+specification now settles them as below.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix                                                 Covered by
+======  ==============================================  ========  ==================================================  ============================
+SR-1    Idle groups keep their last four results for    serious   Children acknowledge each result with a header-     track_random (unit level)
+        good. With enough idle groups a bank fills                only packet. Once every child has acknowledged,
+        with retained results and a live group's chunk            the result's slots are freed and the entry stays
+        is refused on every retransmission.                       complete until its release.
+SR-2    Admission counts free slots per bank, but a     serious   When the preferred quarter has no free slot, the    store_bank (unit level)
+        chain's next beat needs a slot in one quarter,            next beat is placed in the next quarter that has
+        which may be full while others have room.                 one, and the rotation continues from there.
+SR-3    Installing a group under traffic reserves       serious   Install succeeds only if, in every bank the group   ingress_slot_alloc (unit
+        slots that other groups already occupy, so a              uses, the available slots less all unfilled         level)
+        later beat within the reservation finds no                reservations cover the new reservation, claimed in
+        slot.                                                     the same step. Otherwise it ends NO_SPACE.
+SR-4    Children of one chunk send different element    serious   The first admitted contribution fixes the chunk's   track_classes (unit level)
+        counts, so the sequencer reads past a short               count. A later contribution or parent's result
+        chain into another group's slots.                         with another count is dropped as COUNT.
+SR-5    An abort frees the slots that a running         serious   The abort's quiesce also waits until no replicator  track_abort (unit level)
+        multicast still reads, so children receive                job of the group runs on either lane.
+        another group's data.
+SR-6    Groups at the same sequence retain their        serious   The result of chunk s of group g overwrites child   track_random (unit level)
+        results in the same banks, which overflow                 ((s + g) mod 8) mod min(n, 8), so groups at one
+        while others have room.                                   sequence spread their results over the banks.
+======  ==============================================  ========  ==================================================  ============================
