@@ -125,7 +125,9 @@ so that they stay in the suite without failing `make test`.
   ten minutes and was cut, so the rules for a parent's result are not fully checked.
 * The engine does not yet follow these rules of the protocol model: a parent's result is not refused while
   a send-up or resend of its entry runs (counterexample MC-3), and a retransmission that finds the job queue
-  full is counted as a duplicate rather than a replay request, with no half-free rule on the job queue.
+  full is counted as a duplicate rather than a replay request, with no half-free rule on the job queue. A
+  discard clears the seen bitmap where the specification keeps it, which the release guard makes harmless
+  (a second release finds the entry serving a later chunk and does nothing).
 * The top-level tests of the protocol counterexamples (T-MC-1 to T-INS-1 in doc/test_plan.rst) are not
   written.
 * With every packet sent to a random bank, the store accepts 79.5% of offered beats, because the crossbar
