@@ -11,6 +11,16 @@ task automatic check_errlog();
   logic [31:0] sequence_word;
   host.read(host.REG_ERRLOG_STATUS, value);
   if (value[4:0] != errlog_expect.size()) begin
+    for (int i = 0; i < value[4:0]; i++) begin
+      host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entry);
+      host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequence_word);
+      $display("ERRLOG_ENTRY[%0d] reason %s port %0d child %0d group %0d seq %0d", i, drop_name(entry[3:0]),
+               entry[6:4], entry[12:8], entry[25:16], sequence_word[15:0]);
+    end
+    foreach (errlog_expect[i]) begin
+      $display("expected[%0d] reason %s port %0d child %0d group %0d seq %0d", i, drop_name(errlog_expect[i].reason),
+               errlog_expect[i].port, errlog_expect[i].child, errlog_expect[i].group, errlog_expect[i].seq);
+    end
     kin_fail($sformatf("ERRLOG_STATUS holds %0d entries, expected %0d", value[4:0], errlog_expect.size()));
   end
   if (value[8] != errlog_overflow) kin_fail($sformatf("ERRLOG_STATUS overflow %0d", value[8]));
