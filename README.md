@@ -100,10 +100,15 @@ Throughput and skew at the top level have not been measured. They are listed bel
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`.
 
-* The top-level tests were brought up last. Earlier runs of `top_basic` gave bit-exact results with every
-  port counter matching the model, and 13 directed tests passed on the revision before the final one, but the
-  final revision of the design and testbench was not rerun before landing. Every top-level test is therefore
-  in `dv/tests/known_failures.txt`, with its last known result as the reason.
+* The top-level tests were brought up last. `top_basic`, `top_abort`, `top_registers` and
+  `top_bfm_loopback` pass on the final design. Twelve more directed tests passed on the revision before it and
+  were not rerun before landing, so they stay in `dv/tests/known_failures.txt` with that reason.
+* The error log leaves out drops for duplicate, stale and discard, which the specification includes among
+  the lookup drops it logs (`top_acks`, `top_drops`).
+* A parent's result repeated after it became final is counted as DUPLICATE, where the specification says
+  UNEXPECTED (`top_nonroot`).
+* Not yet covered at the top level: timeouts and the TIMEOUT interrupt, error log overflow, retire refused
+  with BUSY, a late error on a parent's result, and the concurrent cases of the specification's section 7.
 * Unloaded latency is 65 to 67 cycles against the target of 48 (first attempt, `top_latency`). The stages
   have not yet been shortened.
 * Throughput (targets 95% of offered beats for eight-child groups and 75% for 32-child groups over 200,000
