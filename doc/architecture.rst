@@ -68,8 +68,10 @@ Each port has two credit FIFOs, one per virtual channel, each a one-read one-wri
 bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of its 32 rows, because a 16-row
 RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
 written into its FIFO, its header is checked from that register at t+2, and the request to admission can
-leave at t+3. The FIFO reads one beat ahead into a two-entry output register, so the head moves one beat per
-cycle per virtual channel.
+leave at t+2 when no older request is queued (t+3 otherwise). The FIFO reads one beat ahead into a two-entry
+output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty and
+an output register free is written straight into that register instead of the RAM, so it is at the head at
+t+2 rather than t+4.
 
 The port counts the credits the switch core holds per virtual channel: the allotment when link-ready rises,
 less one per beat received, plus one per pulse returned. A beat that arrives while that count is zero is not
@@ -171,11 +173,23 @@ and the staging fills. Result writes and reads were not part of this measurement
 8. Reduction
 ============
 
-The scheduler registers candidates and withdrawals, writes each chunk's descriptor into one of two 8,192 x
-33-bit RAMs (one per candidate lane), and keeps a candidate in a pending pool of 72 slots until none of the
-landing registers it named at arrival still names it. Ready chunks are marked in an 8,192-bit array and issued
-through a two-level round-robin over 32 blocks of 32 groups. The oldest ready chunk of a group is chosen by
-sequence bit 3 together with the entry index.
+The scheduler registers candidates and withdrawals and writes each chunk's descriptor into one of two 8,192 x
+47-bit RAMs, one per candidate lane. Candidate lane k carries only entries whose bit 0 is k, so the entry names
+the copy to read. A descriptor word holds the chunk's count, beats, children, opcode, type, result bank, root
+flag and sequence bits 15 to 3. A candidate waits in a pending pool of 72 slots until none of the landing
+registers it named at arrival still names it. The pool compares the ports' landing registers as they arrive
+with their values of the previous cycle, so a register that clears leaves every mask in that cycle, and it
+drains two slots per cycle, the lowest and the highest that are done. Ready chunks are marked in an 8,192-bit
+array and issued through a two-level round-robin over 32 blocks of 32 groups. The oldest ready chunk of a group
+is chosen by sequence bit 3 together with the entry index.
+
+A chunk that drains while the ready array is empty and no grant is in flight is issued at once (express
+issue): it skips the array and the arbiter and its descriptor is read in the drain cycle. The array is known to
+be empty from 32 registered block flags together with the absence of any drain in the cycle before. Fairness
+is unaffected, because no other chunk is ready.
+
+When a chunk is pushed to the issue queue, the scheduler also hands the replicator a prepared job (entry,
+sequence, count, beats, opcode, type, root flag and result bank), described in section 9.
 
 The sequencer sends the row requests of a chunk to its banks, aligns the returned beats in FIFOs of 4 beats
 per bank, and passes one row of one beat per cycle to the datapath. For groups of 9 to 32 children the rows of
@@ -183,18 +197,29 @@ a beat are passed in consecutive cycles, their binary32 partials are held in the
 combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
 
 The datapath has a latency of 15 cycles: unpack 1, three tree levels of 4 stages, and pack 2. The combiner adds
-11. The stages of the control path are listed below, counted from the cycle a port clears the last landing
-register of a chunk.
+11. The stages of the control path are listed below, counted from the cycle c in which a port clears the last
+landing register of a chunk. A chunk that goes through the ready array takes two more cycles, or three or four
+when the arbiter changes block.
 
-=====  ===============================================================
+=====  =====================================================================
 Cycle  Step
-=====  ===============================================================
-c+1    Landing registers sampled
-c+2    Pending slot drained
-c+4    Ready bit set and granted (one or two more to change block)
-c+5    Oldest chunk picked, descriptor read
-c+6    Row requests at the banks
-=====  ===============================================================
+=====  =====================================================================
+c      Landing register seen clear and removed from the pending masks
+c+1    Pending slot done and drained
+c+2    Express pick and descriptor read
+c+3    Chunk at the sequencer, prepared job to the replicator, row requests
+=====  =====================================================================
+
+The write-back registers result-start, so it reaches the tracker and the replicator one cycle after beat 0 is
+written.
+
+8.1 Latency path
+----------------
+
+The unloaded latency is counted from the cycle the last beat of the last contribution is taken on its port to
+the cycle the first result beat is taken on an egress port. The path as first built, and the path after the
+changes of this section and sections 4 and 9, are listed below for the worst case of the latency test (a
+chunk of one beat, so the last beat follows its header by one cycle).
 
 9. Egress
 =========
@@ -204,6 +229,43 @@ a multicast. For a job accepted in cycle t the context lookup starts at t+1, the
 the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of
 the round has room. Each egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per
 channel.
+
+9.1 Prepared jobs
+-----------------
+
+The job that sends a freshly reduced chunk (the multicast at the root, the partial up elsewhere) is prepared
+when the chunk issues and armed when result beat 0 is written, so its header does not wait for the tracker.
+Each lane keeps 4 prepared jobs. The scheduler's prepared job goes to lane 1 at the root and to lane 0
+elsewhere. It takes a free slot, or is dropped when all 4 are taken, and the tracker's job then runs the
+ordinary way. The slot's context lookup shares the lane's lookup port behind the queue head. A slot whose
+context is not active, or whose root flag differs from the job's, is freed. Otherwise the slot holds the whole
+job with the context's epoch, which is the epoch that the tracker captured for the chunk, because the epoch
+changes only by an abort, and an abort writes the context as closing before it cancels jobs.
+
+The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
+goes to the read and emit stages ahead of the queue's started jobs, so the header is on the bus 4 cycles after
+result-start arrives (5 after beat 0 is written) when the port holds a credit, and never before beat 0 is
+written. The tracker handles the same result-start about ten cycles later and sends its own job, which is
+absorbed on arrival. It is accepted but never queued, and its done is given when the prepared job's last beat
+leaves, or at once if that has happened. A tracker job of another kind or entry is queued as before.
+
+A cancel that matches a slot acts by the slot's state, as listed below. A cancel always follows every job
+that the tracker produced for the entry before it, and the tracker produces no job for a result-start seen
+while the group is aborting, so an armed job not yet absorbed at the cancel will never be claimed.
+
+========================  ===============================================================================
+Slot state at the cancel  Action
+========================  ===============================================================================
+Waiting for the context   Freed when the context arrives
+Held, not armed           Freed, nothing is sent
+Armed, not started        Freed and nothing is sent, with a done when the tracker's job was absorbed
+Running or ended          Unaffected when absorbed. Otherwise its packets are finished, with the epoch
+                          captured for the result, and the slot is freed without a done
+========================  ===============================================================================
+
+A busy query matches every slot in use. The unit test ``egress_unit`` drives prepared jobs with the tracker's
+job arriving 0 to 25 cycles after the arm or after the packets ended, with an abort before the arm, with an
+abort after the header left, and with the arm before the context lookup returns.
 
 10. Control and status
 ======================
