@@ -36,6 +36,7 @@ module kin_ingress_buffer #(
   logic [  WIDTH-1:0] ram_rdata;
   logic               pop;
   logic               read;
+  logic               bypass;
   logic [        1:0] after_pop;
 
   // ---------------------------------------------------------------------------
@@ -49,7 +50,7 @@ module kin_ingress_buffer #(
       .i_re   (read),
       .i_raddr(rd_ptr_r),
       .o_rdata(ram_rdata),
-      .i_we   (i_valid),
+      .i_we   (i_valid && !bypass),
       .i_waddr(wr_ptr_r),
       .i_wdata(i_data),
       .i_wmask('1)
@@ -64,6 +65,10 @@ module kin_ingress_buffer #(
   // Only entries written in an earlier cycle are read, so the RAM never sees a
   // read and a write of one address together.
   assign read      = (stored_r != '0) && (after_pop + 2'(inflight_r) <= 2'd1);
+
+  // A beat that finds the RAM empty and an output register free goes straight
+  // to the output, so an idle port adds no RAM write and read to the path.
+  assign bypass    = i_valid && (stored_r == '0) && !inflight_r && (after_pop <= 2'd1);
 
   always_comb begin
     head_nxt = head_r;
@@ -80,10 +85,18 @@ module kin_ingress_buffer #(
         next_nxt = ram_rdata;
       end
     end
+    if (bypass) begin
+      held_nxt = after_pop + 2'd1;
+      if (after_pop == 2'd0) begin
+        head_nxt = i_data;
+      end else begin
+        next_nxt = i_data;
+      end
+    end
   end
 
   always_comb begin
-    stored_nxt = stored_r + STORE_W'(i_valid) - STORE_W'(read);
+    stored_nxt = stored_r + STORE_W'(i_valid && !bypass) - STORE_W'(read);
   end
 
   always_ff @(posedge i_clk) begin
@@ -94,7 +107,7 @@ module kin_ingress_buffer #(
       inflight_r <= 1'b0;
       held_r     <= '0;
     end else begin
-      wr_ptr_r   <= wr_ptr_r + PTR_W'(i_valid);
+      wr_ptr_r   <= wr_ptr_r + PTR_W'(i_valid && !bypass);
       rd_ptr_r   <= rd_ptr_r + PTR_W'(read);
       stored_r   <= stored_nxt;
       inflight_r <= read;
@@ -126,6 +139,9 @@ module kin_ingress_buffer #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
       o_data
   ));
+
+  a_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !read && !inflight_r);
 
   a_depth_fits :
   assert property (@(posedge i_clk) DEPTH <= RAM_DEPTH);

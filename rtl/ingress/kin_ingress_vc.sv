@@ -187,6 +187,9 @@ module kin_ingress_vc
   logic         [    FILL_W-1:0] queue_count;
   kin_adm_req_t                  queue_req;
   logic                          request_take;
+  logic                          request_direct;
+  logic                          request_ready;
+  kin_adm_req_t                  request;
 
   logic         [LAND_TAG_W-1:0] request_tag_r;
   logic         [LAND_TAG_W-1:0] decide_tag_r;
@@ -208,26 +211,31 @@ module kin_ingress_vc
   logic                          slot_fresh_r   [LAND_SLOTS];
   logic                          slot_fresh_nxt [LAND_SLOTS];
 
+  // A parsed header that finds the queue empty is offered at once and queued
+  // only if admission does not take it.
   kin_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(DEPTH)
   ) u_requests (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(parse_valid_r),
+      .i_valid(parse_valid_r && !request_direct),
       .o_ready(queue_ready),
       .i_data (parse_req_r),
       .o_valid(queue_valid),
-      .i_ready(request_take),
+      .i_ready(request_take && queue_valid),
       .o_data (queue_req),
       .o_count(queue_count)
   );
 
-  assign o_adm_valid  = queue_valid && (slot_state_r[request_tag_r] == SLOT_FREE);
-  assign request_take = o_adm_valid && i_adm_ready;
+  assign request_ready  = queue_valid || parse_valid_r;
+  assign request        = queue_valid ? queue_req : parse_req_r;
+  assign o_adm_valid    = request_ready && (slot_state_r[request_tag_r] == SLOT_FREE);
+  assign request_take   = o_adm_valid && i_adm_ready;
+  assign request_direct = request_take && !queue_valid;
 
   always_comb begin
-    o_adm_req     = queue_req;
+    o_adm_req     = request;
     o_adm_req.tag = request_tag_r;
   end
 
@@ -253,6 +261,7 @@ module kin_ingress_vc
   logic        [LAND_TAG_W-1:0] head_tag_nxt;
 
   logic                         head_bad;
+  logic                         land_now;
   // verilator lint_off UNUSEDSIGNAL
   // The head takes only the child and the length from the header
   kin_hdr_t                     head_hdr;
@@ -286,6 +295,10 @@ module kin_ingress_vc
   logic                         head_take_slot;
   logic                         head_late_slot;
   logic                         head_cut_slot;
+
+  // A header at the head leaves in the cycle its landing decision arrives
+  assign land_now = i_rsp_valid && (decide_tag_r == head_tag_r) && !slot_fresh_r[head_tag_r] &&
+      (i_rsp.reason == DROP_NONE) && i_rsp.write;
 
   assign head_hdr = kin_hdr_t'(head_data[HDR_W-1:0]);
   assign head_bad = malformed(head_data[HDR_W-1:0], head_keep[15:0], head_last);
@@ -353,7 +366,7 @@ module kin_ingress_vc
           if (!head_last) begin
             head_state_nxt = HEAD_DISCARD;
           end
-        end else if (head_valid && slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_LAND) begin
+        end else if (head_valid && (land_now || (slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_LAND))) begin
           head_pop       = 1'b1;
           head_take_slot = 1'b1;
           head_state_nxt = HEAD_WRITE;
@@ -614,7 +627,8 @@ module kin_ingress_vc
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) parse_valid_r |-> queue_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parse_valid_r && !request_direct |-> queue_ready);
 
   // Every queued request still has its header beat in the credit FIFO
   a_queue_behind_fifo :
