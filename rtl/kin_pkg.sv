@@ -365,6 +365,18 @@ package kin_pkg;
     logic [BANK_W-1:0]  bank;
   } kin_job_t;
 
+  // Replicator job prepared when its chunk issues, from the scheduler
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [SEQ_W-1:0]   seq;
+    logic [COUNT_W-1:0] count;
+    logic [BEATS_W-1:0] beats;
+    kin_op_e            opcode;
+    kin_dtype_e         dtype;
+    logic               root;
+    logic [BANK_W-1:0]  bank;
+  } kin_prep_t;
+
   // ---------------------------------------------------------------------------
   // Counter events
   // ---------------------------------------------------------------------------

@@ -11,6 +11,7 @@ package kin_egress_pkg;
   // ---------------------------------------------------------------------------
   // verilog_format: off
   localparam int JOB_QUEUE_DEPTH  = 8;
+  localparam int PREP_DEPTH       = 4;
   localparam int STARTED_DEPTH    = 2;
   localparam int EMIT_DEPTH       = 4;
   localparam int RUN_DEPTH        = 8;

@@ -37,6 +37,9 @@ module kin_egress_port
   kin_tx_beat_t [NUM_VCS-1:0] fifo_head;
   logic         [NUM_VCS-1:0] fifo_valid;
   logic         [NUM_VCS-1:0] fifo_pop;
+  logic         [NUM_VCS-1:0] head_valid;
+  kin_tx_beat_t [NUM_VCS-1:0] head_beat;
+  logic         [NUM_VCS-1:0] consumed;
 
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
     always_comb begin
@@ -59,7 +62,7 @@ module kin_egress_port
     ) u_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_push[vc]),
+        .i_valid(i_push[vc] && !(consumed[vc] && !fifo_valid[vc])),
         .o_ready(o_ready[vc]),
         .i_data (fifo_in[vc]),
         .o_valid(fifo_valid[vc]),
@@ -68,6 +71,10 @@ module kin_egress_port
         .o_count()
     );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    // A beat pushed into an empty FIFO can leave in the same cycle
+    assign head_valid[vc] = fifo_valid[vc] || i_push[vc];
+    assign head_beat[vc]  = fifo_valid[vc] ? fifo_head[vc] : fifo_in[vc];
   end
 
   // ---------------------------------------------------------------------------
@@ -105,7 +112,7 @@ module kin_egress_port
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      open_nxt[vc] = fifo_pop[vc] ? !fifo_head[vc].last : open_r[vc];
+      open_nxt[vc] = consumed[vc] ? !head_beat[vc].last : open_r[vc];
     end
   end
 
@@ -139,7 +146,7 @@ module kin_egress_port
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
-      eligible[vc] = fifo_valid[vc] && !discard[vc] && (credit_r[vc] != '0) && i_enable;
+      eligible[vc] = head_valid[vc] && !discard[vc] && (credit_r[vc] != '0) && i_enable;
     end
   end
 
@@ -149,7 +156,8 @@ module kin_egress_port
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
       spend[vc]    = load && (load_vc == 1'(vc));
-      fifo_pop[vc] = spend[vc] || (discard[vc] && fifo_valid[vc]);
+      consumed[vc] = spend[vc] || (discard[vc] && head_valid[vc]);
+      fifo_pop[vc] = consumed[vc] && fifo_valid[vc];
     end
   end
 
@@ -173,7 +181,7 @@ module kin_egress_port
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      out_r <= fifo_head[load_vc];
+      out_r <= head_beat[load_vc];
     end
   end
 

@@ -16,6 +16,11 @@ module kin_rep_lane
     input  kin_job_t                        i_job,
     output logic                            o_done_valid,
     output logic            [  ENTRY_W-1:0] o_done_entry,
+    // job prepared at issue and armed when result beat 0 is written
+    input  logic                            i_prep_valid,
+    input  kin_prep_t                       i_prep,
+    input  logic                            i_arm_valid,
+    input  logic            [  ENTRY_W-1:0] i_arm_entry,
     input  logic                            i_cancel_valid,
     input  logic                            i_cancel_group,
     input  logic            [  ENTRY_W-1:0] i_cancel_entry,
@@ -47,6 +52,7 @@ module kin_rep_lane
   localparam int RUN_PTR_W = $clog2(RUN_DEPTH);
   localparam int RUN_COUNT_W = $clog2(RUN_DEPTH + 1);
   localparam int REP_JOB_W = $bits(kin_rep_job_t);
+  localparam int PREP_IDX_W = $clog2(PREP_DEPTH);
 
   // ---------------------------------------------------------------------------
   // Job queue
@@ -60,12 +66,22 @@ module kin_rep_lane
   logic                   drop_take;
   logic                   start;
   logic                   emit_end;
+  logic                   queue_push_ready;
+  logic                   absorb;
+  logic                   queue_lookup;
+  logic                   prep_lookup;
+  logic                   prep_take;
+  logic     [GROUP_W-1:0] prep_group;
+  logic                   prep_query;
+
+  // A tracker job that a prepared job already serves never enters the queue
+  assign o_job_ready = queue_push_ready || absorb;
 
   kin_rep_queue u_queue (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_push_valid    (i_job_valid),
-      .o_push_ready    (o_job_ready),
+      .i_push_valid    (i_job_valid && !absorb),
+      .o_push_ready    (queue_push_ready),
       .i_push_job      (i_job),
       .i_cancel_valid  (i_cancel_valid),
       .i_cancel_group  (i_cancel_group),
@@ -79,10 +95,7 @@ module kin_rep_lane
       .i_drop_take     (drop_take)
   );
 
-  // A cancelled job leaves the queue in a cycle with no job end, so that
-  // one done pulse per cycle carries both kinds.
-  assign drop_take = !emit_end;
-  assign start = o_lookup_req && i_lookup_grant;
+  assign start    = queue_lookup && i_lookup_grant;
   assign head_pop = start;
 
   // ---------------------------------------------------------------------------
@@ -99,10 +112,12 @@ module kin_rep_lane
   assign started_claimed = (STARTED_COUNT_W + 2)'(started_count) +
       (STARTED_COUNT_W + 2)'(lookup_valid_r[0]) + (STARTED_COUNT_W + 2)'(lookup_valid_r[1]);
 
-  assign o_lookup_req = head_valid && !head_cancelled &&
+  assign queue_lookup = head_valid && !head_cancelled &&
       (started_claimed < (STARTED_COUNT_W + 2)'(STARTED_DEPTH)) &&
       (run_count_r < RUN_COUNT_W'(RUN_DEPTH));
-  assign o_lookup_group = head_job.entry[ENTRY_W-1:3];
+  assign prep_take = !queue_lookup && prep_lookup && i_lookup_grant;
+  assign o_lookup_req = queue_lookup || prep_lookup;
+  assign o_lookup_group = queue_lookup ? head_job.entry[ENTRY_W-1:3] : prep_group;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,17 +180,32 @@ module kin_rep_lane
   // ---------------------------------------------------------------------------
   // A job moves to the emit FIFO when its reads begin, so that the emit stage
   // sends its header while the bank finds the chain.
-  logic         [READS_W-1:0] reads_left_r;
-  logic         [ENTRY_W-1:0] read_entry_r;
-  logic         [BEATS_W-1:0] read_beats_r;
-  logic         [ BANK_W-1:0] read_bank_r;
-  logic                       read_accept;
-  logic                       emit_ready;
-  logic                       emit_valid;
-  kin_rep_job_t               emit_head;
-  logic                       emit_pop;
+  logic         [   READS_W-1:0] reads_left_r;
+  logic         [   ENTRY_W-1:0] read_entry_r;
+  logic         [   BEATS_W-1:0] read_beats_r;
+  logic         [    BANK_W-1:0] read_bank_r;
+  logic                          read_accept;
+  logic                          emit_ready;
+  logic                          emit_valid;
+  kin_rep_job_t                  emit_head;
+  logic                          emit_head_prep;
+  logic         [PREP_IDX_W-1:0] emit_head_slot;
+  logic                          emit_pop;
+  logic                          load_free;
+  logic                          prep_start;
+  logic         [PREP_IDX_W-1:0] prep_slot;
+  kin_rep_job_t                  prep_job;
+  logic                          prep_load;
+  logic                          load;
+  kin_rep_job_t                  load_job;
 
-  assign started_pop = started_valid && emit_ready && (reads_left_r == '0);
+  // An armed prepared job goes ahead of the started jobs, because its header
+  // is what the latency target counts.
+  assign load_free   = emit_ready && (reads_left_r == '0);
+  assign prep_load   = prep_start && load_free;
+  assign started_pop = started_valid && load_free && !prep_start;
+  assign load        = prep_load || started_pop;
+  assign load_job    = prep_start ? prep_job : started_head;
   assign read_accept = (reads_left_r != '0) && i_rread_ready[read_bank_r];
 
   always_comb begin
@@ -192,35 +222,35 @@ module kin_rep_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reads_left_r <= '0;
-    end else if (started_pop) begin
-      reads_left_r <= started_head.reads;
+    end else if (load) begin
+      reads_left_r <= load_job.reads;
     end else if (read_accept) begin
       reads_left_r <= reads_left_r - READS_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (started_pop) begin
-      read_entry_r <= started_head.job.entry;
-      read_beats_r <= started_head.job.beats;
-      read_bank_r  <= started_head.job.bank;
+    if (load) begin
+      read_entry_r <= load_job.job.entry;
+      read_beats_r <= load_job.job.beats;
+      read_bank_r  <= load_job.job.bank;
     end
   end
 
   // The emit FIFO needs no count, its ready alone gates the pop above
   /* verilator lint_off PINCONNECTEMPTY */
   kin_fifo #(
-      .WIDTH(REP_JOB_W),
+      .WIDTH(REP_JOB_W + 1 + PREP_IDX_W),
       .DEPTH(EMIT_DEPTH)
   ) u_emit_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(started_pop),
+      .i_valid(load),
       .o_ready(emit_ready),
-      .i_data (started_head),
+      .i_data ({prep_load, prep_slot, load_job}),
       .o_valid(emit_valid),
       .i_ready(emit_pop),
-      .o_data (emit_head),
+      .o_data ({emit_head_prep, emit_head_slot, emit_head}),
       .o_count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -254,6 +284,9 @@ module kin_rep_lane
   logic [RUN_PTR_W-1:0]              run_head_r;
   logic [RUN_PTR_W-1:0]              run_tail_r;
   logic [RUN_DEPTH-1:0]              run_match;
+  logic                              queue_end;
+
+  assign queue_end = emit_end && !emit_head_prep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,11 +299,11 @@ module kin_rep_lane
         run_valid_r[run_tail_r] <= 1'b1;
         run_tail_r              <= run_tail_r + RUN_PTR_W'(1);
       end
-      if (emit_end) begin
+      if (queue_end) begin
         run_valid_r[run_head_r] <= 1'b0;
         run_head_r              <= run_head_r + RUN_PTR_W'(1);
       end
-      run_count_r <= run_count_r + RUN_COUNT_W'(start) - RUN_COUNT_W'(emit_end);
+      run_count_r <= run_count_r + RUN_COUNT_W'(start) - RUN_COUNT_W'(queue_end);
     end
   end
 
@@ -287,22 +320,75 @@ module kin_rep_lane
     end
   end
 
-  assign o_query_match = |run_match;
+  assign o_query_match = (|run_match) || prep_query;
+
+  // ---------------------------------------------------------------------------
+  // Prepared jobs
+  // ---------------------------------------------------------------------------
+  logic               prep_end_done;
+  logic               prep_done_valid;
+  logic [ENTRY_W-1:0] prep_done_entry;
+  logic               prep_done_take;
+  logic               end_done;
+
+  kin_rep_prep #(
+      .LANE (LANE),
+      .DEPTH(PREP_DEPTH)
+  ) u_prep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_prep_valid  (i_prep_valid),
+      .i_prep        (i_prep),
+      .o_lookup_req  (prep_lookup),
+      .o_lookup_group(prep_group),
+      .i_lookup_take (prep_take),
+      .i_ctx         (i_ctx),
+      .i_arm_valid   (i_arm_valid),
+      .i_arm_entry   (i_arm_entry),
+      .o_start_valid (prep_start),
+      .o_start_slot  (prep_slot),
+      .o_start_job   (prep_job),
+      .i_start_take  (prep_load),
+      .i_end_valid   (emit_end && emit_head_prep),
+      .i_end_slot    (emit_head_slot),
+      .o_end_done    (prep_end_done),
+      .i_job_valid   (i_job_valid),
+      .i_job         (i_job),
+      .o_absorb      (absorb),
+      .o_done_valid  (prep_done_valid),
+      .o_done_entry  (prep_done_entry),
+      .i_done_take   (prep_done_take),
+      .i_cancel_valid(i_cancel_valid),
+      .i_cancel_group(i_cancel_group),
+      .i_cancel_entry(i_cancel_entry),
+      .i_query_group (i_query_group),
+      .o_query_match (prep_query)
+  );
 
   // ---------------------------------------------------------------------------
   // Job done
   // ---------------------------------------------------------------------------
+  // One done pulse per cycle: a job end first, then a prepared job absorbed
+  // after its end, then a cancelled queue job.
+  assign end_done       = queue_end || prep_end_done;
+  assign prep_done_take = !end_done;
+  assign drop_take      = !end_done && !prep_done_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_done_valid <= 1'b0;
     end else begin
-      o_done_valid <= emit_end || drop_valid;
+      o_done_valid <= end_done || prep_done_valid || drop_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (emit_end) begin
+    if (queue_end) begin
       o_done_entry <= run_entry_r[run_head_r];
+    end else if (end_done) begin
+      o_done_entry <= emit_head.job.entry;
+    end else if (prep_done_valid) begin
+      o_done_entry <= prep_done_entry;
     end else if (drop_valid) begin
       o_done_entry <= drop_entry;
     end
@@ -319,11 +405,11 @@ module kin_rep_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) started_push |-> started_ready);
 
   a_end_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_end |-> run_valid_r[run_head_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_end |-> run_valid_r[run_head_r]);
 
   a_end_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit_end |-> run_entry_r[run_head_r] == emit_head.job.entry);
+      queue_end |-> run_entry_r[run_head_r] == emit_head.job.entry);
 
   a_run_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) run_count_r == RUN_COUNT_W'($countones(

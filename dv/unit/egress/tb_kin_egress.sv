@@ -56,6 +56,10 @@ module tb_kin_egress;
   logic            [      P-1:0][      V-1:0] tx_credit;
   logic            [      P-1:0]              link_ready;
   logic            [      P-1:0][      V-1:0] tx_packet;
+  logic                                       prep_valid;
+  kin_prep_t                                  prep;
+  logic                                       arm_valid;
+  logic            [ENTRY_W-1:0]              arm_entry;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -69,6 +73,10 @@ module tb_kin_egress;
       .i_job             (job),
       .o_job_done_valid  (done_valid),
       .o_job_done_entry  (done_entry),
+      .i_prep_valid      (prep_valid),
+      .i_prep            (prep),
+      .i_arm_valid       (arm_valid),
+      .i_arm_entry       (arm_entry),
       .i_cancel_valid    (cancel_valid),
       .i_cancel_group    (cancel_group),
       .i_cancel_entry    (cancel_entry),
@@ -177,7 +185,7 @@ module tb_kin_egress;
   always @(posedge clk) begin
     gct_valid_r <= ctx_valid;
     gct_group_r <= int'(ctx_group);
-    if (ctx_valid && !ctx_table.exists(int'(ctx_group))) begin
+    if (rst_n && ctx_valid && !ctx_table.exists(int'(ctx_group))) begin
       fail($sformatf("context lookup of unknown group %0d", ctx_group));
     end
     if (gct_valid_r) begin
@@ -206,6 +214,10 @@ module tb_kin_egress;
     int       per_port[P];
     int       lost_port;
     int       last_wire;
+    bit       prepared;      // registered at the arm, before the tracker's job
+    bit       claimed;       // the tracker's job for it was accepted
+    bit       orphan;        // the tracker's job never comes, so no done
+    int       arm_cycle;
   } job_rec_t;
 
   typedef struct {
@@ -293,6 +305,22 @@ module tb_kin_egress;
     return by_group ? (int'(j.entry) / 8 == entry / 8) : (int'(j.entry) == entry);
   endfunction
 
+  // A tracker job for a prepared result claims the prepared record
+  function automatic bit claim_prepared(input int lane, input kin_job_t j);
+    foreach (outstanding[lane][index]) begin
+      int id;
+      id = outstanding[lane][index];
+      if (jobs[id].prepared && !jobs[id].claimed && !jobs[id].orphan &&
+          jobs[id].job.entry == j.entry && jobs[id].job.kind == j.kind) begin
+        if (jobs[id].job != j)
+          fail($sformatf("tracker job for entry %0d differs from the prepared one", j.entry));
+        jobs[id].claimed = 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Job drivers, cancels and done events
   int cancel_q_group[$];
   int cancel_q_entry[$];
@@ -320,12 +348,20 @@ module tb_kin_egress;
               wire_beats: 0,
               per_port: '{default: 0},
               lost_port: -1,
-              last_wire: -1
+              last_wire: -1,
+              prepared: 0,
+              claimed: 0,
+              orphan: 0,
+              arm_cycle: -1
           };
-          jobs[job_count] = rec;
-          expect_packets(job_count);
-          outstanding[lane].push_back(job_count);
-          job_count++;
+          if (claim_prepared(lane, job[lane])) begin
+            // Absorbed by its prepared job, which already has a record
+          end else begin
+            jobs[job_count] = rec;
+            expect_packets(job_count);
+            outstanding[lane].push_back(job_count);
+            job_count++;
+          end
           void'(pending[lane].pop_front());
         end
       end
@@ -354,6 +390,10 @@ module tb_kin_egress;
           end
           if (found < 0) begin
             fail($sformatf("job done on lane %0d for entry %0d with no job", lane, done_entry[lane]
+                 ));
+          end
+          if (jobs[outstanding[lane][found]].prepared && !jobs[outstanding[lane][found]].claimed) begin
+            fail($sformatf("done for prepared entry %0d before the tracker's job", done_entry[lane]
                  ));
           end
           jobs[outstanding[lane][found]].dones++;
@@ -543,7 +583,8 @@ module tb_kin_egress;
       fail($sformatf("port %0d: child %0d, expected %0d", port, data[60:56], pkt.child));
     end
     // An acknowledgement carries a count of zero
-    if (data[76:64] != ((pkt.kind == int'(KIND_ACK)) ? '0 : j.count)) fail($sformatf("port %0d: count", port));
+    if (data[76:64] != ((pkt.kind == int'(KIND_ACK)) ? '0 : j.count))
+      fail($sformatf("port %0d: count", port));
     if ((data[127:0] & ~known) != '0) fail($sformatf("port %0d: reserved header bits set", port));
     if (data[BEAT_W-1:128] != '0) fail($sformatf("port %0d: header bits above 127 set", port));
     if (keep != '1) fail($sformatf("port %0d: header tkeep not all ones", port));
@@ -827,7 +868,9 @@ module tb_kin_egress;
 
   function automatic void check_jobs(input string step);
     foreach (jobs[id]) begin
-      if (jobs[id].dones != 1) begin
+      if (jobs[id].orphan) begin
+        if (jobs[id].dones != 0) fail($sformatf("%s: orphan job %0d has a done", step, id));
+      end else if (jobs[id].dones != 1) begin
         fail($sformatf("%s: job %0d has %0d done events", step, id, jobs[id].dones));
       end
       if (jobs[id].lost_port >= 0) begin
@@ -1267,6 +1310,157 @@ module tb_kin_egress;
              queries_idle);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Jobs prepared at issue and armed by result beat 0
+  // ---------------------------------------------------------------------------
+  // Mode 0 sends the tracker's job 0 to 25 cycles after the arm, mode 1 aborts
+  // before the arm, mode 2 aborts after the header left, mode 3 sends the
+  // tracker's job long after the packets ended, and mode 4 arms before the
+  // context lookup can have returned.
+  task automatic step_prepared(input int count);
+    int fastest;
+    int modes[5];
+    fastest = WATCHDOG_CYCLES;
+    modes   = '{default: 0};
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int seq;
+      int entry;
+      int dtype;
+      int lane;
+      int mode;
+      int id;
+      bit root;
+      kin_job_t j;
+      group = 100 + (index % 400);
+      seq   = next_seq;
+      next_seq++;
+      entry = group * 8 + seq % 8;
+      root  = ($urandom_range(0, 3) != 0);
+      lane  = root ? 1 : 0;
+      mode  = $urandom_range(0, 4);
+      modes[mode]++;
+      ctx_table[group] = make_ctx($urandom_range(1, 12), root);
+      dtype = $urandom_range(0, 5);
+      j.kind = root ? JOB_MULTICAST : JOB_UP;
+      j.entry = ENTRY_W'(entry);
+      j.seq = SEQ_W'(seq);
+      j.epoch = ctx_table[group].epoch;
+      j.count = COUNT_W'(random_count(dtype, 32));
+      j.beats = BEATS_W'(beats_of(int'(j.count), dtype));
+      j.opcode = kin_op_e'($urandom_range(0, 2));
+      j.dtype = kin_dtype_e'(dtype);
+      j.child = root ? '0 : ctx_table[group].parent_child;
+      j.bank = BANK_W'($urandom_range(0, K - 1));
+      results[entry] = '{seq: seq, beats: int'(j.beats), written: 0};
+
+      // Issue
+      @(negedge clk);
+      prep_valid = 1'b1;
+      prep = '{
+          entry: j.entry,
+          seq: j.seq,
+          count: j.count,
+          beats: j.beats,
+          opcode: j.opcode,
+          dtype: j.dtype,
+          root: root,
+          bank: j.bank
+      };
+      @(negedge clk);
+      prep_valid = 1'b0;
+      wait_cycles((mode == 4) ? $urandom_range(0, 1) : $urandom_range(3, 60));
+
+      // An abort before the arm: the epoch moves and the group is cancelled
+      if (mode == 1) begin
+        ctx_table[group].epoch++;
+        cancel_q_group.push_back(1);
+        cancel_q_entry.push_back(entry);
+        wait_cycles($urandom_range(3, 10));
+      end
+
+      // Result beat 0 written
+      @(negedge clk);
+      arm_valid = 1'b1;
+      arm_entry = ENTRY_W'(entry);
+      results[entry].written = 1;
+      writing.push_back(entry);
+      id = -1;
+      if (mode != 1) begin
+        id = job_count;
+        jobs[id] = '{
+            job: j,
+            lane: lane,
+            group: group,
+            optional: 0,
+            total: 0,
+            received: 0,
+            skipped: 0,
+            dones: 0,
+            accept_cycle: cyc,
+            done_cycle: -1,
+            wire_cycle: -1,
+            wire_beats: 0,
+            per_port: '{default: 0},
+            lost_port: -1,
+            last_wire: -1,
+            prepared: 1,
+            claimed: 0,
+            orphan: 0,
+            arm_cycle: cyc
+        };
+        expect_packets(id);
+        outstanding[lane].push_back(id);
+        job_count++;
+      end
+      @(negedge clk);
+      arm_valid = 1'b0;
+
+      case (mode)
+        1: wait_cycles(150);
+        2: begin
+          while (jobs[id].wire_cycle < 0) @(posedge clk);
+          jobs[id].orphan = 1;
+          ctx_table[group].epoch++;
+          cancel_q_group.push_back(1);
+          cancel_q_entry.push_back(entry);
+          while (jobs[id].received != jobs[id].total) @(posedge clk);
+          for (int index = outstanding[lane].size() - 1; index >= 0; index--) begin
+            if (outstanding[lane][index] == id) outstanding[lane].delete(index);
+          end
+        end
+        3: begin
+          while (jobs[id].received != jobs[id].total) @(posedge clk);
+          wait_cycles($urandom_range(5, 40));
+          pending[lane].push_back(j);
+        end
+        default: begin
+          wait_cycles($urandom_range(0, 25));
+          pending[lane].push_back(j);
+        end
+      endcase
+      drain();
+
+      if (id >= 0) begin
+        if (jobs[id].wire_cycle <= jobs[id].arm_cycle) begin
+          fail($sformatf("prepared job %0d on the wire before its arm", id));
+        end
+        if (jobs[id].wire_cycle - jobs[id].arm_cycle < fastest) begin
+          fastest = jobs[id].wire_cycle - jobs[id].arm_cycle;
+        end
+        if (!jobs[id].orphan && !jobs[id].claimed) begin
+          fail($sformatf("prepared job %0d never claimed", id));
+        end
+      end
+    end
+    check_jobs("prepared");
+    $display("step prepared: %0d jobs, modes %0d %0d %0d %0d %0d", count, modes[0], modes[1],
+             modes[2], modes[3], modes[4]);
+    $display(
+        "measured: %0d cycles at best from result beat 0 written to the prepared header on the bus",
+        fastest);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1281,6 +1475,10 @@ module tb_kin_egress;
     query_valid    = 1'b0;
     query_group    = '0;
     query_pending  = 0;
+    prep_valid     = 1'b0;
+    prep           = '0;
+    arm_valid      = 1'b0;
+    arm_entry      = '0;
     bank_stall_pct = 10;
     bank_latency   = 4;
     prev_stall     = '0;
@@ -1313,6 +1511,8 @@ module tb_kin_egress;
     step_throughput(1, 1);
     step_link();
     step_cancel_load();
+    set_core(4, 6, 100, 0);
+    step_prepared(60);
     set_core(4, 6, 80, 0);
     step_random(random_jobs);
 
