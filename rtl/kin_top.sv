@@ -155,6 +155,8 @@ module kin_top
   logic            [1:0]                  job_valid;
   logic            [1:0]                  job_ready;
   kin_job_t        [1:0]                  job;
+  logic                                   prep_valid;
+  kin_prep_t                              prep;
   logic            [1:0]                  job_done_valid;
   logic            [1:0][ENTRY_W-1:0]     job_done_entry;
   logic                                   cancel_valid;
@@ -406,7 +408,9 @@ module kin_top
     .o_res_start_valid (res_start_valid),
     .o_res_start_entry (res_start_entry),
     .o_res_done_valid  (res_done_valid),
-    .o_res_done_entry  (res_done_entry)
+    .o_res_done_entry  (res_done_entry),
+    .o_prep_valid      (prep_valid),
+    .o_prep            (prep)
   );
 
   // ===========================================================================
@@ -421,6 +425,10 @@ module kin_top
     .i_job              (job),
     .o_job_done_valid   (job_done_valid),
     .o_job_done_entry   (job_done_entry),
+    .i_prep_valid       (prep_valid),
+    .i_prep             (prep),
+    .i_arm_valid        (res_start_valid),
+    .i_arm_entry        (res_start_entry),
     .i_cancel_valid     (cancel_valid),
     .i_cancel_group     (cancel_group),
     .i_cancel_entry     (cancel_entry),

@@ -29,7 +29,10 @@ module kin_reduce
     output logic                                                       o_res_start_valid,
     output logic          [  ENTRY_W-1:0]                              o_res_start_entry,
     output logic                                                       o_res_done_valid,
-    output logic          [  ENTRY_W-1:0]                              o_res_done_entry
+    output logic          [  ENTRY_W-1:0]                              o_res_done_entry,
+    // to the replicator
+    output logic                                                       o_prep_valid,
+    output kin_prep_t                                                  o_prep
 );
 
   // ---------------------------------------------------------------------------
@@ -56,6 +59,8 @@ module kin_reduce
       .o_issue_valid   (issue_valid),
       .i_issue_ready   (issue_ready),
       .o_issue         (issue),
+      .o_prep_valid    (o_prep_valid),
+      .o_prep          (o_prep),
       .o_idle          (sched_idle)
   );
 

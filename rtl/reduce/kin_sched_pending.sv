@@ -30,24 +30,23 @@ module kin_sched_pending
   // ---------------------------------------------------------------------------
   // Landing registers, this cycle and last
   // ---------------------------------------------------------------------------
+  // The ports' landing registers are flops, so they are compared as they come
+  // in and a register that clears leaves every mask in the same cycle.
   kin_landing_t [NUM_LANDING-1:0] land_r;
-  kin_landing_t [NUM_LANDING-1:0] land_old_r;
   logic         [NUM_LANDING-1:0] cleared;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      land_r     <= '0;
-      land_old_r <= '0;
+      land_r <= '0;
     end else begin
-      land_r     <= i_landing;
-      land_old_r <= land_r;
+      land_r <= i_landing;
     end
   end
 
   always_comb begin
     for (int reg_index = 0; reg_index < NUM_LANDING; reg_index++) begin
-      cleared[reg_index] = land_old_r[reg_index].valid &&
-          (!land_r[reg_index].valid || land_r[reg_index].entry != land_old_r[reg_index].entry);
+      cleared[reg_index] = land_r[reg_index].valid &&
+          (!i_landing[reg_index].valid || i_landing[reg_index].entry != land_r[reg_index].entry);
     end
   end
 
@@ -60,8 +59,8 @@ module kin_sched_pending
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       for (int reg_index = 0; reg_index < NUM_LANDING; reg_index++) begin
-        new_mask[lane][reg_index] = land_r[reg_index].valid &&
-            (land_r[reg_index].entry == i_new_entry[lane]);
+        new_mask[lane][reg_index] = i_landing[reg_index].valid &&
+            (i_landing[reg_index].entry == i_new_entry[lane]);
       end
       new_take[lane] = i_new_valid[lane] &&
           !(i_withdraw_valid && i_withdraw_entry == i_new_entry[lane]);
@@ -85,68 +84,37 @@ module kin_sched_pending
     end
   end
 
-  // Two drains per cycle
+  // Two drains and two allocations per cycle, the second of each searched from
+  // the top end so that the two searches run side by side
   logic                  drain_found_0;
   logic                  drain_found_1;
   logic [SLOT_IDX_W-1:0] drain_index_0;
   logic [SLOT_IDX_W-1:0] drain_index_1;
-  logic [     SLOTS-1:0] done_rest;
-
-  kin_ffs #(
-      .N    (SLOTS),
-      .IDX_W(SLOT_IDX_W)
-  ) u_drain_0 (
-      .i_vec  (done),
-      .o_found(drain_found_0),
-      .o_index(drain_index_0)
-  );
-
-  always_comb begin
-    done_rest = done;
-    if (drain_found_0) begin
-      done_rest[drain_index_0] = 1'b0;
-    end
-  end
-
-  kin_ffs #(
-      .N    (SLOTS),
-      .IDX_W(SLOT_IDX_W)
-  ) u_drain_1 (
-      .i_vec  (done_rest),
-      .o_found(drain_found_1),
-      .o_index(drain_index_1)
-  );
-
-  // Two allocations per cycle
   logic                  alloc_found_0;
   logic                  alloc_found_1;
   logic [SLOT_IDX_W-1:0] alloc_index_0;
   logic [SLOT_IDX_W-1:0] alloc_index_1;
-  logic [     SLOTS-1:0] free_rest;
 
-  kin_ffs #(
+  kin_sched_pair #(
       .N    (SLOTS),
       .IDX_W(SLOT_IDX_W)
-  ) u_alloc_0 (
-      .i_vec  (~valid_r),
-      .o_found(alloc_found_0),
-      .o_index(alloc_index_0)
+  ) u_drain (
+      .i_vec     (done),
+      .o_found_lo(drain_found_0),
+      .o_index_lo(drain_index_0),
+      .o_found_hi(drain_found_1),
+      .o_index_hi(drain_index_1)
   );
 
-  always_comb begin
-    free_rest = ~valid_r;
-    if (alloc_found_0) begin
-      free_rest[alloc_index_0] = 1'b0;
-    end
-  end
-
-  kin_ffs #(
+  kin_sched_pair #(
       .N    (SLOTS),
       .IDX_W(SLOT_IDX_W)
-  ) u_alloc_1 (
-      .i_vec  (free_rest),
-      .o_found(alloc_found_1),
-      .o_index(alloc_index_1)
+  ) u_alloc (
+      .i_vec     (~valid_r),
+      .o_found_lo(alloc_found_0),
+      .o_index_lo(alloc_index_0),
+      .o_found_hi(alloc_found_1),
+      .o_index_hi(alloc_index_1)
   );
 
   // Lane 0 takes the first free slot when it has a candidate

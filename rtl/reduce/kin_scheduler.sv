@@ -20,6 +20,8 @@ module kin_scheduler
     output logic                           o_issue_valid,
     input  logic                           i_issue_ready,
     output kin_issue_t                     o_issue,
+    output logic                           o_prep_valid,
+    output kin_prep_t                      o_prep,
     output logic                           o_idle
 );
 
@@ -27,6 +29,8 @@ module kin_scheduler
   localparam int SUB_W = $clog2(GROUP_SIZE);
   localparam int CREDIT_W = $clog2(ISSUE_DEPTH + 1);
   localparam int ISSUE_W = $bits(kin_issue_t);
+  localparam int HIGH_W = SEQ_W - SUB_W;
+  localparam int WORD_W = HIGH_W + 1 + DESC_W;
 
   // ---------------------------------------------------------------------------
   // Registered inputs
@@ -55,10 +59,11 @@ module kin_scheduler
   // Descriptor store, one copy per candidate lane
   // ---------------------------------------------------------------------------
   // Two candidates can arrive in one cycle with no backpressure, so each lane
-  // writes its own copy and a per-entry bit records which copy is current.
+  // writes its own copy. Candidate lane k only carries entries with bit 0 equal
+  // to k, so the entry itself names the current copy.
   logic                           pick_valid;
   logic [ENTRY_W-1:0]             pick_entry;
-  logic [        1:0][DESC_W-1:0] desc_rdata;
+  logic [        1:0][WORD_W-1:0] desc_rdata;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_desc
     kin_desc_t desc_wdata;
@@ -74,7 +79,7 @@ module kin_scheduler
 
     kin_ram_1r1w #(
         .DEPTH(NUM_ENTRIES),
-        .WIDTH(DESC_W)
+        .WIDTH(WORD_W)
     ) u_desc (
         .i_clk  (i_clk),
         .i_re   (pick_valid),
@@ -82,21 +87,19 @@ module kin_scheduler
         .o_rdata(desc_rdata[lane]),
         .i_we   (cand_valid_r[lane]),
         .i_waddr(cand_r[lane].entry),
-        .i_wdata(desc_wdata),
+        .i_wdata({cand_r[lane].seq[SEQ_W-1:SUB_W], cand_r[lane].root, desc_wdata}),
         .i_wmask('1)
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Per-entry copy select and sequence bit 3
+  // Sequence bit 3 per entry
   // ---------------------------------------------------------------------------
-  logic [NUM_ENTRIES-1:0] lane_r;
   logic [NUM_ENTRIES-1:0] upper_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       if (cand_valid_r[lane]) begin
-        lane_r[cand_r[lane].entry]  <= lane[0];
         upper_r[cand_r[lane].entry] <= cand_r[lane].seq[SUB_W];
       end
     end
@@ -146,13 +149,14 @@ module kin_scheduler
   // ---------------------------------------------------------------------------
   logic [NUM_ENTRIES-1:0] ready_r;
   logic [ NUM_GROUPS-1:0] group_ready;
+  logic                   express;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (drain_valid[lane]) begin
+        if (drain_valid[lane] && !(lane == 0 && express)) begin
           ready_r[drain_entry[lane]] <= 1'b1;
         end
       end
@@ -170,6 +174,34 @@ module kin_scheduler
       group_ready[group] = |ready_r[group*GROUP_SIZE+:GROUP_SIZE];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Express issue
+  // ---------------------------------------------------------------------------
+  // A chunk that drains while the ready array is empty and no grant is in
+  // flight is picked at once, skipping the array and the arbiter. The block
+  // flags are a cycle old, so a ready bit set last cycle also counts as busy,
+  // while an express pick sets none and the next drain can follow it at once.
+  localparam int EXPRESS_BLOCKS = 32;
+  localparam int EXPRESS_SPAN = NUM_ENTRIES / EXPRESS_BLOCKS;
+
+  logic [EXPRESS_BLOCKS-1:0] block_any_r;
+  logic                      set_r;
+  logic                      array_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_any_r <= '0;
+      set_r       <= 1'b0;
+    end else begin
+      for (int block = 0; block < EXPRESS_BLOCKS; block++) begin
+        block_any_r[block] <= |ready_r[block*EXPRESS_SPAN+:EXPRESS_SPAN];
+      end
+      set_r <= (drain_valid[1] || (drain_valid[0] && !express));
+    end
+  end
+
+  assign array_empty = (block_any_r == '0) && !set_r;
 
   // ---------------------------------------------------------------------------
   // Group arbiter
@@ -280,11 +312,14 @@ module kin_scheduler
     group_more = grant_valid_r && (count >= 2);
   end
 
+  assign express = drain_valid[0] && array_empty && !grant_valid_r && !i_hold &&
+      (credit_r != '0) && !(withdraw_valid_r && withdraw_entry_r == drain_entry[0]);
+
   // A grant can be stale by one cycle, so it may find the group empty
-  assign pick_entry = {grant_group_r, wins_found ? wins_index : mask_index};
-  assign pick_valid = grant_valid_r && mask_found &&
-      !(withdraw_valid_r && withdraw_entry_r == pick_entry);
-  assign pick_lane = lane_r[pick_entry];
+  assign pick_entry = express ? drain_entry[0] : {grant_group_r, wins_found ? wins_index : mask_index};
+  assign pick_valid = express || (grant_valid_r && mask_found &&
+      !(withdraw_valid_r && withdraw_entry_r == pick_entry));
+  assign pick_lane = pick_entry[0];
 
   // ---------------------------------------------------------------------------
   // Descriptor read and issue queue
@@ -293,6 +328,7 @@ module kin_scheduler
   logic       [              ENTRY_W-1:0] read_entry_r;
   logic                                   read_lane_r;
   logic                                   read_kill;
+  logic       [               WORD_W-1:0] read_word;
   logic                                   push;
   kin_issue_t                             push_data;
   logic                                   queue_ready;
@@ -313,8 +349,22 @@ module kin_scheduler
   end
 
   assign read_kill = withdraw_valid_r && withdraw_entry_r == read_entry_r;
-  assign push      = read_valid_r && !read_kill;
-  assign push_data = '{entry: read_entry_r, desc: desc_rdata[read_lane_r]};
+  assign push = read_valid_r && !read_kill;
+  assign read_word = desc_rdata[read_lane_r];
+  assign push_data = '{entry: read_entry_r, desc: read_word[DESC_W-1:0]};
+
+  // Replicator job prepared as the chunk issues
+  assign o_prep_valid = push;
+  assign o_prep = '{
+          entry: read_entry_r,
+          seq: {read_word[WORD_W-1-:HIGH_W], read_entry_r[SUB_W-1:0]},
+          count: push_data.desc.count,
+          beats: push_data.desc.beats,
+          opcode: push_data.desc.opcode,
+          dtype: push_data.desc.dtype,
+          root: read_word[DESC_W],
+          bank: push_data.desc.result_bank
+      };
 
   kin_bypass_fifo #(
       .WIDTH(ISSUE_W),
@@ -340,7 +390,7 @@ module kin_scheduler
 
   always_comb begin
     credit_nxt = credit_r;
-    if (take) begin
+    if (take || express) begin
       credit_nxt = credit_nxt - CREDIT_W'(1);
     end
     if (pop) begin
@@ -385,7 +435,13 @@ module kin_scheduler
   ));
 
   a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_valid |-> ready_r[pick_entry]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid && !express |-> ready_r[pick_entry]);
+
+  // Express only when nothing else could be picked
+  a_express_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      express |-> ready_r == '0 && !take && !grant_valid_r);
 
   a_wins_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid_r |-> $onehot0(wins));
@@ -395,6 +451,11 @@ module kin_scheduler
 
   a_one_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(arb_take && repeat_take));
+
+  a_cand_lane_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!i_cand_valid[0] || i_cand[0].entry[0] == 1'b0) &&
+      (!i_cand_valid[1] || i_cand[1].entry[0] == 1'b1));
 
   a_cand_lanes_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -71,8 +71,21 @@ module kin_seq_writeback
   // ---------------------------------------------------------------------------
   // Result events
   // ---------------------------------------------------------------------------
-  assign o_res_start_valid = o_pop && (head.beat == '0);
-  assign o_res_start_entry = head.entry;
+  // Result-start is registered, so it leaves a cycle after beat 0 is written.
+  // It arms the replicator's prepared job, and a flop keeps the bank's ready
+  // and the queue bypass off the replicator's start path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_res_start_valid <= 1'b0;
+    end else begin
+      o_res_start_valid <= o_pop && (head.beat == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_res_start_entry <= head.entry;
+  end
+
   assign o_res_done_valid = o_pop && head.last;
   assign o_res_done_entry = head.entry;
 

@@ -139,7 +139,8 @@ module kin_sequencer
 
     assign o_row_req[bank] = req_out;
 
-    kin_fifo #(
+    // A row beat that finds its queue empty can go to the tree in its cycle
+    kin_bypass_fifo #(
         .WIDTH(BEAT_REC_W),
         .DEPTH(ALIGN_DEPTH)
     ) u_align (

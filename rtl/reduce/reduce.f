@@ -1,5 +1,6 @@
 rtl/reduce/kin_reduce_pkg.sv
 rtl/reduce/kin_bypass_fifo.sv
+rtl/reduce/kin_sched_pair.sv
 rtl/reduce/kin_sched_pending.sv
 rtl/reduce/kin_scheduler.sv
 rtl/reduce/kin_seq_partial.sv

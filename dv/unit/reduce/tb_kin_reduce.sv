@@ -52,6 +52,8 @@ module tb_kin_reduce;
   logic          [    ENTRY_W-1:0] res_start_entry;
   logic                            res_done_valid;
   logic          [    ENTRY_W-1:0] res_done_entry;
+  logic                            prep_valid;
+  kin_prep_t                       prep;
 
   kin_reduce u_dut (
       .i_clk            (i_clk),
@@ -75,7 +77,9 @@ module tb_kin_reduce;
       .o_res_start_valid(res_start_valid),
       .o_res_start_entry(res_start_entry),
       .o_res_done_valid (res_done_valid),
-      .o_res_done_entry (res_done_entry)
+      .o_res_done_entry (res_done_entry),
+      .o_prep_valid     (prep_valid),
+      .o_prep           (prep)
   );
 
   // ===========================================================================
@@ -125,6 +129,8 @@ module tb_kin_reduce;
     longint unsigned              first_request;
     longint unsigned              first_write;
     bit                           started;
+    bit                           root;
+    bit                           prepared;
   endclass
 
   chunk_c              chunks          [        $];
@@ -196,6 +202,8 @@ module tb_kin_reduce;
     chunk.requests_due = children;
     chunk.next_write   = 0;
     chunk.started      = 1'b0;
+    chunk.root         = 1'($urandom_range(1));
+    chunk.prepared     = 1'b0;
     for (int child = 0; child < MAX_CHILDREN; child++) begin
       for (int beat = 0; beat < MAX_BEATS; beat++) begin
         chunk.slots[child][beat] = -1;
@@ -295,9 +303,16 @@ module tb_kin_reduce;
   always @(posedge i_clk) begin
     cand_valid <= '0;
     for (int lane = 0; lane < 2; lane++) begin
-      if (send_queue.size() > 0 && $urandom_range(2) != 0) begin
-        automatic chunk_c chunk = send_queue.pop_front();
+      int pick;
+      // Candidate lane k carries only entries with bit 0 equal to k
+      pick = -1;
+      foreach (send_queue[index]) begin
+        if (pick < 0 && send_queue[index].entry % 2 == lane) pick = index;
+      end
+      if (pick >= 0 && $urandom_range(2) != 0) begin
+        automatic chunk_c chunk = send_queue[pick];
         int               registers;
+        send_queue.delete(pick);
         cand_valid[lane]       <= 1'b1;
         cand[lane].entry       <= ENTRY_W'(chunk.entry);
         cand[lane].seq         <= SEQ_W'(chunk.seq);
@@ -306,7 +321,7 @@ module tb_kin_reduce;
         cand[lane].children    <= NCHILD_W'(chunk.children);
         cand[lane].opcode      <= chunk.opcode;
         cand[lane].dtype       <= DT_INT32;
-        cand[lane].root        <= 1'b1;
+        cand[lane].root        <= chunk.root;
         cand[lane].result_bank <= BANK_W'(chunk.result_bank);
         chunk.state           = CH_PENDING;
         chunk.cand_cycle      = cycle;
@@ -507,9 +522,13 @@ module tb_kin_reduce;
       chunk = by_entry.exists(
           int'(res_start_entry)
       ) ? by_entry[int'(res_start_entry)] : null;
-      if (chunk == null || chunk.started || chunk.next_write != 0 ||
-          !(rwrite_valid[chunk.result_bank] && rwrite_ready[chunk.result_bank])) begin
+      // Beat 0 was written in the cycle before
+      if (chunk == null || chunk.started || chunk.next_write == 0 ||
+          chunk.first_write != cycle - 1) begin
         fail($sformatf("res_start for entry %0d out of place", res_start_entry));
+      end
+      if (!chunk.prepared) begin
+        fail($sformatf("res_start for entry %0d with no prepared job", res_start_entry));
       end
       chunk.started = 1'b1;
     end
@@ -526,12 +545,33 @@ module tb_kin_reduce;
     end
   end
 
+  // One prepared job per issued chunk, before its first result beat
+  always @(posedge i_clk) begin
+    if (i_rst_n && prep_valid) begin
+      automatic
+      chunk_c
+      chunk = by_entry.exists(
+          int'(prep.entry)
+      ) ? by_entry[int'(prep.entry)] : null;
+      if (chunk == null || chunk.prepared || chunk.started) begin
+        fail($sformatf("prepared job for entry %0d out of place", prep.entry));
+      end
+      if (int'(prep.seq) != chunk.seq || int'(prep.count) != chunk.count ||
+          int'(prep.beats) != chunk.beats || prep.opcode != chunk.opcode || prep.dtype != DT_INT32 ||
+          prep.root != chunk.root || int'(prep.bank) != chunk.result_bank) begin
+        fail($sformatf("prepared job for entry %0d has wrong fields", prep.entry));
+      end
+      chunk.prepared = 1'b1;
+    end
+  end
+
   // Completion is seen one cycle after the last write
   always @(posedge i_clk) begin
     foreach (chunks[index]) begin
       automatic chunk_c chunk = chunks[index];
-      if (chunk.state == CH_ISSUED && chunk.next_write == chunk.beats) begin
-        if (chunk.requests != chunk.requests_due || !chunk.started) begin
+      // Result-start follows beat 0 by a cycle, so a one-beat chunk waits for it
+      if (chunk.state == CH_ISSUED && chunk.next_write == chunk.beats && chunk.started) begin
+        if (chunk.requests != chunk.requests_due) begin
           fail($sformatf(
                "chunk %0d done with %0d row requests of %0d",
                chunk.id,
@@ -780,6 +820,36 @@ module tb_kin_reduce;
   endtask
 
   // One-beat chunks back to back: the tree sees one pass per cycle
+  // One-beat chunks whose landing registers clear one per cycle with nothing
+  // else ready issue in consecutive cycles
+  task automatic phase_express_chain();
+    int count = 24;
+    int unsigned first_pass;
+    longint unsigned start;
+    longint unsigned stop;
+    chunk_c chain[$];
+    stall_percent  = 0;
+    land_delay_max = 0;
+    for (int index = 0; index < count; index++) begin
+      chunk_c chunk = new_chunk(300 + index * 3, $urandom_range(8, 1), 1, OP_SUM);
+      chain.push_back(chunk);
+      claim_landing(chunk.entry, 80 + index);
+    end
+    foreach (chain[index]) send_queue.push_back(chain[index]);
+    first_pass = passes;
+    wait (send_queue.size() == 0);
+    if (passes != first_pass) fail("express chain: a chunk issued before its landing cleared");
+    wait (passes != first_pass);
+    start = cycle;
+    wait (passes == first_pass + count);
+    stop = cycle;
+    wait_done("express chain");
+    $display("express chain: %0d one-beat chunks in %0d cycles of passes", count, stop - start + 1);
+    if (stop - start + 1 != longint'(count)) begin
+      fail($sformatf("express chain: %0d passes took %0d cycles", count, stop - start + 1));
+    end
+  endtask
+
   task automatic phase_back_to_back();
     int count = 48;
     int unsigned first_pass;
@@ -935,6 +1005,9 @@ module tb_kin_reduce;
     if (!$value$plusargs("phase=%s", phase)) phase = "all";
     if (phase == "all" || phase == "latency") begin
       phase_latency();
+    end
+    if (phase == "all" || phase == "express_chain") begin
+      phase_express_chain();
     end
     if (phase == "all" || phase == "back_to_back") begin
       phase_back_to_back();
