@@ -219,7 +219,36 @@ written.
 The unloaded latency is counted from the cycle the last beat of the last contribution is taken on its port to
 the cycle the first result beat is taken on an egress port. The path as first built, and the path after the
 changes of this section and sections 4 and 9, are listed below for the worst case of the latency test (a
-chunk of one beat, so the last beat follows its header by one cycle).
+chunk of one beat, so the last beat follows its header by one cycle). Cycle L is the cycle the last beat is
+taken. The first-built column was recorded at full size by ``make test TESTS=top_latency`` with a probe of
+these events bound into the engine (two children, one beat).
+
+=========================================================  ===========  =========
+Step                                                       First built  Now
+=========================================================  ===========  =========
+Header taken on the port                                   L-1          L-1
+Header request offered to admission                        L+2          L+1
+Decision to the port, candidate to the scheduler           L+9          L+8
+Landing register set                                       L+10         L+9
+Header leaves the FIFO head                                L+10         L+8
+Payload beat leaves the port for the store                 L+12         L+10
+Bank reports the last beat written                         L+17         L+15
+Landing register clear                                     L+18         L+16
+Pending slot drained                                       L+21         L+17
+Chunk picked, descriptor read                              L+23         L+18
+Chunk at the sequencer, row requests at the banks          L+24         L+19
+First row beat from the banks                              L+31         L+26
+Pass into the datapath                                     L+32         L+26
+Result beat 0 written (datapath 15 cycles)                 L+47         L+41
+Result-start at the tracker and the replicator             L+47         L+42
+Tracker's job at the replicator                            L+57         L+52
+Context lookup                                             L+58         at issue
+Result read request                                        L+62         L+42
+Header pushed to the egress port                           L+63         L+44
+First result beat taken on the egress port                 L+65         L+45
+=========================================================  ===========  =========
+
+The path as first built measured 65 to 67 cycles over 1 to 8 children and 1 to 32 beats.
 
 9. Egress
 =========
