@@ -133,40 +133,94 @@ discards can run at once.
 7. Operand store
 ================
 
+7.1 Banks and quarters
+----------------------
+
 A slot is named by ``{quarter, index}``. Each quarter is a 256 x 1,024-bit data RAM (four 256x256 macros) and
-a 256 x 32-bit link RAM (one 256x32 macro), so a bank has 20 macros and the store 160. The link word holds the
-next slot of the chain, and also the entry and beat, which only assertions read.
+a 256 x 32-bit link RAM (one 256x32 macro), so a bank has 20 data and link macros and the store 160. The link
+word holds the next slot of the chain, and also the entry and beat, which only assertions read. A quarter does
+one access per cycle, data and link together.
 
-The write crossbar grants up to two streams per bank per cycle into a staging FIFO of 16 beats per bank that
-takes and gives two beats per cycle. The bank writes up to two beats per cycle in order. A first beat takes a
-slot and the next beat's slot from the quarters' candidate pools, which a 256-bit find-first-set per quarter
-refills from the free map each cycle, so the search is off the allocation path.
+Quarter accesses are granted in this order: reserved chain reads and the reserved landing of a parent's result,
+result writes, the free walker, and the two payload lanes. To follow a chain at one beat per cycle, the
+quarter of the next beat is reserved one cycle ahead, from the known slot or from the rotation guess, so the
+link RAM output only drives the reserved quarter's address. A guess that proves wrong costs one cycle.
 
-Quarter accesses are granted in this order: reserved chain reads (the row reader, then the two result lanes),
-result writes, overwrite landing, the free walker, and the two payload lanes. To read a chain at one beat per
-cycle, the quarter of the next beat is reserved one cycle ahead, from the known slot or from the rotation
-guess, so the link RAM output only drives the reserved quarter's address.
+7.2 Write crossbar and staging
+------------------------------
+
+The crossbar takes one beat per port and virtual channel per cycle (16 streams). Every contribution beat and
+every stop beat of a contribution goes to the payload staging of its bank, and every beat of a parent's
+result goes to the result staging of its bank. A stream's beats therefore always enter one staging in order,
+and the port keeps one landing register per packet whatever the order in which banks finish.
+
+Each bank grants up to three payload streams per cycle. The requests are ranked by a prefix count in a
+priority order that rotates by one stream every cycle, and a stream is granted when its rank is below both
+three and the free room. The room is counted before this cycle's pops, so the staging never overflows. A
+stream that waits holds its beat, and a fourth stream to one bank waits at most 16 cycles while room is free.
+
+The payload staging of a bank holds 128 beats: a body of four columns of 32 beats, each a one-read one-write
+RAM (24 fakeregfile_32x46 macros per column, 96 per bank), and a head of 8 beats in flops. The beat at FIFO
+position p is kept in column p mod 4 and head entry p mod 8, so the three beats pushed and the two beats read
+in one cycle always use different columns, and each head entry is fed from one column only. Pushes are
+written straight into the head while the body is empty, nothing is in flight and the head has room.
+Otherwise they go into the body, which moves up to two beats per cycle into the head, never past eight
+beats held or in flight. The bank takes up to two beats per cycle from the head, oldest first.
+
+The result staging of a bank holds 4 beats in flops and grants one result stream per cycle.
+
+7.3 Payload writes
+------------------
+
+The bank writes up to two payload beats per cycle in order. A first beat takes a slot and the next beat's
+slot from the quarters' candidate pools, which a 256-bit find-first-set per quarter refills from the free map
+each cycle, so the search is off the allocation path.
+
+A parent's result lands over the retained partial through its own landing engine, at one beat per cycle. It
+looks up the kept head slot, then writes beat b into the chain while reading the link word of that slot, and
+reserves the quarter of beat b + 1 one cycle ahead, like a reader. The landing never uses the payload lanes or
+the payload staging, so contributions to other streams of the bank go on beside it. A stop beat on a result
+stream ends the landing, which frees nothing because the chain stays retained.
+
+7.4 Tables and read engines
+---------------------------
 
 The head table holds 8,192 words of 24 bits, four to a row of a 2,048 x 96-bit RAM with a bit mask. The
 descriptor table holds 1,024 words of 21 bits (previous head, child, slots allocated), two to a row. A row
 request reaches its first beat about 6 cycles after it is accepted, plus 2 cycles for each further chain of
-the entry in that bank. A result read moves one beat per cycle and never passes the written-beat count. A
-parent's result lands over the retained partial at one beat per two cycles. The walker frees about one slot
-every two cycles.
+the entry in that bank. The walker frees about one slot every two cycles.
+
+Each result read lane takes one request per cycle. Requests enter a queue of 4, their head lookups are issued
+back to back, and the looked-up requests wait in a second queue of 4 until the chain reader can load them. The
+reader loads the next chain in the cycle of the last read of the current one, so back-to-back one-beat results
+are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
+
+7.5 Measured figures
+--------------------
 
 The staging figures below were measured by ``make test TESTS=store_traffic`` and
 ``make test TESTS=store_traffic_port_banks``, with eight ports at full rate and chunk sizes uniform from 1 to 32
-beats, over 20,000 cycles after a warm-up of 2,000.
+beats, over 20,000 cycles after a warm-up of 2,000. The test fails below 95% of offered beats accepted.
 
 ===================================  ===============  ============  ============  ============================
 Bank choice                          Beats accepted   Staging peak  Staging mean  Quarter accesses per bank
 ===================================  ===============  ============  ============  ============================
-Bank equal to port                   100.0%           3             1.15 to 1.19  1.88 per cycle
-Random bank per packet               79.5%            16            2.7 to 4.2    1.52 per cycle
+Bank equal to port                   to be measured
+Random bank per packet               to be measured
 ===================================  ===============  ============  ============  ============================
 
-When three or more ports write one bank at once, the crossbar's two grants per bank per cycle limit the rate
-and the staging fills. Result writes and reads were not part of this measurement.
+The occupancy of the payload staging per quarter is the mean number of staged beats that will be written in
+that quarter, found from each beat's wait between push and write. It is given below for the same two runs.
+
+===================================  ============  ============  ============  ============
+Bank choice                          Quarter 0     Quarter 1     Quarter 2     Quarter 3
+===================================  ============  ============  ============  ============
+Bank equal to port                   to be measured
+Random bank per packet               to be measured
+===================================  ============  ============  ============  ============
+
+Synthesis figures for the bank and the crossbar come from ``make synth`` with the settings named below, at the
+slow corner before placement.
 
 8. Reduction
 ============
