@@ -12,6 +12,11 @@ module kin_bank
     input  logic            [          1:0] i_wr_valid,
     input  kin_wbeat_t      [          1:0] i_wr_beat,
     output logic            [          1:0] o_wr_pop,
+    // staged beats of a parent's result
+    input  logic                            i_land_valid,
+    input  logic                            i_land_more,
+    input  kin_wbeat_t                      i_land_beat,
+    output logic                            o_land_pop,
     output logic                            o_landed_valid,
     input  logic                            i_landed_ready,
     output kin_landed_t                     o_landed,
@@ -66,7 +71,6 @@ module kin_bank
   logic             [     FREES-1:0][   SLOT_W-1:0] free_slot;
 
   logic             [           1:0]                lane_request;
-  logic                                             lane_overwrite;
   logic             [           1:0][   SLOT_W-1:0] lane_slot;
   logic             [           1:0]                lane_grant;
   logic             [           1:0]                lane_go;
@@ -89,6 +93,13 @@ module kin_bank
   logic                                             commit_valid;
   logic                                             commit_ready;
   kin_commit_t                                      commit;
+  logic                                             write_commit_valid;
+  kin_commit_t                                      write_commit;
+  logic                                             land_commit_valid;
+  logic                                             land_commit_ready;
+  kin_commit_t                                      land_commit;
+  logic                                             land_write;
+  logic             [   INDEX_W-1:0]                land_index;
   logic                                             landed_push;
   logic                                             landed_room;
   kin_landed_t                                      landed_item;
@@ -165,7 +176,11 @@ module kin_bank
       claimed[plan_quarter[first]] = 1'b1;
     end
     if (plan_valid[second] && !claimed[plan_quarter[second]]) begin
-      plan_grant[second] = 1'b1;
+      plan_grant[second]            = 1'b1;
+      claimed[plan_quarter[second]] = 1'b1;
+    end
+    if (plan_valid[READER_LAND] && !claimed[plan_quarter[READER_LAND]]) begin
+      plan_grant[READER_LAND] = 1'b1;
     end
   end
 
@@ -204,12 +219,11 @@ module kin_bank
   assign walker_quarter = quarter_of(walker_slot);
 
   assign walker_grant = walker_request && !reserved[walker_quarter] &&
-      !(rwrite_go && rwrite_quarter == walker_quarter) &&
-      !(lane_request[0] && lane_overwrite && lane_quarter[0] == walker_quarter);
+      !(rwrite_go && rwrite_quarter == walker_quarter);
 
   assign lane_grant[0] = lane_request[0] && !reserved[lane_quarter[0]] &&
       !(rwrite_go && rwrite_quarter == lane_quarter[0]) &&
-      (lane_overwrite || !(walker_grant && walker_quarter == lane_quarter[0]));
+      !(walker_grant && walker_quarter == lane_quarter[0]);
 
   assign lane_grant[1] = lane_request[1] && !reserved[lane_quarter[1]] &&
       !(rwrite_go && rwrite_quarter == lane_quarter[1]) &&
@@ -248,7 +262,7 @@ module kin_bank
         q_data_en[q] = 1'b1;
         q_data_we[q] = 1'b1;
         q_link_en[q] = 1'b1;
-        q_link_we[q] = !lane_overwrite;
+        q_link_we[q] = 1'b1;
         q_addr[q]    = index_of(lane_slot[0]);
         q_wdata[q]   = i_wr_beat[0].data;
         q_wlink[q]   = lane_wlink[0];
@@ -263,7 +277,17 @@ module kin_bank
         q_wdata[q]   = i_rwrite.data;
       end
 
-      for (int reader = 0; reader < READERS; reader++) begin
+      // The landing writes data and reads the link word that leads on
+      if (land_write && reader_quarter[READER_LAND] == QUARTER_W'(q)) begin
+        q_data_en[q] = 1'b1;
+        q_data_we[q] = 1'b1;
+        q_link_en[q] = 1'b1;
+        q_link_we[q] = 1'b0;
+        q_addr[q]    = land_index;
+        q_wdata[q]   = i_land_beat.data;
+      end
+
+      for (int reader = 0; reader < READER_LAND; reader++) begin
         if (reader_read[reader] && reader_quarter[reader] == QUARTER_W'(q)) begin
           q_data_en[q] = 1'b1;
           q_data_we[q] = 1'b0;
@@ -295,34 +319,63 @@ module kin_bank
   // Payload writes and commits
   // ---------------------------------------------------------------------------
   kin_bank_write u_write (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_valid            (i_wr_valid),
-      .i_beat             (i_wr_beat),
-      .o_pop              (o_wr_pop),
-      .o_want             (alloc_want),
-      .o_pref             (alloc_pref),
-      .i_got              (alloc_got),
-      .i_got_slot         (alloc_slot),
-      .o_take             (alloc_take),
-      .o_request          (lane_request),
-      .o_request_overwrite(lane_overwrite),
-      .o_request_slot     (lane_slot),
-      .i_grant            (lane_grant),
-      .o_go               (lane_go),
-      .o_wlink            (lane_wlink),
-      .i_rlink            (q_rlink),
-      .o_free_valid       (free_valid[FREE_STOP]),
-      .o_free_slot        (free_slot[FREE_STOP]),
-      .o_open_valid       (hreq_valid[HREQ_OWOPEN]),
-      .o_open_req         (hreq[HREQ_OWOPEN]),
-      .i_open_grant       (hreq_grant[HREQ_OWOPEN]),
-      .i_open_rsp_valid   (hrsp_valid[HREQ_OWOPEN]),
-      .i_open_rsp         (hrsp_word),
-      .o_commit_valid     (commit_valid),
-      .i_commit_ready     (commit_ready),
-      .o_commit           (commit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_wr_valid),
+      .i_beat        (i_wr_beat),
+      .o_pop         (o_wr_pop),
+      .o_want        (alloc_want),
+      .o_pref        (alloc_pref),
+      .i_got         (alloc_got),
+      .i_got_slot    (alloc_slot),
+      .o_take        (alloc_take),
+      .o_request     (lane_request),
+      .o_request_slot(lane_slot),
+      .i_grant       (lane_grant),
+      .o_go          (lane_go),
+      .o_wlink       (lane_wlink),
+      .o_free_valid  (free_valid[FREE_STOP]),
+      .o_free_slot   (free_slot[FREE_STOP]),
+      .o_commit_valid(write_commit_valid),
+      .i_commit_ready(commit_ready),
+      .o_commit      (write_commit)
   );
+
+  // ---------------------------------------------------------------------------
+  // Parent's result landing
+  // ---------------------------------------------------------------------------
+  kin_bank_land u_land (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (i_land_valid),
+      .i_more            (i_land_more),
+      .i_beat            (i_land_beat),
+      .o_pop             (o_land_pop),
+      .o_hreq_valid      (hreq_valid[HREQ_OWOPEN]),
+      .o_hreq            (hreq[HREQ_OWOPEN]),
+      .i_hreq_grant      (hreq_grant[HREQ_OWOPEN]),
+      .i_hrsp_valid      (hrsp_valid[HREQ_OWOPEN]),
+      .i_hrsp_word       (hrsp_word),
+      .o_plan_valid      (plan_valid[READER_LAND]),
+      .o_plan_quarter    (plan_quarter[READER_LAND]),
+      .i_plan_grant      (plan_grant[READER_LAND]),
+      .o_reserved        (reader_reserved[READER_LAND]),
+      .o_reserved_quarter(reader_quarter[READER_LAND]),
+      .o_write           (land_write),
+      .o_write_index     (land_index),
+      .i_rlink           (q_rlink),
+      .o_commit_valid    (land_commit_valid),
+      .i_commit_ready    (land_commit_ready),
+      .o_commit          (land_commit)
+  );
+
+  assign reader_read[READER_LAND] = land_write;
+  assign reader_index[READER_LAND] = land_index;
+
+  // Payload commits go first, the landing waits a cycle
+  assign land_commit_ready = commit_ready && !write_commit_valid;
+  assign commit_valid = write_commit_valid || land_commit_valid;
+  assign commit = write_commit_valid ? write_commit : land_commit;
 
   kin_bank_commit u_commit (
       .i_clk         (i_clk),
@@ -609,6 +662,11 @@ module kin_bank
         free_valid[port] |-> allocated_r[free_slot[port]]);
   end
 
+  a_landing_to_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) land_write |-> allocated_r[{
+    reader_quarter[READER_LAND], land_index
+  }]);
+
   a_result_to_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rwrite_go |-> allocated_r[i_rwrite.slot]);
@@ -625,6 +683,7 @@ module kin_bank
         {reader_read[0] && reader_quarter[0] == QUARTER_W'(q),
                     reader_read[1] && reader_quarter[1] == QUARTER_W'(q),
                     reader_read[2] && reader_quarter[2] == QUARTER_W'(q),
+                    reader_read[3] && reader_quarter[3] == QUARTER_W'(q),
                     rwrite_go && rwrite_quarter == QUARTER_W'(q),
                     lane_go[0] && lane_quarter[0] == QUARTER_W'(q),
                     lane_go[1] && lane_quarter[1] == QUARTER_W'(q),

@@ -147,8 +147,14 @@ module kin_bank_read
   // ---------------------------------------------------------------------------
   // Plan the next read
   // ---------------------------------------------------------------------------
+  // A chain loaded in the cycle of the last read of the one before plans its
+  // first read at once, so back-to-back one-beat chains read every cycle.
   always_comb begin
-    if (issue) begin
+    if (i_load) begin
+      next_chain = '0;
+      next_beat  = '0;
+      more       = 1'b1;
+    end else if (issue) begin
       next_chain = chain_wrap ? '0 : chain_r + CHAIN_IDX_W'(1);
       next_beat  = chain_wrap ? beat_r + BEAT_IDX_W'(1) : beat_r;
       more       = !final_read;
@@ -159,7 +165,9 @@ module kin_bank_read
     end
 
     // Exact quarter when the slot is known, else the rotation guess
-    if (issue && next_chain == chain_r) begin
+    if (i_load) begin
+      plan_quarter = quarter_of(i_head[0]);
+    end else if (issue && next_chain == chain_r) begin
       plan_quarter = quarter_of(target_slot) + QUARTER_W'(1);
     end else if (known_r[next_chain] && !(issue && next_chain == chain_r)) begin
       plan_quarter = quarter_of(slot_r[next_chain]);

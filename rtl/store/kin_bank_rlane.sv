@@ -40,73 +40,104 @@ module kin_bank_rlane
     output kin_rread_beat_t                             o_beat
 );
 
-  typedef enum logic [1:0] {
-    S_IDLE,
-    S_LOOKUP,
-    S_RESPONSE,
-    S_LOAD
-  } state_e;
+  localparam int QUEUE = 4;
+  localparam int QUEUE_W = $clog2(QUEUE + 1);
 
-  state_e                      state_r;
-  state_e                      state_nxt;
-  kin_rread_req_t              req_r;
-  logic           [SLOT_W-1:0] head_r;
-  logic                        can_load;
-  logic                        load;
-  logic                        limit_on;
-  logic           [SLOT_W-1:0] out_slot;
+  typedef struct packed {
+    kin_rread_req_t    req;
+    logic [SLOT_W-1:0] head;
+  } found_t;
 
-  assign o_req_ready = (state_r == S_IDLE);
+  // ---------------------------------------------------------------------------
+  // Requests, lookups in flight and looked-up requests
+  // ---------------------------------------------------------------------------
+  logic                         queued_valid;
+  logic                         queued_pop;
+  kin_rread_req_t               queued;
+  logic                         flight_valid;
+  kin_rread_req_t               flight;
+  logic           [QUEUE_W-1:0] flight_count;
+  logic                         flight_room;
+  logic                         found_valid;
+  logic                         found_room;
+  found_t                       found;
+  found_t                       found_push;
+  logic           [QUEUE_W-1:0] found_count;
+  logic                         can_load;
+  logic                         load;
+  logic                         limit_on;
+  logic           [ SLOT_W-1:0] out_slot;
+  logic           [ENTRY_W-1:0] stream_entry_r;
 
-  assign o_hreq_valid = (state_r == S_LOOKUP);
-  assign o_hreq.op = HOP_READ;
-  assign o_hreq.entry = req_r.entry;
-  assign o_hreq.slot = '0;
+  kin_fifo #(
+      .WIDTH($bits(kin_rread_req_t)),
+      .DEPTH(QUEUE)
+  ) u_requests (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_req_valid),
+      .o_ready(o_req_ready),
+      .i_data (i_req),
+      .o_valid(queued_valid),
+      .i_ready(queued_pop),
+      .o_data (queued),
+      .o_count()
+  );
 
-  assign load = (state_r == S_LOAD) && can_load;
+  // A lookup leaves only when its answer has a place in the found queue
+  assign o_hreq_valid = queued_valid && (int'(flight_count) + int'(found_count) < QUEUE);
+  assign o_hreq.op    = HOP_READ;
+  assign o_hreq.entry = queued.entry;
+  assign o_hreq.slot  = '0;
+  assign queued_pop   = o_hreq_valid && i_hreq_grant;
 
-  always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      S_IDLE:     if (i_req_valid) state_nxt = S_LOOKUP;
-      S_LOOKUP:   if (i_hreq_grant) state_nxt = S_RESPONSE;
-      S_RESPONSE: state_nxt = S_LOAD;
-      S_LOAD:     if (can_load) state_nxt = S_IDLE;
-      default:    state_nxt = S_IDLE;
-    endcase
-  end
+  kin_fifo #(
+      .WIDTH($bits(kin_rread_req_t)),
+      .DEPTH(QUEUE)
+  ) u_flight (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(queued_pop),
+      .o_ready(flight_room),
+      .i_data (queued),
+      .o_valid(flight_valid),
+      .i_ready(i_hrsp_valid),
+      .o_data (flight),
+      .o_count(flight_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= S_IDLE;
-    end else begin
-      state_r <= state_nxt;
-    end
-  end
+  assign found_push.req  = flight;
+  assign found_push.head = i_hrsp_word.kept;
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_IDLE && i_req_valid) begin
-      req_r <= i_req;
-    end
-    if (state_r == S_RESPONSE) begin
-      head_r <= i_hrsp_word.kept;
-    end
-  end
+  kin_fifo #(
+      .WIDTH($bits(found_t)),
+      .DEPTH(QUEUE)
+  ) u_found (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_hrsp_valid),
+      .o_ready(found_room),
+      .i_data (found_push),
+      .o_valid(found_valid),
+      .i_ready(load),
+      .o_data (found),
+      .o_count(found_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Chain reader
   // ---------------------------------------------------------------------------
-  // The limit follows the streaming request, which stays in req_r until the
-  // next request is accepted after the load.
-  logic [ENTRY_W-1:0] stream_entry_r;
+  // A chain loads in the cycle of the last read of the one before, and its
+  // first read is planned in that cycle, so the limit follows the loading entry.
+  assign load = found_valid && can_load;
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      stream_entry_r <= req_r.entry;
+      stream_entry_r <= found.req.entry;
     end
   end
 
-  assign limit_on = i_write_active && (i_write_entry == stream_entry_r);
+  assign limit_on = i_write_active && (i_write_entry == (load ? found.req.entry : stream_entry_r));
 
   kin_bank_read #(
       .CHAINS(1),
@@ -118,9 +149,9 @@ module kin_bank_rlane
       .o_can_load        (can_load),
       .i_load            (load),
       .i_count           (CHAINS_W'(1)),
-      .i_beats           (req_r.beats),
-      .i_entry           (req_r.entry),
-      .i_head            (head_r),
+      .i_beats           (found.req.beats),
+      .i_entry           (found.req.entry),
+      .i_head            (found.head),
       .i_free            (1'b0),
       .i_meta            (LANE),
       .i_hold            (1'b0),
@@ -154,7 +185,16 @@ module kin_bank_rlane
 `ifndef SYNTHESIS
   a_result_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == S_RESPONSE |-> i_hrsp_valid && i_hrsp_word.kept_valid);
+      i_hrsp_valid |-> flight_valid && i_hrsp_word.kept_valid);
+
+  a_lookup_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_pop |=> i_hrsp_valid);
+
+  a_flight_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_pop |-> flight_room);
+
+  a_found_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hrsp_valid |-> found_room);
 
   a_request_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

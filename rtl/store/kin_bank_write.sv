@@ -6,39 +6,31 @@ module kin_bank_write
   import kin_pkg::*;
   import kin_store_pkg::*;
 (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // staged beats, lane 0 older
-    input  logic          [         1:0]                i_valid,
-    input  kin_wbeat_t    [         1:0]                i_beat,
-    output logic          [         1:0]                o_pop,
+    input  logic        [       1:0]                i_valid,
+    input  kin_wbeat_t  [       1:0]                i_beat,
+    output logic        [       1:0]                o_pop,
     // slot offers
-    output logic          [         1:0]                o_want,
-    output logic          [         1:0][QUARTER_W-1:0] o_pref,
-    input  logic          [         1:0]                i_got,
-    input  logic          [         1:0][   SLOT_W-1:0] i_got_slot,
-    output logic          [         1:0]                o_take,
+    output logic        [       1:0]                o_want,
+    output logic        [       1:0][QUARTER_W-1:0] o_pref,
+    input  logic        [       1:0]                i_got,
+    input  logic        [       1:0][   SLOT_W-1:0] i_got_slot,
+    output logic        [       1:0]                o_take,
     // quarter access: request, grant, and the access made
-    output logic          [         1:0]                o_request,
-    output logic                                        o_request_overwrite,
-    output logic          [         1:0][   SLOT_W-1:0] o_request_slot,
-    input  logic          [         1:0]                i_grant,
-    output logic          [         1:0]                o_go,
-    output logic          [         1:0][   LINK_W-1:0] o_wlink,
-    input  logic          [QUARTERS-1:0][   LINK_W-1:0] i_rlink,
+    output logic        [       1:0]                o_request,
+    output logic        [       1:0][   SLOT_W-1:0] o_request_slot,
+    input  logic        [       1:0]                i_grant,
+    output logic        [       1:0]                o_go,
+    output logic        [       1:0][   LINK_W-1:0] o_wlink,
     // pre-allocated slot of a stopped packet
-    output logic                                        o_free_valid,
-    output logic          [  SLOT_W-1:0]                o_free_slot,
-    // head slot of a parent's result landing
-    output logic                                        o_open_valid,
-    output kin_head_req_t                               o_open_req,
-    input  logic                                        i_open_grant,
-    input  logic                                        i_open_rsp_valid,
-    input  kin_head_t                                   i_open_rsp,
+    output logic                                    o_free_valid,
+    output logic        [SLOT_W-1:0]                o_free_slot,
     // closed packets
-    output logic                                        o_commit_valid,
-    input  logic                                        i_commit_ready,
-    output kin_commit_t                                 o_commit
+    output logic                                    o_commit_valid,
+    input  logic                                    i_commit_ready,
+    output kin_commit_t                             o_commit
 );
 
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
@@ -53,16 +45,6 @@ module kin_bank_write
   logic        [  STREAMS-1:0][  SLOT_W-1:0] slot_nxt;
   logic        [  STREAMS-1:0][  SLOT_W-1:0] head_r;
   logic        [  STREAMS-1:0][  SLOT_W-1:0] head_nxt;
-  logic        [  STREAMS-1:0]               link_wait_r;
-  logic        [  STREAMS-1:0]               link_wait_nxt;
-
-  logic                                      open_pending_r;
-  logic                                      open_pending_nxt;
-  logic        [ STREAM_W-1:0]               open_stream_r;
-  logic        [ STREAM_W-1:0]               open_stream_nxt;
-  logic                                      link_return_r;
-  logic        [QUARTER_W-1:0]               link_quarter_r;
-  logic        [ STREAM_W-1:0]               link_stream_r;
   logic        [QUARTER_W-1:0]               open_quarter_r;
   logic        [QUARTER_W-1:0]               open_quarter_nxt;
 
@@ -70,7 +52,6 @@ module kin_bank_write
   kin_wbeat_t                                beat0;
   kin_wbeat_t                                beat1;
   logic                                      lane0_stop;
-  logic                                      lane0_overwrite;
   logic                                      lane0_open;
   logic                                      lane0_write;
   logic                                      lane0_go;
@@ -81,7 +62,6 @@ module kin_bank_write
   logic        [   SLOT_W-1:0]               lane1_slot;
   logic                                      lane1_go;
   logic                                      lane1_commit;
-  kin_link_t                                 return_link;
   kin_commit_t                               commit0;
   kin_commit_t                               commit1;
 
@@ -89,17 +69,15 @@ module kin_bank_write
   assign beat1 = i_beat[1];
   assign stream[0] = {beat0.port, beat0.vc};
   assign stream[1] = {beat1.port, beat1.vc};
-  assign return_link = kin_link_t'(i_rlink[link_quarter_r]);
 
   // ---------------------------------------------------------------------------
   // Lane 0: every kind of beat
   // ---------------------------------------------------------------------------
   assign lane0_stop = i_valid[0] && beat0.stop;
-  assign lane0_overwrite = i_valid[0] && !beat0.stop && beat0.overwrite && slot_valid_r[stream[0]];
-  assign lane0_open = i_valid[0] && !beat0.stop && !beat0.overwrite && !slot_valid_r[stream[0]];
-  assign lane0_write = i_valid[0] && !beat0.stop && !beat0.overwrite && slot_valid_r[stream[0]];
+  assign lane0_open = i_valid[0] && !beat0.stop && !slot_valid_r[stream[0]];
+  assign lane0_write = i_valid[0] && !beat0.stop && slot_valid_r[stream[0]];
 
-  assign lane0_commit = (lane0_stop || ((lane0_overwrite || lane0_write || lane0_open) && beat0.last));
+  assign lane0_commit = (lane0_stop || ((lane0_write || lane0_open) && beat0.last));
   assign lane0_slot = lane0_open ? i_got_slot[0] : slot_r[stream[0]];
 
   // A first beat takes its own slot and the next one from the two offers
@@ -109,8 +87,6 @@ module kin_bank_write
       lane0_go = i_got[0] && i_grant[0] && (beat0.last ? i_commit_ready : i_got[1]);
     end else if (lane0_stop) begin
       lane0_go = i_commit_ready;
-    end else if (lane0_overwrite) begin
-      lane0_go = i_grant[0] && (!beat0.last || i_commit_ready);
     end else if (lane0_write) begin
       lane0_go = i_grant[0] && (beat0.last ? i_commit_ready : i_got[0]);
     end
@@ -122,9 +98,9 @@ module kin_bank_write
   // The next beat of the lane 0 chain goes in the slot lane 0 allocates now,
   // so a backlog of one stream still drains two beats a cycle.
   assign lane1_follow = i_valid[1] && (stream[1] == stream[0]) && lane0_write && !beat0.last &&
-      i_got[0] && !beat1.stop && !beat1.overwrite;
+      i_got[0] && !beat1.stop;
   assign lane1_slot = lane1_follow ? i_got_slot[0] : slot_r[stream[1]];
-  assign lane1_write = !lane0_open && (lane1_follow || (i_valid[1] && !beat1.stop && !beat1.overwrite &&
+  assign lane1_write = !lane0_open && (lane1_follow || (i_valid[1] && !beat1.stop &&
       slot_valid_r[stream[1]] && (stream[1] != stream[0])));
   assign lane1_commit = lane1_write && beat1.last;
 
@@ -147,9 +123,8 @@ module kin_bank_write
   assign o_take[0] = lane0_go && (lane0_open || (lane0_write && !beat0.last));
   assign o_take[1] = lane0_open ? (lane0_go && !beat0.last) : (lane1_go && !beat1.last);
 
-  assign o_request[0] = lane0_overwrite || lane0_write || (lane0_open && i_got[0]);
+  assign o_request[0] = lane0_write || (lane0_open && i_got[0]);
   assign o_request[1] = lane1_write;
-  assign o_request_overwrite = lane0_overwrite;
   assign o_request_slot[0] = lane0_slot;
   assign o_request_slot[1] = lane1_slot;
   assign o_go = {lane1_go, lane0_go && !lane0_stop};
@@ -169,17 +144,8 @@ module kin_bank_write
     o_wlink[1]  = link1;
   end
 
-  assign o_free_valid = lane0_go && lane0_stop && !beat0.overwrite && (beat0.beat != '0);
-  assign o_free_slot = slot_r[stream[0]];
-
-  // ---------------------------------------------------------------------------
-  // Head slot of a landing result
-  // ---------------------------------------------------------------------------
-  assign o_open_valid = i_valid[0] && !beat0.stop && beat0.overwrite && !slot_valid_r[stream[0]] &&
-      !link_wait_r[stream[0]] && !open_pending_r;
-  assign o_open_req.op = HOP_READ;
-  assign o_open_req.entry = beat0.entry;
-  assign o_open_req.slot = '0;
+  assign o_free_valid = lane0_go && lane0_stop && (beat0.beat != '0);
+  assign o_free_slot  = slot_r[stream[0]];
 
   // ---------------------------------------------------------------------------
   // Closed packets
@@ -192,11 +158,7 @@ module kin_bank_write
     commit0.port  = beat0.port;
     commit0.vc    = beat0.vc;
     commit0.tag   = beat0.tag;
-    if (beat0.overwrite) begin
-      commit0.chain  = 1'b0;
-      commit0.slots  = '0;
-      commit0.credit = '0;
-    end else if (beat0.stop) begin
+    if (beat0.stop) begin
       commit0.chain  = (beat0.beat != '0);
       commit0.slots  = BEATS_W'(beat0.beat);
       commit0.credit = beat0.beats - BEATS_W'(beat0.beat);
@@ -228,28 +190,7 @@ module kin_bank_write
     slot_valid_nxt   = slot_valid_r;
     slot_nxt         = slot_r;
     head_nxt         = head_r;
-    link_wait_nxt    = link_wait_r;
-    open_pending_nxt = open_pending_r;
-    open_stream_nxt  = open_stream_r;
     open_quarter_nxt = open_quarter_r;
-
-    // Next slot of a landing result, from the link read with its last beat
-    if (link_return_r) begin
-      slot_nxt[link_stream_r]       = return_link.next;
-      slot_valid_nxt[link_stream_r] = 1'b1;
-      link_wait_nxt[link_stream_r]  = 1'b0;
-    end
-
-    if (o_open_valid && i_open_grant) begin
-      open_pending_nxt = 1'b1;
-      open_stream_nxt  = stream[0];
-    end
-
-    if (i_open_rsp_valid) begin
-      open_pending_nxt              = 1'b0;
-      slot_nxt[open_stream_r]       = i_open_rsp.kept;
-      slot_valid_nxt[open_stream_r] = 1'b1;
-    end
 
     if (lane0_go) begin
       if (lane0_open) begin
@@ -257,9 +198,6 @@ module kin_bank_write
       end
       if (lane0_commit) begin
         slot_valid_nxt[stream[0]] = 1'b0;
-      end else if (lane0_overwrite) begin
-        slot_valid_nxt[stream[0]] = 1'b0;
-        link_wait_nxt[stream[0]]  = 1'b1;
       end else if (lane0_open) begin
         slot_nxt[stream[0]]       = i_got_slot[1];
         head_nxt[stream[0]]       = i_got_slot[0];
@@ -281,26 +219,17 @@ module kin_bank_write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r   <= '0;
-      link_wait_r    <= '0;
-      open_pending_r <= 1'b0;
       open_quarter_r <= '0;
-      link_return_r  <= 1'b0;
     end else begin
       slot_valid_r   <= slot_valid_nxt;
-      link_wait_r    <= link_wait_nxt;
-      open_pending_r <= open_pending_nxt;
       open_quarter_r <= open_quarter_nxt;
-      link_return_r  <= lane0_go && lane0_overwrite && !beat0.last;
     end
   end
 
   // Datapath registers qualified by the valid flags
   always_ff @(posedge i_clk) begin
-    slot_r         <= slot_nxt;
-    head_r         <= head_nxt;
-    open_stream_r  <= open_stream_nxt;
-    link_quarter_r <= quarter_of(lane0_slot);
-    link_stream_r  <= stream[0];
+    slot_r <= slot_nxt;
+    head_r <= head_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -318,23 +247,15 @@ module kin_bank_write
 
   a_stop_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane0_stop && !beat0.overwrite && beat0.beat != '0 |-> slot_valid_r[stream[0]]);
+      lane0_stop && beat0.beat != '0 |-> slot_valid_r[stream[0]]);
+
+  a_no_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[0] |-> !beat0.overwrite);
 
   a_beat_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid[0] && !beat0.stop |-> BEATS_W'(beat0.beat) < beat0.beats);
 
-  a_result_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_open_rsp_valid |-> i_open_rsp.kept_valid);
-
-  a_result_link :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      link_return_r |-> return_link.beat == BEAT_IDX_W'(BEATS_W'(beat0.beat) - 1) ||
-      !i_valid[0] || stream[0] != link_stream_r);
-
-  a_one_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_open_rsp_valid |-> open_pending_r);
 `endif
 
 endmodule

@@ -42,18 +42,18 @@ module kin_store
     output logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0]                 o_free_count
 );
 
-  localparam int STAGE_DEPTH = 16;
-
   logic        [NUM_BANKS-1:0][1:0] bank_valid;
   kin_wbeat_t  [NUM_BANKS-1:0][1:0] bank_beat;
   logic        [NUM_BANKS-1:0][1:0] bank_pop;
+  logic        [NUM_BANKS-1:0]      land_valid;
+  logic        [NUM_BANKS-1:0]      land_more;
+  kin_wbeat_t  [NUM_BANKS-1:0]      land_beat;
+  logic        [NUM_BANKS-1:0]      land_pop;
   logic        [NUM_BANKS-1:0]      landed_valid;
   logic        [NUM_BANKS-1:0]      landed_ready;
   kin_landed_t [NUM_BANKS-1:0]      landed;
 
-  kin_xbar #(
-      .STAGE_DEPTH(STAGE_DEPTH)
-  ) u_xbar (
+  kin_xbar u_xbar (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_wr_valid    (i_wr_valid),
@@ -64,6 +64,10 @@ module kin_store
       .o_bank_valid  (bank_valid),
       .o_bank_beat   (bank_beat),
       .i_bank_pop    (bank_pop),
+      .o_land_valid  (land_valid),
+      .o_land_more   (land_more),
+      .o_land_beat   (land_beat),
+      .i_land_pop    (land_pop),
       .i_landed_valid(landed_valid),
       .o_landed_ready(landed_ready),
       .i_landed      (landed)
@@ -76,6 +80,10 @@ module kin_store
         .i_wr_valid       (bank_valid[bank]),
         .i_wr_beat        (bank_beat[bank]),
         .o_wr_pop         (bank_pop[bank]),
+        .i_land_valid     (land_valid[bank]),
+        .i_land_more      (land_more[bank]),
+        .i_land_beat      (land_beat[bank]),
+        .o_land_pop       (land_pop[bank]),
         .o_landed_valid   (landed_valid[bank]),
         .i_landed_ready   (landed_ready[bank]),
         .o_landed         (landed[bank]),

@@ -81,11 +81,12 @@ package kin_store_pkg;
   localparam int DREQ_WALKER = 1;
   localparam int DREQS = 2;
 
-  // Readers that reserve a quarter one cycle ahead
-  localparam int READERS = 3;
+  // Readers and the result landing reserve a quarter one cycle ahead
+  localparam int READERS = 4;
   localparam int READER_ROW = 0;
   localparam int READER_RES0 = 1;
   localparam int READER_RES1 = 2;
+  localparam int READER_LAND = 3;
 
   // Slot returns to the free map
   localparam int FREES = 3;

@@ -5,7 +5,9 @@
 module kin_xbar
   import kin_pkg::*;
 #(
-    parameter int STAGE_DEPTH = 8
+    parameter int PUSHES    = 3,
+    parameter int COLUMNS   = 4,
+    parameter int COL_DEPTH = 32
 ) (
     input  logic                                                     i_clk,
     input  logic                                                     i_rst_n,
@@ -19,6 +21,10 @@ module kin_xbar
     output logic        [NUM_BANKS-1:0][        1:0]                 o_bank_valid,
     output kin_wbeat_t  [NUM_BANKS-1:0][        1:0]                 o_bank_beat,
     input  logic        [NUM_BANKS-1:0][        1:0]                 i_bank_pop,
+    output logic        [NUM_BANKS-1:0]                              o_land_valid,
+    output logic        [NUM_BANKS-1:0]                              o_land_more,
+    output kin_wbeat_t  [NUM_BANKS-1:0]                              o_land_beat,
+    input  logic        [NUM_BANKS-1:0]                              i_land_pop,
     input  logic        [NUM_BANKS-1:0]                              i_landed_valid,
     output logic        [NUM_BANKS-1:0]                              o_landed_ready,
     input  kin_landed_t [NUM_BANKS-1:0]                              i_landed
@@ -26,7 +32,13 @@ module kin_xbar
 
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
   localparam int STREAM_W = $clog2(STREAMS);
-  localparam int ROOM_W = $clog2(STAGE_DEPTH + 1);
+  localparam int CAPACITY = COLUMNS * COL_DEPTH;
+  localparam int ROOM_W = $clog2(CAPACITY + 1);
+  localparam int COLUMN_W = $clog2(COLUMNS);
+  localparam int RANK_W = $clog2(PUSHES + 1);
+  localparam int SPANS = $clog2(STREAMS);
+  localparam int LAND_DEPTH = 3;
+  localparam int LAND_COUNT_W = $clog2(LAND_DEPTH + 1);
 
   logic       [STREAMS-1:0] stream_valid;
   kin_wbeat_t [STREAMS-1:0] stream_beat;
@@ -42,87 +54,195 @@ module kin_xbar
     end
   end
 
+  function automatic logic [RANK_W-1:0] add_saturated(input logic [RANK_W-1:0] left,
+                                                      input logic [RANK_W-1:0] right);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, left} + {1'b0, right};
+    return (sum > (RANK_W + 1)'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(sum);
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Two grants per bank per cycle into its staging
+  // Up to PUSHES grants per bank per cycle into its staging
   // ---------------------------------------------------------------------------
+  // Requests are ranked by a saturating prefix count in a priority order that
+  // rotates by one stream every cycle, so a waiting stream is among the first
+  // PUSHES within STREAMS cycles.
   logic [NUM_BANKS-1:0][STREAMS-1:0] bank_ready;
+  logic [NUM_BANKS-1:0][STREAMS-1:0] land_ready;
+  logic [ STREAM_W-1:0]              priority_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      priority_r <= '0;
+    end else begin
+      priority_r <= priority_r + STREAM_W'(1);
+    end
+  end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic       [ STREAMS-1:0] request;
-    logic       [ STREAMS-1:0] request_second;
-    logic                      first_valid;
-    logic       [ STREAMS-1:0] first_grant;
-    logic       [STREAM_W-1:0] first_index;
-    logic                      second_valid;
-    logic       [ STREAMS-1:0] second_grant;
-    logic       [STREAM_W-1:0] second_index;
-    logic                      first_take;
-    logic                      second_take;
-    logic       [  ROOM_W-1:0] room;
-    logic       [         1:0] push;
-    kin_wbeat_t [         1:0] push_beat;
+    logic       [ STREAMS-1:0]              request;
+    logic       [ STREAMS-1:0]              rotated;
+    logic       [ STREAMS-1:0][ RANK_W-1:0] prefix;
+    logic       [ STREAMS-1:0][ RANK_W-1:0] rotated_rank;
+    logic       [ STREAMS-1:0][ RANK_W-1:0] rank;
+    logic       [ STREAMS-1:0]              grant;
+    logic       [  RANK_W-1:0]              limit;
+    logic       [  RANK_W-1:0]              count;
+    logic       [  ROOM_W-1:0]              room;
+    logic       [COLUMN_W-1:0]              base;
+    logic       [ COLUMNS-1:0][STREAMS-1:0] select;
+    kin_wbeat_t [ COLUMNS-1:0]              column_beat;
 
     always_comb begin
       for (int stream = 0; stream < STREAMS; stream++) begin
-        request[stream] = stream_valid[stream] && (stream_beat[stream].bank == BANK_W'(bank));
+        request[stream] = stream_valid[stream] && (stream_beat[stream].bank == BANK_W'(bank)) &&
+            !stream_beat[stream].overwrite;
       end
     end
 
-    kin_rr_arb #(
-        .N(STREAMS)
-    ) u_first (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (request),
-        .i_take (first_take),
-        .o_valid(first_valid),
-        .o_grant(first_grant),
-        .o_index(first_index)
-    );
+    // Rotate, count, rotate back
+    always_comb begin
+      for (int position = 0; position < STREAMS; position++) begin
+        rotated[position] = request[STREAM_W'(position)+priority_r];
+      end
+    end
 
-    assign request_second = request & ~first_grant;
+    always_comb begin
+      logic [STREAMS-1:0][RANK_W-1:0] level;
+      for (int position = 0; position < STREAMS; position++) begin
+        level[position] = RANK_W'(rotated[position]);
+      end
+      for (int span = 0; span < SPANS; span++) begin
+        for (int position = STREAMS - 1; position >= (1 << span); position--) begin
+          level[position] = add_saturated(level[position], level[position-(1<<span)]);
+        end
+      end
+      prefix = level;
+    end
 
-    kin_rr_arb #(
-        .N(STREAMS)
-    ) u_second (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (request_second),
-        .i_take (second_take),
-        .o_valid(second_valid),
-        .o_grant(second_grant),
-        .o_index(second_index)
-    );
+    always_comb begin
+      rotated_rank[0] = '0;
+      for (int position = 1; position < STREAMS; position++) begin
+        rotated_rank[position] = prefix[position-1];
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        rank[stream] = rotated_rank[STREAM_W'(stream)-priority_r];
+      end
+    end
 
-    assign first_take       = first_valid && (room != '0);
-    assign second_take      = second_valid && first_take && (room >= ROOM_W'(2));
+    assign limit = (room >= ROOM_W'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(room);
+    assign count = (prefix[STREAMS-1] < limit) ? prefix[STREAMS-1] : limit;
 
-    assign push             = {second_take, first_take};
-    assign push_beat[0]     = stream_beat[first_index];
-    assign push_beat[1]     = stream_beat[second_index];
+    always_comb begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        grant[stream] = request[stream] && (rank[stream] < limit);
+      end
+    end
 
-    assign bank_ready[bank] = (first_take ? first_grant : '0) | (second_take ? second_grant : '0);
+    // Column of each granted beat, and the column multiplexers
+    always_comb begin
+      for (int column = 0; column < COLUMNS; column++) begin
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          select[column][stream] = grant[stream] &&
+              (base + COLUMN_W'(rank[stream]) == COLUMN_W'(column));
+        end
+      end
+    end
+
+    always_comb begin
+      for (int column = 0; column < COLUMNS; column++) begin
+        column_beat[column] = '0;
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          column_beat[column] |= select[column][stream] ? stream_beat[stream] : '0;
+        end
+      end
+    end
+
+    assign bank_ready[bank] = grant;
 
     kin_xbar_stage #(
-        .WIDTH($bits(kin_wbeat_t)),
-        .DEPTH(STAGE_DEPTH)
+        .WIDTH    ($bits(kin_wbeat_t)),
+        .PUSHES   (PUSHES),
+        .COLUMNS  (COLUMNS),
+        .COL_DEPTH(COL_DEPTH)
     ) u_stage (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (push),
-        .i_data (push_beat),
+        .o_base (base),
         .o_room (room),
+        .i_count(count),
+        .i_data (column_beat),
         .o_valid(o_bank_valid[bank]),
         .o_data (o_bank_beat[bank]),
         .i_pop  (i_bank_pop[bank]),
         .o_count()
     );
+
+    // -------------------------------------------------------------------------
+    // Parent's results, one stream per cycle into their own staging
+    // -------------------------------------------------------------------------
+    logic [     STREAMS-1:0] land_request;
+    logic                    land_any;
+    logic [     STREAMS-1:0] land_grant;
+    logic [    STREAM_W-1:0] land_index;
+    logic                    land_room;
+    logic                    land_take;
+    logic [LAND_COUNT_W-1:0] land_count;
+
+    always_comb begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        land_request[stream] = stream_valid[stream] &&
+            (stream_beat[stream].bank == BANK_W'(bank)) && stream_beat[stream].overwrite;
+      end
+    end
+
+    kin_rr_arb #(
+        .N(STREAMS)
+    ) u_land_arb (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_req  (land_request),
+        .i_take (land_take),
+        .o_valid(land_any),
+        .o_grant(land_grant),
+        .o_index(land_index)
+    );
+
+    assign land_take        = land_any && land_room;
+    assign land_ready[bank] = land_take ? land_grant : '0;
+
+    kin_fifo #(
+        .WIDTH($bits(kin_wbeat_t)),
+        .DEPTH(LAND_DEPTH)
+    ) u_land (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(land_take),
+        .o_ready(land_room),
+        .i_data (stream_beat[land_index]),
+        .o_valid(o_land_valid[bank]),
+        .i_ready(i_land_pop[bank]),
+        .o_data (o_land_beat[bank]),
+        .o_count(land_count)
+    );
+
+    assign o_land_more[bank] = (land_count >= LAND_COUNT_W'(2));
+
+`ifndef SYNTHESIS
+    a_grants_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) == int'(count));
+
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column_checks
+      a_one_beat_per_column :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(select[column]) <= 1);
+    end
+`endif
   end
 
   always_comb begin
     stream_ready = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      stream_ready |= bank_ready[bank];
+      stream_ready |= bank_ready[bank] | land_ready[bank];
     end
   end
 

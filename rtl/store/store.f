@@ -6,6 +6,7 @@ rtl/store/kin_bank_read.sv
 rtl/store/kin_bank_rowctl.sv
 rtl/store/kin_bank_rlane.sv
 rtl/store/kin_bank_write.sv
+rtl/store/kin_bank_land.sv
 rtl/store/kin_bank_commit.sv
 rtl/store/kin_bank_walker.sv
 rtl/store/kin_bank_credit.sv

@@ -14,6 +14,12 @@ module tb_kin_bank;
   localparam int STAGE_DEPTH = 8;
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
   localparam int WATCHDOG = 400000;
+  // Cycles from the first request to the first beat, with margin
+  localparam int B2B_LATENCY = 12;
+  localparam int LAND_DEPTH = 3;
+  // Cycles a landing may add to its beat count: lookup, the guessed quarter
+  // of a first beat and the commit
+  localparam int LAND_LATENCY = 8;
 
   int unsigned seed;
   int          rounds;
@@ -49,6 +55,10 @@ module tb_kin_bank;
   logic            [          1:0] wr_valid;
   kin_wbeat_t      [          1:0] wr_beat;
   logic            [          1:0] wr_pop;
+  logic                            land_valid;
+  logic                            land_more;
+  kin_wbeat_t                      land_beat;
+  logic                            land_pop;
   logic                            landed_valid;
   logic                            landed_ready;
   kin_landed_t                     landed;
@@ -81,6 +91,10 @@ module tb_kin_bank;
       .i_wr_valid       (wr_valid),
       .i_wr_beat        (wr_beat),
       .o_wr_pop         (wr_pop),
+      .i_land_valid     (land_valid),
+      .i_land_more      (land_more),
+      .i_land_beat      (land_beat),
+      .o_land_pop       (land_pop),
       .o_landed_valid   (landed_valid),
       .i_landed_ready   (landed_ready),
       .o_landed         (landed),
@@ -152,11 +166,14 @@ module tb_kin_bank;
   // ---------------------------------------------------------------------------
   // Payload feeder: per-stream packets into an in-order staging queue
   // ---------------------------------------------------------------------------
-  packet_c    stream_q    [STREAMS] [         $];
-  int         stream_pos  [STREAMS];
-  bit         tag_busy    [STREAMS] [LAND_SLOTS];
-  packet_c    tag_owner   [STREAMS] [LAND_SLOTS];
-  kin_wbeat_t stage_q     [      $];
+  packet_c    stream_q     [STREAMS] [         $];
+  int         stream_pos   [STREAMS];
+  bit         tag_busy     [STREAMS] [LAND_SLOTS];
+  packet_c    tag_owner    [STREAMS] [LAND_SLOTS];
+  kin_wbeat_t stage_q      [      $];
+  kin_wbeat_t land_q       [      $];
+  int         land_pops;
+  int         payload_pops;
   int         packets_out;
 
   function automatic kin_wbeat_t beat_of(input packet_c packet, input int index);
@@ -218,7 +235,21 @@ module tb_kin_bank;
       );
   endtask
 
-  // Two beats a cycle at most, streams picked at random, order kept per stream
+  function automatic void advance(input int stream);
+    packet_c packet;
+    int      last_index;
+    packet     = stream_q[stream][0];
+    last_index = (packet.stop_at >= 0) ? packet.stop_at : packet.beats - 1;
+    if (stream_pos[stream] == last_index) begin
+      stream_pos[stream] = 0;
+      void'(stream_q[stream].pop_front());
+    end else begin
+      stream_pos[stream]++;
+    end
+  endfunction
+
+  // Two payload beats a cycle at most, streams picked at random, order kept per
+  // stream. Parent's results go to their own staging at up to one beat a cycle.
   always @(posedge clk) begin
     int popped;
     int pushed;
@@ -228,24 +259,30 @@ module tb_kin_bank;
       for (int index = 0; index < popped; index++) begin
         void'(stage_q.pop_front());
       end
+      payload_pops += popped;
+      if (land_pop) begin
+        void'(land_q.pop_front());
+        land_pops++;
+      end
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (land_q.size() < LAND_DEPTH && stream_q[stream].size() != 0 &&
+            stream_q[stream][0].overwrite) begin
+          land_q.push_back(beat_of(stream_q[stream][0], stream_pos[stream]));
+          advance(stream);
+          break;
+        end
+      end
       pushed = 0;
       for (
           int attempt = 0; attempt < 4 && pushed < 2 && stage_q.size() < STAGE_DEPTH; attempt++
       ) begin
         int stream;
         stream = $urandom_range(STREAMS - 1);
-        if (stream_q[stream].size() != 0 && $urandom_range(99) < 80) begin
-          packet_c packet;
-          int      last_index;
-          packet = stream_q[stream][0];
-          stage_q.push_back(beat_of(packet, stream_pos[stream]));
-          last_index = (packet.stop_at >= 0) ? packet.stop_at : packet.beats - 1;
-          if (stream_pos[stream] == last_index) begin
-            stream_pos[stream] = 0;
-            void'(stream_q[stream].pop_front());
-          end else begin
-            stream_pos[stream]++;
-          end
+        if (stream_q[stream].size() != 0 && !stream_q[stream][0].overwrite && $urandom_range(
+                99
+            ) < 80) begin
+          stage_q.push_back(beat_of(stream_q[stream][0], stream_pos[stream]));
+          advance(stream);
           pushed++;
         end
       end
@@ -255,6 +292,9 @@ module tb_kin_bank;
     wr_valid[1] <= (stage_q.size() > 1);
     wr_beat[0]  <= (stage_q.size() > 0) ? stage_q[0] : '0;
     wr_beat[1]  <= (stage_q.size() > 1) ? stage_q[1] : '0;
+    land_valid  <= (land_q.size() > 0);
+    land_more   <= (land_q.size() > 1);
+    land_beat   <= (land_q.size() > 0) ? land_q[0] : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -381,10 +421,12 @@ module tb_kin_bank;
     end
   endtask
 
+  bit full_ready;
+
   always @(posedge clk) begin
     row_ready      <= ($urandom_range(99) < 75);
-    rbeat_ready[0] <= ($urandom_range(99) < 70);
-    rbeat_ready[1] <= ($urandom_range(99) < 90);
+    rbeat_ready[0] <= full_ready || ($urandom_range(99) < 70);
+    rbeat_ready[1] <= full_ready || ($urandom_range(99) < 90);
   end
 
   // In-place result, beat by beat into the kept slots
@@ -555,6 +597,167 @@ module tb_kin_bank;
     end
   endtask
 
+  // Short results read back to back on one lane, one request offered per cycle
+  task automatic back_to_back_reads(input int lane, input int count, input int max_beats);
+    chunk_t chunks      [$];
+    int     total_beats;
+    int     first_cycle;
+    int     last_cycle;
+    int     accepted;
+    total_beats = 0;
+    for (int index = 0; index < count; index++) begin
+      chunk_t chunk;
+      chunk         = new_chunk(1, max_beats);
+      chunk.discard = 1'b0;
+      chunk.keep    = 1'b1;
+      total_beats += chunk.beats;
+      free_entry(chunk.entry, FREE_CLEAR);
+      send_chunk(chunk);
+      chunks.push_back(chunk);
+    end
+    wait_landed();
+    foreach (chunks[index]) begin
+      logic [BEAT_W-1:0] data[$];
+      read_rows(chunks[index].entry, 1, chunks[index].beats, 1'b1);
+      for (int beat = 0; beat < chunks[index].beats; beat++) data.push_back(random_beat());
+      write_result(chunks[index].entry, data);
+      result_data[chunks[index].entry] = data;
+    end
+
+    full_ready = 1'b1;
+    repeat (2) @(posedge clk);
+    first_cycle = cycle;
+    last_cycle  = cycle;
+    accepted    = 0;
+    fork
+      begin
+        foreach (chunks[index]) begin
+          @(negedge clk);
+          rread_req[lane].entry = ENTRY_W'(chunks[index].entry);
+          rread_req[lane].beats = BEATS_W'(chunks[index].beats);
+          rread_req[lane].lane  = 1'(lane);
+          rread_valid[lane]     = 1'b1;
+          do @(posedge clk); while (!rread_ready[lane]);
+          accepted++;
+        end
+        @(negedge clk);
+        rread_valid[lane] = 1'b0;
+      end
+      begin
+        foreach (chunks[index]) begin
+          int beat;
+          beat = 0;
+          while (beat < chunks[index].beats) begin
+            @(posedge clk);
+            if (rbeat_valid[lane] && rbeat_ready[lane]) begin
+              if (int'(rbeat[lane].beat) != beat ||
+                  rbeat[lane].last != (beat == chunks[index].beats - 1)) begin
+                fail($sformatf(
+                     "back-to-back result order: entry %0d beat %0d", chunks[index].entry, beat));
+              end
+              if (rbeat[lane].data !== result_data[chunks[index].entry][beat]) begin
+                fail($sformatf(
+                     "back-to-back result data: entry %0d beat %0d", chunks[index].entry, beat));
+              end
+              result_beats_seen++;
+              beat++;
+              last_cycle = cycle;
+            end
+          end
+        end
+      end
+    join
+    full_ready = 1'b0;
+    $display("back-to-back reads on lane %0d: %0d results, %0d beats in %0d cycles", lane, count,
+             total_beats, last_cycle - first_cycle);
+    if (accepted != count || last_cycle - first_cycle > total_beats + B2B_LATENCY) begin
+      fail($sformatf(
+           "back-to-back reads took %0d cycles for %0d beats, limit %0d",
+           last_cycle - first_cycle,
+           total_beats,
+           total_beats + B2B_LATENCY
+           ));
+    end
+
+    foreach (chunks[index]) begin
+      free_entry(chunks[index].entry, FREE_RESULT);
+      model_allocated -= chunks[index].beats;
+    end
+  endtask
+
+  // Parent's results of full length land while contributions of other streams
+  // keep the payload lanes busy
+  task automatic land_beside_contributions(input int count);
+    chunk_t kept[$];
+    chunk_t busy[$];
+    for (int index = 0; index < count; index++) begin
+      chunk_t chunk;
+      chunk         = new_chunk(1, 1);
+      chunk.beats   = MAX_BEATS;
+      chunk.discard = 1'b0;
+      chunk.keep    = 1'b1;
+      free_entry(chunk.entry, FREE_CLEAR);
+      send_chunk(chunk);
+      kept.push_back(chunk);
+    end
+    wait_landed();
+    foreach (kept[index]) begin
+      logic [BEAT_W-1:0] data[$];
+      read_rows(kept[index].entry, 1, kept[index].beats, 1'b1);
+      for (int beat = 0; beat < kept[index].beats; beat++) data.push_back(random_beat());
+      write_result(kept[index].entry, data);
+      result_data[kept[index].entry] = data;
+    end
+
+    for (int index = 0; index < count; index++) begin
+      chunk_t chunk;
+      chunk         = new_chunk(CHAINS_MAX, MAX_BEATS);
+      chunk.discard = 1'b0;
+      chunk.keep    = 1'b0;
+      free_entry(chunk.entry, FREE_CLEAR);
+      busy.push_back(chunk);
+    end
+
+    foreach (kept[index]) begin
+      packet_c packet;
+      int      start_cycle;
+      int      start_pops;
+      int      start_payload;
+      int      taken;
+      send_chunk(busy[index]);
+      packet           = new();
+      packet.entry     = kept[index].entry;
+      packet.child     = 0;
+      packet.beats     = kept[index].beats;
+      packet.stream    = (index % NUM_PORTS) * NUM_VCS + 1;
+      packet.overwrite = 1'b1;
+      packet.stop_at   = -1;
+      for (int beat = 0; beat < packet.beats; beat++) packet.data.push_back(random_beat());
+      start_pops = land_pops;
+      send_packet(packet);
+      while (land_pops == start_pops) @(posedge clk);
+      start_cycle   = cycle - 1;
+      start_payload = payload_pops;
+      while (land_pops - start_pops < packet.beats) @(posedge clk);
+      taken = cycle - start_cycle;
+      $display("result of %0d beats landed in %0d cycles beside %0d payload beats", packet.beats,
+               taken, payload_pops - start_payload);
+      if (taken > packet.beats + LAND_LATENCY) begin
+        fail($sformatf("landing of %0d beats took %0d cycles", packet.beats, taken));
+      end
+      if (payload_pops == start_payload) fail("payload lanes stood still beside the landing");
+      while (!packet.landed) @(posedge clk);
+      result_data[kept[index].entry] = packet.data;
+      read_result(kept[index].entry, kept[index].beats, index % 2, packet.data);
+    end
+    wait_landed();
+    finish_chunks(busy);
+    foreach (kept[index]) begin
+      free_entry(kept[index].entry, FREE_RESULT);
+      model_allocated -= kept[index].beats;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -571,6 +774,11 @@ module tb_kin_bank;
     cycle         = 0;
     wr_valid      = '0;
     wr_beat       = '0;
+    land_valid    = 1'b0;
+    land_more     = 1'b0;
+    land_beat     = '0;
+    land_pops     = 0;
+    payload_pops  = 0;
     row_req_valid = 1'b0;
     row_req       = '0;
     rwrite_valid  = 1'b0;
@@ -580,6 +788,7 @@ module tb_kin_bank;
     free_valid    = 1'b0;
     free_req      = '0;
     landed_ready  = 1'b1;
+    full_ready    = 1'b0;
     next_group    = 1;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       charged[group]  = 0;
@@ -605,6 +814,15 @@ module tb_kin_bank;
     finish_chunks(batch);
     check_free_count("after directed reads");
     batch = {};
+
+    // Short results back to back, one beat per cycle after the first
+    back_to_back_reads(0, 16, 1);
+    back_to_back_reads(1, 16, 2);
+    check_free_count("after back-to-back reads");
+
+    // Parent's results landing at one beat per cycle beside contributions
+    land_beside_contributions(4);
+    check_free_count("after landing beside contributions");
 
     // Random rounds: writes of one batch beside reads of the previous one
     for (int round = 0; round < rounds; round++) begin

@@ -16,6 +16,8 @@ module tb_kin_store;
   int unsigned seed;
   int          warmup;
   int          window;
+  int          hot_banks;
+  real         accept_floor;
   bit          port_banks;
 
   logic        clk;
@@ -171,7 +173,7 @@ module tb_kin_store;
           int bank;
           int free_tag;
           // Each port one child link, or every packet to a random bank
-          bank     = port_banks ? port : $urandom_range(NUM_BANKS - 1);
+          bank     = port_banks ? port : $urandom_range(hot_banks - 1);
           free_tag = -1;
           for (int tag = LAND_SLOTS - 1; tag >= 0; tag--) begin
             if (!tag_busy[port][tag]) free_tag = tag;
@@ -309,7 +311,7 @@ module tb_kin_store;
     always @(posedge clk) begin
       if (rst_n && measuring) begin
         int count;
-        count = int'(u_dut.u_xbar.g_bank[bank].u_stage.count_r);
+        count = int'(u_dut.u_xbar.g_bank[bank].u_stage.o_count);
         stage_sum[bank] += longint'(count);
         if (count > stage_peak[bank]) stage_peak[bank] = count;
       end
@@ -324,6 +326,77 @@ module tb_kin_store;
     end
   end
 
+  // Wait of every staged beat from its grant to its write, by the quarter it
+  // lands in, which gives the mean staged beats per quarter (Little's law)
+  longint wait_sum     [NUM_BANKS][         QUARTERS];
+  longint grant_cycle_q[NUM_BANKS][NUM_PORTS*NUM_VCS] [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        for (int vc = 0; vc < NUM_VCS; vc++) begin
+          if (wr_valid[port][vc] && wr_ready[port][vc]) begin
+            grant_cycle_q[wr_beat[port][vc].bank][port*NUM_VCS+vc].push_back(longint'(cycle));
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_wait
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (u_dut.g_bank[bank].u_bank.o_wr_pop[lane]) begin
+            kin_wbeat_t beat;
+            int         quarter;
+            longint     granted;
+            beat = u_dut.g_bank[bank].u_bank.i_wr_beat[lane];
+            if (grant_cycle_q[bank][{beat.port, beat.vc}].size() == 0) begin
+              fail($sformatf("bank %0d wrote a beat it was never given", bank));
+            end
+            granted = grant_cycle_q[bank][{beat.port, beat.vc}].pop_front();
+            quarter = int'(quarter_of(u_dut.g_bank[bank].u_bank.lane_slot[lane]));
+            if (measuring) wait_sum[bank][quarter] += longint'(cycle) - granted;
+          end
+        end
+      end
+    end
+  end
+
+  // Why the payload lanes stood still, per bank
+  longint lane0_idle_open   [NUM_BANKS];
+  longint lane0_idle_grant  [NUM_BANKS];
+  longint lane0_idle_other  [NUM_BANKS];
+  longint lane1_idle_first  [NUM_BANKS];
+  longint lane1_idle_same   [NUM_BANKS];
+  longint lane1_idle_quarter[NUM_BANKS];
+  longint lane1_idle_other  [NUM_BANKS];
+  longint lane_two          [NUM_BANKS];
+  longint lane_one          [NUM_BANKS];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stalls
+    always @(posedge clk) begin
+      if (rst_n && measuring && u_dut.g_bank[bank].u_bank.i_wr_valid[0]) begin
+        if (u_dut.g_bank[bank].u_bank.o_wr_pop[1]) lane_two[bank]++;
+        else if (u_dut.g_bank[bank].u_bank.o_wr_pop[0]) lane_one[bank]++;
+        if (!u_dut.g_bank[bank].u_bank.o_wr_pop[0]) begin
+          if (u_dut.g_bank[bank].u_bank.u_write.lane0_open &&
+              !(u_dut.g_bank[bank].u_bank.alloc_got == 2'b11))
+            lane0_idle_open[bank]++;
+          else if (!u_dut.g_bank[bank].u_bank.lane_grant[0]) lane0_idle_grant[bank]++;
+          else lane0_idle_other[bank]++;
+        end else if (u_dut.g_bank[bank].u_bank.i_wr_valid[1] &&
+                     !u_dut.g_bank[bank].u_bank.o_wr_pop[1]) begin
+          if (u_dut.g_bank[bank].u_bank.u_write.lane0_open) lane1_idle_first[bank]++;
+          else if (!u_dut.g_bank[bank].u_bank.u_write.lane1_write) lane1_idle_same[bank]++;
+          else if (!u_dut.g_bank[bank].u_bank.lane_grant[1]) lane1_idle_quarter[bank]++;
+          else lane1_idle_other[bank]++;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -331,6 +404,8 @@ module tb_kin_store;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 2000;
     if (!$value$plusargs("window=%d", window)) window = 20000;
+    if (!$value$plusargs("hot_banks=%d", hot_banks)) hot_banks = NUM_BANKS;
+    if (!$value$plusargs("accept_floor=%f", accept_floor)) accept_floor = 0.0;
     port_banks = $test$plusargs("port_banks");
     void'($urandom(seed));
 
@@ -408,6 +483,27 @@ module tb_kin_store;
             rates[1], rates[2], rates[3], bank_total);
       end
       $display("mean quarter accesses per bank per cycle: %0.3f", quarter_total / NUM_BANKS);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        $display("bank %0d: staged beats per quarter %0.2f %0.2f %0.2f %0.2f", bank,
+                 real'(wait_sum[bank][0]) / real'(window_cycles),
+                 real'(wait_sum[bank][1]) / real'(window_cycles),
+                 real'(wait_sum[bank][2]) / real'(window_cycles),
+                 real'(wait_sum[bank][3]) / real'(window_cycles));
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        $display(
+            "bank %0d: cycles with two writes %0d, one %0d; lane 0 idle for slots %0d, quarter %0d, other %0d; lane 1 idle behind a first beat %0d, not writable %0d, quarter %0d, other %0d",
+            bank, lane_two[bank], lane_one[bank], lane0_idle_open[bank], lane0_idle_grant[bank],
+            lane0_idle_other[bank], lane1_idle_first[bank], lane1_idle_same[bank],
+            lane1_idle_quarter[bank], lane1_idle_other[bank]);
+      end
+      if (real'(accepted_total) / real'(offered_total) < accept_floor) begin
+        fail($sformatf(
+             "accepted %0.3f of offered beats, below %0.3f",
+             real'(accepted_total) / real'(offered_total),
+             accept_floor
+             ));
+      end
     end
 
     $display("TEST PASSED");

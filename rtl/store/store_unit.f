@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+rtl/kin_pkg.sv
+-f rtl/store/store.f
