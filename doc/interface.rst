@@ -63,6 +63,11 @@ o_tx_tuser[p]      out        8       Transmit sideband (section 3.2)
 i_tx_credit[p]     in         2       Credits from the switch core, one bit per virtual channel
 =================  =========  ======  ===============================================================
 
+The switch core may deliver a child's packets on any of the eight receive ports, and a child's packets
+need not all arrive on the same one. The engine identifies the sender by the header's child index and
+``tuser.ext_port`` and never by the receive port, and it keeps no order between packets that arrive on
+different ports. The transmit port of every packet the engine sends is fixed (section 6.8).
+
 2.3 AXI4-Lite
 -------------
 
