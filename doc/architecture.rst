@@ -154,10 +154,12 @@ every stop beat of a contribution goes to the payload staging of its bank, and e
 result goes to the result staging of its bank. A stream's beats therefore always enter one staging in order,
 and the port keeps one landing register per packet whatever the order in which banks finish.
 
-Each bank grants up to three payload streams per cycle. The requests are ranked by a prefix count in a
-priority order that rotates by one stream every cycle, and a stream is granted when its rank is below both
-three and the free room. The room is counted before this cycle's pops, so the staging never overflows. A
-stream that waits holds its beat, and a fourth stream to one bank waits at most 16 cycles while room is free.
+Each bank grants up to three payload streams per cycle. The requests are ranked by a saturating prefix count
+in a priority order that rotates by one stream every cycle, and a stream is granted when its rank is below
+both three and the free room. The room is counted before this cycle's pops, so the staging never overflows. A
+stream that waits holds its beat. It is ranked first once in every 16 cycles, so it is granted within 16
+cycles whenever the staging then has room. The granted beats are placed in their columns by one 16-input
+AND-OR multiplexer per column.
 
 The payload staging of a bank holds 128 beats: a body of four columns of 32 beats, each a one-read one-write
 RAM (24 fakeregfile_32x46 macros per column, 96 per bank), and a head of 8 beats in flops. The beat at FIFO
@@ -167,7 +169,8 @@ written straight into the head while the body is empty, nothing is in flight and
 Otherwise they go into the body, which moves up to two beats per cycle into the head, never past eight
 beats held or in flight. The bank takes up to two beats per cycle from the head, oldest first.
 
-The result staging of a bank holds 4 beats in flops and grants one result stream per cycle.
+The result staging of a bank holds 3 beats in flops and grants one result stream per cycle, in round-robin
+order.
 
 7.3 Payload writes
 ------------------

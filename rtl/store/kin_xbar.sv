@@ -144,7 +144,7 @@ module kin_xbar
       for (int column = 0; column < COLUMNS; column++) begin
         for (int stream = 0; stream < STREAMS; stream++) begin
           select[column][stream] = grant[stream] &&
-              (base + COLUMN_W'(rank[stream]) == COLUMN_W'(column));
+              (base + rank[stream] == COLUMN_W'(column));
         end
       end
     end

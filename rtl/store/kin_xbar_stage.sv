@@ -64,8 +64,8 @@ module kin_xbar_stage #(
   assign returning = fetch_pos_r - held_pos_r;
 
   assign o_base    = wr_pos_r[COLUMN_W-1:0];
-  assign o_room    = COUNT_W'(CAPACITY) - COUNT_W'(occupancy);
-  assign o_count   = COUNT_W'(occupancy);
+  assign o_room    = COUNT_W'(CAPACITY) - occupancy;
+  assign o_count   = occupancy;
 
   // ---------------------------------------------------------------------------
   // Bypass, body writes and body reads

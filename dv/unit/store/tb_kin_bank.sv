@@ -166,14 +166,18 @@ module tb_kin_bank;
   // ---------------------------------------------------------------------------
   // Payload feeder: per-stream packets into an in-order staging queue
   // ---------------------------------------------------------------------------
-  packet_c    stream_q     [STREAMS] [         $];
-  int         stream_pos   [STREAMS];
-  bit         tag_busy     [STREAMS] [LAND_SLOTS];
-  packet_c    tag_owner    [STREAMS] [LAND_SLOTS];
-  kin_wbeat_t stage_q      [      $];
-  kin_wbeat_t land_q       [      $];
+  packet_c    stream_q              [STREAMS] [         $];
+  int         stream_pos            [STREAMS];
+  bit         tag_busy              [STREAMS] [LAND_SLOTS];
+  packet_c    tag_owner             [STREAMS] [LAND_SLOTS];
+  kin_wbeat_t stage_q               [      $];
+  kin_wbeat_t land_q                [      $];
   int         land_pops;
   int         payload_pops;
+  int         payload_offered;
+  int         payload_wait_reserved;
+  int         payload_wait_slot;
+  int         payload_wait_other;
   int         packets_out;
 
   function automatic kin_wbeat_t beat_of(input packet_c packet, input int index);
@@ -260,6 +264,13 @@ module tb_kin_bank;
         void'(stage_q.pop_front());
       end
       payload_pops += popped;
+      if (wr_valid[0] && !wr_pop[0]) begin
+        if (!u_dut.lane_grant[0] && u_dut.lane_request[0] && u_dut.reserved[u_dut.lane_quarter[0]])
+          payload_wait_reserved++;
+        else if (!u_dut.lane_request[0]) payload_wait_slot++;
+        else payload_wait_other++;
+      end
+      if (wr_valid[0]) payload_offered++;
       if (land_pop) begin
         void'(land_q.pop_front());
         land_pops++;
@@ -736,16 +747,27 @@ module tb_kin_bank;
       start_pops = land_pops;
       send_packet(packet);
       while (land_pops == start_pops) @(posedge clk);
-      start_cycle   = cycle - 1;
+      start_cycle = cycle - 1;
       start_payload = payload_pops;
+      payload_offered = 0;
+      payload_wait_reserved = 0;
+      payload_wait_slot = 0;
+      payload_wait_other = 0;
       while (land_pops - start_pops < packet.beats) @(posedge clk);
       taken = cycle - start_cycle;
       $display("result of %0d beats landed in %0d cycles beside %0d payload beats", packet.beats,
                taken, payload_pops - start_payload);
+      $display(
+          "payload head waiting %0d of %0d cycles: reserved quarter %0d, no request %0d, other %0d",
+          payload_wait_reserved + payload_wait_slot + payload_wait_other, payload_offered,
+          payload_wait_reserved, payload_wait_slot, payload_wait_other);
       if (taken > packet.beats + LAND_LATENCY) begin
         fail($sformatf("landing of %0d beats took %0d cycles", packet.beats, taken));
       end
-      if (payload_pops == start_payload) fail("payload lanes stood still beside the landing");
+      if (payload_pops == start_payload ||
+          2 * (payload_wait_reserved + payload_wait_slot + payload_wait_other) > payload_offered) begin
+        fail("payload lanes waited most of the landing");
+      end
       while (!packet.landed) @(posedge clk);
       result_data[kept[index].entry] = packet.data;
       read_result(kept[index].entry, kept[index].beats, index % 2, packet.data);
