@@ -203,24 +203,42 @@ are read at one beat per cycle. A result read moves one beat per cycle and never
 
 The staging figures below were measured by ``make test TESTS=store_traffic`` and
 ``make test TESTS=store_traffic_port_banks``, with eight ports at full rate and chunk sizes uniform from 1 to 32
-beats, over 20,000 cycles after a warm-up of 2,000. The test fails below 95% of offered beats accepted.
+beats, over 20,000 cycles after a warm-up of 2,000. Each test fails below 95% of offered beats accepted. The
+staging mean is the range over the eight banks.
 
-===================================  ===============  ============  ============  ============================
-Bank choice                          Beats accepted   Staging peak  Staging mean  Quarter accesses per bank
-===================================  ===============  ============  ============  ============================
-Bank equal to port                   to be measured
-Random bank per packet               to be measured
-===================================  ===============  ============  ============  ============================
+===================================  ===============  ============  =============  ============================
+Bank choice                          Beats accepted   Staging peak  Staging mean   Quarter accesses per bank
+===================================  ===============  ============  =============  ============================
+Bank equal to port                   100.0%           5             1.26 to 1.28   1.89 per cycle
+Random bank per packet               97.8%            128           9.9 to 20.4    1.84 per cycle
+===================================  ===============  ============  =============  ============================
 
-The occupancy of the payload staging per quarter is the mean number of staged beats that will be written in
-that quarter, found from each beat's wait between push and write. It is given below for the same two runs.
+The occupancy of the payload staging per quarter is the mean number of staged beats that are written in that
+quarter. It is found from the wait of every beat between its grant and its write, divided by the window, and
+is given below as the range over the eight banks for the same two runs.
 
 ===================================  ============  ============  ============  ============
 Bank choice                          Quarter 0     Quarter 1     Quarter 2     Quarter 3
 ===================================  ============  ============  ============  ============
-Bank equal to port                   to be measured
-Random bank per packet               to be measured
+Bank equal to port                   0.31 to 0.32  0.31 to 0.32  0.31 to 0.32  0.31 to 0.32
+Random bank per packet               2.50 to 5.09  2.52 to 5.11  2.50 to 5.11  2.49 to 5.09
 ===================================  ============  ============  ============  ============
+
+With a random bank per packet, the second payload lane stands idle on a quarter conflict in about a fifth of
+all cycles, which is the main limit on the bank's drain. ``make test TESTS=store_traffic_hot_banks`` sends every
+packet to one of two banks. It has no acceptance floor and checks data, order and slot counts with the
+staging full, where a bank drains about 0.74 beats per cycle beside its row reads.
+
+The result read and landing figures below come from ``make test TESTS=store_bank``, with the reader always
+ready.
+
+=================================================  ================================
+Case                                               Measured
+=================================================  ================================
+16 one-beat results, back to back on one lane      16 beats in 22 cycles
+16 one- and two-beat results on one lane           24 beats in 30 cycles
+32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
+=================================================  ================================
 
 Synthesis figures for the bank and the crossbar come from ``make synth`` with the settings named below, at the
 slow corner before placement.
