@@ -296,10 +296,12 @@ the cycle the first result beat is taken on an egress port. The path as first bu
 changes of this section and sections 4 and 9, are listed below for the worst case of the latency test (a
 chunk of one beat, so the last beat follows its header by one cycle). Cycle L is the cycle the last beat is
 taken. The first-built column was recorded at full size by ``make test TESTS=top_latency`` with a probe of
-these events bound into the engine (two children, one beat).
+these events bound into the engine (two children, one beat). The planned column is counted from the RTL of
+the changes and has not yet been measured at the top level. Of it, only the replicator's part was measured:
+``make test TESTS=egress_unit`` takes 3 cycles from result-start to the prepared header on the bus.
 
 =========================================================  ===========  =========
-Step                                                       First built  Now
+Step                                                       First built  Planned
 =========================================================  ===========  =========
 Header taken on the port                                   L-1          L-1
 Header request offered to admission                        L+2          L+1
