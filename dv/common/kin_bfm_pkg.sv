@@ -16,6 +16,7 @@ package kin_bfm_pkg;
     int        idle_percent;
     bit        random_vc;
     bit        hold;
+    bit        eager;
 
     kin_packet pending[NUM_VCS][$];
     kin_packet active[NUM_VCS];
@@ -28,6 +29,7 @@ package kin_bfm_pkg;
     longint    beats_sent[NUM_VCS];
     longint    packets_sent[NUM_VCS];
     longint    packets_abandoned;
+    longint    credit_pulses[NUM_VCS];
     longint    no_credit_beats;
     longint    maybe_no_credit_beats;
     longint    credit_stall_cycles;
@@ -39,6 +41,7 @@ package kin_bfm_pkg;
       idle_percent = 0;
       random_vc    = 1'b1;
       hold         = 1'b0;
+      eager        = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
         active[v]         = null;
         credits[v]        = 0;
@@ -61,8 +64,9 @@ package kin_bfm_pkg;
 
     function automatic void clear_counts();
       for (int v = 0; v < NUM_VCS; v++) begin
-        beats_sent[v]   = 0;
-        packets_sent[v] = 0;
+        beats_sent[v]    = 0;
+        packets_sent[v]  = 0;
+        credit_pulses[v] = 0;
       end
       packets_abandoned     = 0;
       no_credit_beats       = 0;
@@ -95,7 +99,7 @@ package kin_bfm_pkg;
   // Transmit port monitor
   // ---------------------------------------------------------------------------
   // Ready mode 0 holds tready high, 1 drives it randomly with ready_percent,
-  // 2 holds it low
+  // 2 holds it low, and 3 takes ready_budget more beats and then holds it low
   class kin_monitor_state;
     int        port;
     int        ready_mode;
@@ -103,6 +107,7 @@ package kin_bfm_pkg;
     int        allotment[NUM_VCS];
     int        round_trip;
     int        credit_period;
+    int        ready_budget;
 
     kin_packet received[$];
     kin_packet assembling[NUM_VCS];
@@ -123,6 +128,7 @@ package kin_bfm_pkg;
       allotment     = '{32, 32};
       round_trip    = 8;
       credit_period = 1;
+      ready_budget  = 0;
       link_seen     = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
         assembling[v]   = null;

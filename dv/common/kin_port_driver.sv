@@ -40,15 +40,31 @@ module kin_port_driver
 
   always @(posedge i_clk) begin
     int chosen;
+    int eager_vc;
     bit pulse[NUM_VCS];
     cycle++;
     for (int v = 0; v < NUM_VCS; v++) pulse[v] = i_credit[v];
+
+    // Full allotment on the rise of link-ready, ahead of a beat taken at once
+    if (i_link_ready && i_rst_n && !link_seen) begin
+      link_seen = 1'b1;
+      for (int v = 0; v < NUM_VCS; v++) begin
+        state.credits[v]        = ALLOT[v];
+        state.engine_credits[v] = ALLOT[v];
+      end
+    end
 
     // Beat of the cycle that just ended
     if (o_tvalid && i_tready && i_link_ready && i_rst_n) begin
       int        v;
       kin_packet packet;
-      v      = driving_vc;
+      v = driving_vc;
+      // First beat offered before link-ready rose
+      if (state.active[v] == null) begin
+        state.active[v]     = state.pending[v].pop_front();
+        state.beat_index[v] = 0;
+        if (state.credits[v] > 0) state.credits[v]--;
+      end
       packet = state.active[v];
       // A beat without credit is dropped on arrival and takes no credit
       if (state.engine_credits[v] + int'(pulse[v]) <= 0) begin
@@ -79,15 +95,10 @@ module kin_port_driver
         state.credit_due[v].delete();
       end
       link_seen = 1'b0;
-    end else if (!link_seen) begin
-      link_seen = 1'b1;
-      for (int v = 0; v < NUM_VCS; v++) begin
-        state.credits[v]        = ALLOT[v];
-        state.engine_credits[v] = ALLOT[v];
-      end
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
         if (pulse[v]) begin
+          state.credit_pulses[v]++;
           state.engine_credits[v]++;
           state.credit_due[v].push_back(cycle + state.round_trip);
         end
@@ -100,7 +111,11 @@ module kin_port_driver
 
     // Next beat, channels interleaved beat by beat
     chosen = -1;
-    if (link_seen && i_rst_n && ($urandom_range(99) >= state.idle_percent)) begin
+    eager_vc = -1;
+    if (!link_seen && i_rst_n && state.eager && !state.hold) begin
+      if (state.pending[0].size() != 0) eager_vc = 0;
+      else if (state.pending[1].size() != 0) eager_vc = 1;
+    end else if (link_seen && i_rst_n && ($urandom_range(99) >= state.idle_percent)) begin
       bit ok0;
       bit ok1;
       ok0 = state.can_send(0);
@@ -130,6 +145,18 @@ module kin_port_driver
       o_tuser.vc       <= 1'(packet.vc);
       o_tuser.ext_port <= EXT_PORT_W'(packet.ext_port);
       o_tuser.poison   <= packet.last[b] && packet.poison;
+    end else if (eager_vc >= 0) begin
+      // Header offered while link-ready is low, taken in its first cycle
+      kin_packet packet;
+      packet           = state.pending[eager_vc][0];
+      driving_vc       = eager_vc;
+      o_tvalid         <= 1'b1;
+      o_tdata          <= packet.data[0];
+      o_tkeep          <= packet.keep[0];
+      o_tlast          <= packet.last[0];
+      o_tuser.vc       <= 1'(packet.vc);
+      o_tuser.ext_port <= EXT_PORT_W'(packet.ext_port);
+      o_tuser.poison   <= packet.last[0] && packet.poison;
     end else begin
       o_tvalid <= 1'b0;
       o_tdata  <= '0;

@@ -115,6 +115,7 @@ module kin_port_monitor
         state.held[v]--;
         state.owed[v]++;
         state.beats[v]++;
+        if (state.ready_budget > 0) state.ready_budget--;
         if (state.first_beat_cycle < 0) state.first_beat_cycle = cycle;
         if (state.assembling[v] == null) begin
           packet                 = new();
@@ -190,6 +191,7 @@ module kin_port_monitor
     case (state.ready_mode)
       0:       o_tready <= 1'b1;
       1:       o_tready <= ($urandom_range(99) < state.ready_percent);
+      3:       o_tready <= (state.ready_budget > 0);
       default: o_tready <= 1'b0;
     endcase
   end

@@ -86,6 +86,7 @@ package kin_model_pkg;
     longint            last_cycle;
     bit                optional;
     bit                retransmission;
+    int                forced_outcome;
     beat_t             data[$];
     keep_t             keep[$];
     bit                last[$];
@@ -94,6 +95,7 @@ package kin_model_pkg;
       hdr         = '0;
       header_high = '0;
       hdr.magic   = HDR_MAGIC;
+      forced_outcome = -1;
     endfunction
 
     function automatic int beats();
@@ -130,6 +132,7 @@ package kin_model_pkg;
       other.ignore_credit = ignore_credit;
       other.port          = port;
       other.optional      = optional;
+      other.forced_outcome = forced_outcome;
       other.data          = data;
       other.keep          = keep;
       other.last          = last;
@@ -270,6 +273,7 @@ package kin_model_pkg;
     int             expected_required;
     longint         matched;
     bit             verbose;
+    bit             replay_optional;
 
     function new();
       foreach (group[g]) begin
@@ -294,6 +298,7 @@ package kin_model_pkg;
       expected.delete();
       expected_required = 0;
       fair_num          = 8;
+      replay_optional   = 1'b0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -398,6 +403,15 @@ package kin_model_pkg;
             expected[key][i].optional = 1'b1;
             expected_required--;
           end
+        end
+      end
+    endfunction
+
+    // Nothing of the group may be sent any more: optional expectations go
+    function automatic void forget_group(input int g);
+      foreach (expected[key]) begin
+        for (int i = expected[key].size() - 1; i >= 0; i--) begin
+          if (int'(expected[key][i].hdr.group) == g && expected[key][i].optional) expected[key].delete(i);
         end
       end
     endfunction
@@ -638,8 +652,13 @@ package kin_model_pkg;
     function automatic kin_drop_e receive(input int port, kin_packet packet);
       kin_drop_e format;
       kin_drop_e reason;
-      format = format_check(packet);
       packets_in[port]++;
+      if (packet.forced_outcome >= 0) begin
+        reason = kin_drop_e'(packet.forced_outcome);
+        count(port, reason);
+        return reason;
+      end
+      format = format_check(packet);
       if (format == DROP_MALFORMED) begin
         count(port, format);
         return format;
@@ -683,7 +702,11 @@ package kin_model_pkg;
       if (packet.hdr.kind == KIND_RESULT) begin
         if (distance != 0 || entry.state != ENTRY_PARTIAL) return (format != DROP_NONE) ? format : DROP_UNEXPECTED;
         if (packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
-        if (format != DROP_NONE) return format;
+        if (format != DROP_NONE) begin
+          free_entry(g, entry);
+          entry.clear();
+          return format;
+        end
         entry.result  = packet.payload;
         foreach (entry.result[b]) begin
           if (b == entry.result.size() - 1) entry.result[b] &= byte_mask(last_bytes(entry.count, group[g].ctx.dtype));
@@ -714,12 +737,12 @@ package kin_model_pkg;
         end
         ENTRY_FINAL: begin
           if (format != DROP_NONE) return format;
-          send_result(g, entry, child, entry.uncertain);
+          send_result(g, entry, child, entry.uncertain || replay_optional);
           return DROP_REPLAY;
         end
         ENTRY_PARTIAL: begin
           if (format != DROP_NONE) return format;
-          send_up(g, entry, entry.uncertain);
+          send_up(g, entry, entry.uncertain || replay_optional);
           return DROP_REPLAY;
         end
         default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;

@@ -195,6 +195,7 @@ module tb_kin_top;
   // Results held by each child, by sequence modulo 8
   int        held_seq[NUM_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
   longint    held_cycle[NUM_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+  int        partial_seq[NUM_GROUPS][ENTRIES_PER_GROUP];
   longint    results_seen;
 
   // Goodput of the measured window: first transmissions only, so that a
@@ -211,6 +212,7 @@ module tb_kin_top;
       held_seq[g][c][e]   = -1;
       held_cycle[g][c][e] = 0;
     end
+    foreach (partial_seq[g, e]) partial_seq[g][e] = -1;
   endfunction
 
   // Runs between clock edges, after every model of the edge has updated
@@ -242,6 +244,7 @@ module tb_kin_top;
           kin_packet packet;
           packet = mon[p].received.pop_front();
           model.check_out(packet);
+          if (packet.hdr.kind == KIND_CONTRIB) partial_seq[packet.hdr.group][packet.hdr.seq % 8] = packet.hdr.seq;
           if (packet.hdr.kind == KIND_RESULT) begin
             held_seq[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8]   = packet.hdr.seq;
             held_cycle[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = cycle;
@@ -449,7 +452,30 @@ module tb_kin_top;
     if (!loose && value != model.results_final) begin
       kin_fail($sformatf("RESULTS_FINAL = %0d, model %0d", value, model.results_final));
     end
+    check_credits();
   endtask
+
+  // Receive credits counted beat for beat: once the ports are idle, every beat
+  // that took a credit has returned one, so the engine's allotment is whole
+  function automatic void check_credits();
+    int allotment[NUM_VCS] = '{CONTRIB_FIFO_DEPTH, RESULT_FIFO_DEPTH};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      longint beats;
+      longint pulses;
+      if (link_ready[p] !== 1'b1) continue;
+      beats  = drv[p].beats_sent[0] + drv[p].beats_sent[1] - drv[p].no_credit_beats;
+      pulses = drv[p].credit_pulses[0] + drv[p].credit_pulses[1];
+      if (pulses > beats || pulses < beats - drv[p].maybe_no_credit_beats) begin
+        kin_fail($sformatf("port %0d: %0d credit pulses for %0d beats taken with credit", p, pulses, beats));
+      end
+      for (int v = 0; v < NUM_VCS; v++) begin
+        if (drv[p].maybe_no_credit_beats == 0 && drv[p].engine_credits[v] != allotment[v]) begin
+          kin_fail($sformatf("port %0d vc %0d: switch side holds %0d credits of %0d when idle", p, v,
+                             drv[p].engine_credits[v], allotment[v]));
+        end
+      end
+    end
+  endfunction
 
   // Every contribution of one chunk, children in a random order
   function automatic void send_chunk(input int g, input int seq, input int count, input bit shuffle = 1'b1);
@@ -470,6 +496,7 @@ module tb_kin_top;
   // ---------------------------------------------------------------------------
   `include "tb_kin_top_tests.svh"
   `include "tb_kin_top_perf.svh"
+  `include "tb_kin_top_cases.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -506,6 +533,29 @@ module tb_kin_top;
       "backpressure":  test_backpressure();
       "reset":         test_reset();
       "registers":     test_registers();
+      "install_first":   test_case_install_first();
+      "same_entry":      test_case_same_entry();
+      "next_chunk":      test_case_next_chunk();
+      "ack_release":     test_case_ack_release();
+      "ack_replay":      test_case_ack_replay();
+      "replay_flood":    test_case_replay_flood();
+      "resend_parent":   test_case_resend_parent();
+      "count_timeout":   test_case_count_timeout();
+      "discard_seen":    test_case_discard_seen();
+      "abort_half":      test_case_abort_half();
+      "abort_multicast": test_case_abort_multicast();
+      "duplicate_done":  test_case_duplicate_done();
+      "discard_landing": test_case_discard_landing();
+      "replay_four":     test_case_replay_four();
+      "late_errors":     test_case_late_errors();
+      "retire":          test_case_retire();
+      "errlog_overflow": test_case_errlog_overflow();
+      "nonroot_sizes":   test_case_nonroot_sizes();
+      "permutations":    test_case_permutations();
+      "port_mix":        test_case_port_mix();
+      "concurrent":      test_case_concurrent();
+      "reset_busy":      test_case_reset_busy();
+      "pool_share":      test_case_pool_share();
       "latency":       test_latency();
       "throughput":    test_throughput(0);
       "one_beat_rate": test_throughput(1);

@@ -215,10 +215,17 @@ task automatic test_special_vectors();
   int    next_group;
   int    group_of[string];
   int    chunk_of[string];
+  int    file;
   if (!$value$plusargs("vectors=%s", directory)) kin_fail("no +vectors= folder given");
-  for (int i = 0; i < VECTOR_CASES * VECTOR_WORDS; i++) special_vectors[i] = 'x;
+
+  // Verilator turns an X fill into random bits, so a missing file is found
+  // by opening it and a short one by a marker in its last word
+  file = $fopen({directory, "/specials.hex"}, "r");
+  if (file == 0) kin_fail({"vector file missing: ", directory, "/specials.hex"});
+  $fclose(file);
+  for (int i = 0; i < VECTOR_CASES * VECTOR_WORDS; i++) special_vectors[i] = '1;
   $readmemh({directory, "/specials.hex"}, special_vectors);
-  if ($isunknown(special_vectors[VECTOR_CASES * VECTOR_WORDS - 1])) kin_fail("vector file short or missing");
+  if (special_vectors[VECTOR_CASES * VECTOR_WORDS - 1] === '1) kin_fail("vector file short");
   start_engine();
   next_group = 700;
   for (int i = 0; i < VECTOR_CASES; i++) begin
