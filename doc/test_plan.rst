@@ -6,8 +6,23 @@ Khoper-INA Test Plan: Protocol Cases
 =================================
 
 Each counterexample of the protocol models (interface specification, section 10.5) becomes a directed
-top-level test. The cases are stated at full size below. None of them is written as a test yet. They are
-listed in the known issues of the README until they are.
+top-level test. The cases are stated at full size below, and the table names the test that repeats each
+one. A test that does not pass yet is listed with its reason in ``dv/tests/known_failures.txt``.
+
+======  ======================  =========================================================================
+Case    Test                    Notes
+======  ======================  =========================================================================
+T-MC-1  top_ack_replay          Port 0 takes one beat of the replay, then the ACKs arrive
+T-MC-2  top_replay_flood        Replays are optional in the model, the multicasts are required
+T-MC-3  top_resend_parent       Any drop reason is accepted for the first result (none is specified)
+T-MC-4  top_count_timeout       Also checks TIMEOUTS and the TIMEOUT interrupt
+T-MC-5  top_discard_seen        The error log must stay empty
+T-PL-1  top_same_entry          Either copy may be the admitted one
+T-PL-2  top_next_chunk          Each child sends chunk s + 4 at the negedge after result s arrives
+T-PL-3  top_ack_release         The ACK may be admitted or dropped as STALE
+T-AB-1  top_abort_half          Also checks SLVERR for a command written while the abort runs
+T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random order
+======  ======================  =========================================================================
 
 ::
 
@@ -151,3 +166,35 @@ listed in the known issues of the README until they are.
      Expected:
        - Chunks S to S + 3 complete with no release error; chunk S + 4 releases
          chunk S exactly once.
+
+2. Further directed cases
+=========================
+
+The tests below cover the corner cases, recovery and concurrency rules of the specification. Each runs
+from a random initial state with assertions on, checks every transmitted packet against the reference
+model, and ends by comparing every port counter, the transmit packet counters, the receive credits
+returned and, where stated, the bank accounts with the model.
+
+=====================  ==============================================================================
+Test                   Case
+=====================  ==============================================================================
+top_duplicate_done     Contribution and ACK repeated after every child acknowledged, replay before it
+top_discard_landing    Poison on one child's packet while another child's packet of the chunk lands
+top_replay_four        Replay of each of the four retained results, then retention of exactly four
+top_late_errors        Poison and short length on contributions and on the parent's result
+top_retire             Retire refused with BUSY while collecting and while a multicast is queued
+top_errlog_overflow    Twenty lookup drops, overflow flag and interrupt, pop and refill
+top_nonroot_sizes      Non-root groups of 1, 8, 9 and 32 children, resend, parent's result and ACK
+top_permutations       All 24 arrival orders of a four-child FP32 sum give the same result
+top_port_mix           Every packet on a random port, parent's results beside contributions
+top_concurrent         Two admissions to one bank, duplicate while landing, retransmission in the
+                       tree, AXI4-Lite read and write of one register in one cycle
+top_abort_multicast    Abort while a multicast is stalled on one port
+top_reset_busy         Reset with every port busy both ways, then a header on every port in the first
+                       cycle after link-ready rises
+top_pool_share         One group draining the shared pool beside a reserved group and a small one
+=====================  ==============================================================================
+
+The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
+discarded or aborted, because it decides each outcome when the packet ends. Those tests give the
+outcome that the specification states (``DISCARD`` or ``DUPLICATE``) to the packet beforehand.

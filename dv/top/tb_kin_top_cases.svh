@@ -9,6 +9,21 @@ task automatic wait_sent();
   while (!drivers_idle()) @(posedge clk);
 endtask
 
+// Sends one packet and waits for its own port only, for use while another
+// port is held
+task automatic send_alone(kin_packet packet, input int settle = 100);
+  send(packet);
+  while (!drv[packet.port].idle()) @(posedge clk);
+  repeat (settle) @(posedge clk);
+  @(negedge clk);
+endtask
+
+task automatic wait_held(input int g, input int seq);
+  for (int c = 0; c < model.group[g].ctx.children; c++) begin
+    while (held_seq[g][c][seq % 8] != seq) @(negedge clk);
+  end
+endtask
+
 // Holds a port once its packet on a channel has sent some beats
 task automatic stall_after(input int p, input int vc, input int beats);
   while (drv[p].active[vc] == null || drv[p].beat_index[vc] < beats) @(posedge clk);
@@ -161,6 +176,8 @@ task automatic test_case_same_entry();
   kin_packet   second;
   longint      port0[$];
   longint      port2[$];
+  longint      later0[$];
+  longint      later2[$];
   int          count;
   start_engine();
   install(21, root_context(2, OP_MAX, DT_BF16, 8, 500, 64), CST_OK);
@@ -173,6 +190,8 @@ task automatic test_case_same_entry();
   drain();
 
   // Two copies of child 0's chunk on ports 0 and 2 in one cycle
+  port_counts(0, port0);
+  port_counts(2, port2);
   hold_ports(1'b1);
   first  = contribution(21, 501, 0, count);
   second = first.copy();
@@ -181,13 +200,14 @@ task automatic test_case_same_entry();
   release_ports();
   wait_sent();
   repeat (100) @(posedge clk);
-  port_counts(0, port0);
-  port_counts(2, port2);
-  if (port0[DROP_NONE] + port2[DROP_NONE] != 2 || port0[DROP_DUPLICATE] + port2[DROP_DUPLICATE] != 1) begin
-    kin_fail($sformatf("two copies in one cycle: admitted %0d and %0d, duplicates %0d and %0d",
-                       port0[DROP_NONE], port2[DROP_NONE], port0[DROP_DUPLICATE], port2[DROP_DUPLICATE]));
+  port_counts(0, later0);
+  port_counts(2, later2);
+  if (raised_reason(port0, later0) + raised_reason(port2, later2) != DROP_DUPLICATE ||
+      raised_reason(port0, later0) * raised_reason(port2, later2) != 0) begin
+    kin_fail($sformatf("two copies in one cycle counted as reasons %0d and %0d", raised_reason(port0, later0),
+                       raised_reason(port2, later2)));
   end
-  if (port2[DROP_NONE] == 1) begin
+  if (raised_reason(port2, later2) == DROP_NONE) begin
     take_outcome(0, DROP_NONE, DROP_DUPLICATE);
     take_outcome(2, DROP_DUPLICATE, DROP_NONE);
   end
@@ -445,7 +465,7 @@ task automatic test_case_discard_seen();
   packet.poison = 1'b1;
   send(packet);
   stall_after(0, VC_CONTRIB, 2);
-  send_wait(contribution(28, 204, 1, count), 100);
+  send_alone(contribution(28, 204, 1, count), 100);
   drv[0].hold = 1'b0;
   wait_sent();
   repeat (200) @(posedge clk);
@@ -600,7 +620,7 @@ task automatic test_case_discard_landing();
   stall_after(0, VC_CONTRIB, 2);
   packet        = contribution(32, 60, 1, count);
   packet.poison = 1'b1;
-  send_wait(packet, 100);
+  send_alone(packet, 100);
   drv[0].hold = 1'b0;
   wait_sent();
   repeat (100) @(posedge clk);
@@ -853,6 +873,8 @@ task automatic test_case_port_mix();
   for (int g = 0; g < 6; g++) count[g] = random_count(model.group[60 + g].ctx.dtype, $urandom_range(6, 1));
 
   for (int s = 0; s < 8; s++) begin
+    // Non-root children keep the window on results that came from the parent
+    if (s >= CHUNK_WINDOW) for (int g = 4; g < 6; g++) wait_held(60 + g, s - CHUNK_WINDOW);
     for (int g = 0; g < 6; g++) begin
       int order[$];
       for (int c = 0; c < model.group[60 + g].ctx.children; c++) order.push_back(c);
@@ -897,6 +919,7 @@ task automatic test_case_concurrent();
   drv[1].send(contribution(46, 0, 8, count));
   release_ports();
   for (int c = 1; c < 16; c++) if (c != 8) send(contribution(46, 0, c, count));
+  drain();
 
   // A duplicate that arrives while the original lands
   send(contribution(45, 0, 3, count));
