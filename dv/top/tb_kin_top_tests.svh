@@ -218,7 +218,7 @@ task automatic test_special_vectors();
   int    file;
   if (!$value$plusargs("vectors=%s", directory)) kin_fail("no +vectors= folder given");
 
-  // Verilator turns an X fill into random bits, so a missing file is found
+  // An X fill becomes random bits in this simulator, so a missing file is found
   // by opening it and a short one by a marker in its last word
   file = $fopen({directory, "/specials.hex"}, "r");
   if (file == 0) kin_fail({"vector file missing: ", directory, "/specials.hex"});
