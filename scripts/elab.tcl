@@ -3,31 +3,118 @@
 # =============================================================================
 #
 # Run as: yosys -c scripts/elab.tcl, with KIN_FILELIST, KIN_TOP, KIN_FLAGS,
-# KIN_LIBS and KIN_RTLIL set in the environment.
+# KIN_LIBS and KIN_RTLIL set in the environment. KIN_KEEP may name modules
+# that stay out of the flattened top (kin_lane_op by default).
 
 set top $::env(KIN_TOP)
+set keep [expr {[info exists ::env(KIN_KEEP)] ? $::env(KIN_KEEP) : "kin_lane_op"}]
+
+# Flip-flop cells, the only cells a combinational path may not cross
+set flops {$dff $adff $aldff $dffsr $dffe $adffe $aldffe $dffsre $sdff $sdffe $sdffce}
 
 # Macros as black boxes
 foreach lib $::env(KIN_LIBS) {
   yosys read_liberty -lib $lib
 }
 
-set slang_args [list -D SYNTHESIS -f $::env(KIN_FILELIST) --top $top]
+# -----------------------------------------------------------------------------
+# Read
+# -----------------------------------------------------------------------------
+# A kept module is read once on its own, and the top is read with it as a
+# black box, because the frontend otherwise elaborates one copy per instance.
+set slang_args [list -D SYNTHESIS -f $::env(KIN_FILELIST)]
+set define_args $slang_args
 foreach flag $::env(KIN_FLAGS) {
   lappend slang_args $flag
+  if {[string match -D* $flag]} {
+    lappend define_args $flag
+  }
 }
-yosys read_slang {*}$slang_args
+
+set top_args [list --top $top]
+foreach module $keep {
+  lappend top_args --blackboxed-module $module
+}
+yosys read_slang {*}$slang_args {*}$top_args
+
+# The black-box cells carry the kept module's local parameters, which the
+# module read on its own does not have. Every cell must hold the same values,
+# so that one elaboration stands for all of them.
+set kept {}
+foreach module $keep {
+  set dump [file rootname $::env(KIN_RTLIL)].$module.cells
+  yosys tee -q -o $dump dump t:$module
+  set handle [open $dump r]
+  set values {}
+  set connected {}
+  set cell ""
+  while {[gets $handle line] >= 0} {
+    if {[regexp {^\s*cell\s+\S+\s+(\S+)} $line -> cell]} {
+      dict set values $cell {}
+      dict set connected $cell {}
+    } elseif {[regexp {^\s*parameter\s+\\(\S+)\s+(.*)$} $line -> name value]} {
+      dict lappend values $cell "$name=$value"
+    } elseif {[regexp {^\s*connect\s+\\(\S+)\s} $line -> port]} {
+      dict lappend connected $cell $port
+    }
+  }
+  close $handle
+  file delete $dump
+  if {[dict size $values] == 0} {
+    continue
+  }
+  set sets [lsort -unique [dict values $values]]
+  if {[llength $sets] > 1} {
+    error "instances of $module differ in their parameters, so it cannot be kept"
+  }
+  foreach pair [lindex $sets 0] {
+    yosys setparam -unset [lindex [split $pair =] 0] t:$module
+  }
+  yosys delete =$module
+  yosys read_slang {*}$define_args --top $module
+
+  # An open input of a black-box cell would be missed by check
+  yosys tee -q -o $dump select -list $module/i:*
+  set handle [open $dump r]
+  set inputs {}
+  while {[gets $handle line] >= 0} {
+    if {[regexp {^[^/]+/(\S+)$} $line -> port]} {
+      lappend inputs $port
+    }
+  }
+  close $handle
+  file delete $dump
+  if {[llength $inputs] == 0} {
+    error "no inputs of $module found"
+  }
+  dict for {cell ports} $connected {
+    foreach port $inputs {
+      if {[lsearch -exact $ports $port] < 0} {
+        error "input $port of $cell ($module) is not connected"
+      }
+    }
+  }
+  yosys log "kept $module, [dict size $values] instances checked once"
+  lappend kept $module
+}
 
 yosys hierarchy -check -top $top
 yosys proc
-yosys flatten
 yosys opt_clean
 
+# -----------------------------------------------------------------------------
+# Checks of every module
+# -----------------------------------------------------------------------------
 # Latches
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr t:\$_DLATCH* t:\$_SR_*
 
-# Combinational loops, multiple drivers, used signals without a driver
+# Combinational loops, multiple drivers, used signals without a driver. A loop
+# through a kept module is found only if it has a path from an input to an
+# output with no flip-flop on it, so such a path is refused.
 yosys check -assert
+foreach module $kept {
+  yosys select -assert-none $module/i:* %co*:-[join $flops ,] $module/o:* %i
+}
 
 # The slang frontend drives an unassigned variable with a constant X, so a
 # module-level connection from a constant with X bits is reported as undriven.
@@ -35,10 +122,12 @@ yosys check -assert
 yosys write_rtlil $::env(KIN_RTLIL)
 set handle [open $::env(KIN_RTLIL) r]
 set undriven 0
+set module ""
 while {[gets $handle line] >= 0} {
+  regexp {^module\s+\\(\S+)} $line -> module
   if {[regexp {^  connect\s+\S+\s+(.*)$} $line -> source] &&
       [regexp {\d+'[01xz]*x} $source]} {
-    yosys log "undriven: $line"
+    yosys log "undriven in $module: $line"
     incr undriven
   }
 }
