@@ -139,9 +139,19 @@ endef
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 
 TEST_TIMEOUT    ?= 1200
-TEST_BUILD_JOBS ?= 1
+TEST_BUILD_JOBS ?= 2
 TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial unique \
-                   --timescale 1ns/1ps --build-jobs $(TEST_BUILD_JOBS) $(LINT_VLT)
+                   --timescale 1ns/1ps $(LINT_VLT)
+
+# Generated C++ is cut into files and functions of bounded size, so that gcc
+# optimizes even the full-size builds in parallel and in bounded memory. -O1
+# runs within a few percent of -O2 and compiles faster. The full-size builds
+# hold the 1,088 lane operators and take LARGE_BUILD_JOBS compilers each.
+TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 \
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
+LARGE_BUILD_JOBS ?= 4
+build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
 # The long measurements at full size (200,000 cycles at about 60 cycles per CPU
@@ -164,7 +174,8 @@ test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint 
 define kin_build_rule
 $(BUILD)/test/build/$($(1)_KEY)/status: FORCE
 	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache scripts/run_test.sh build $$(@D) \
-	  $($(1)_TOP) $(TEST_VFLAGS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
+	  $($(1)_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($(1)_TOP)) \
+	  $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
 endef
 
 $(foreach name,$(TEST_NAMES),$(if $(BUILT_$($(name)_KEY)),,\

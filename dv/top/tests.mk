@@ -6,10 +6,7 @@ TOP_TB  := dv/top
 TOP_SRC := dv/model/kin_model_arith.c dv/model/kin_model_pkg.sv dv/common/kin_bfm_pkg.sv \
            dv/common/kin_port_driver.sv dv/common/kin_port_monitor.sv dv/common/kin_axil_host.sv \
            $(TOP_TB)/tb_kin_top.sv
-# The full-size engine is compiled at -O0, because -Os on its largest
-# generated file runs for over an hour
-TOP_VFLAGS := +incdir+dv/model +incdir+$(TOP_TB) -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-WIDTHCONCAT \
-              -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+TOP_VFLAGS := +incdir+dv/model +incdir+$(TOP_TB) -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-WIDTHCONCAT
 
 # Directed tests
 $(eval $(call kin_test,top_basic,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=basic,101,$(TOP_VFLAGS)))
