@@ -120,18 +120,20 @@ foreach module $kept {
 # module-level connection from a constant with X bits is reported as undriven.
 # Cell inputs are not scanned, because proc leaves X on don't-care mux legs.
 yosys write_rtlil $::env(KIN_RTLIL)
-set handle [open $::env(KIN_RTLIL) r]
+# Every module line matches, so grep failing means the scan did not run
+set lines [exec grep -E {^module |^  connect .*[0-9]+'[01xz]*x} $::env(KIN_RTLIL)]
 set undriven 0
 set module ""
-while {[gets $handle line] >= 0} {
-  regexp {^module\s+\\(\S+)} $line -> module
+foreach line [split $lines "\n"] {
+  if {[regexp {^module\s+\\(\S+)} $line -> module]} {
+    continue
+  }
   if {[regexp {^  connect\s+\S+\s+(.*)$} $line -> source] &&
       [regexp {\d+'[01xz]*x} $source]} {
     yosys log "undriven in $module: $line"
     incr undriven
   }
 }
-close $handle
 if {$undriven > 0} {
   error "$undriven nets of $top are driven by X"
 }
