@@ -279,9 +279,19 @@ pnr coverage formal:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-mutants:
-	@scripts/mutants_run.sh --build $(BUILD)/mutants --jobs 2 --build-jobs 2 \
-	  --units "common ingress track store reduce egress csr"
+# Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of
+# the repository and run against its test. A unit's rows run once its own
+# tests pass. The unmutated results come from the test runs of the same make,
+# and a survivor without a waiver, a build error or a time-out fails.
+MUTANT_UNITS   ?= common ingress track store reduce egress csr
+MUTANT_JOBS    ?= 3
+MUTANT_TIMEOUT ?= 2400
+MUTANT_TESTS   := $(sort $(shell awk -F'\t' '$$1 ~ /^m[0-9]/ && index(" $(MUTANT_UNITS) ", " " $$2 " ") {print $$9}' \
+                    dv/mutants/mutants.tsv 2> /dev/null))
+
+mutants: $(foreach name,$(MUTANT_TESTS),$(BUILD)/test/$(name)/status)
+	@scripts/mutants_run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --units "$(MUTANT_UNITS)" --baseline-dir $(BUILD)/test
 
 clean:
 	rm -rf $(BUILD)

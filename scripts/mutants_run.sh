@@ -4,7 +4,9 @@
 # =============================================================================
 #
 # Usage: mutants_run.sh [--table FILE] [--build DIR] [--jobs N] [--build-jobs N]
-#                       [--timeout S] [--units "UNIT ..."] [--no-baseline] [ID ...]
+#                       [--timeout S] [--units "UNIT ..."] [--baseline-dir DIR] [ID ...]
+# --baseline-dir takes each test's unmutated result from DIR/TEST/status, as
+# written by `make test`, instead of running the test again.
 
 set -u
 
@@ -15,7 +17,7 @@ jobs=2
 build_jobs=2
 limit=3600
 units=""
-baseline=1
+baseline_dir=""
 ids=()
 
 while [ $# -gt 0 ]; do
@@ -26,7 +28,7 @@ while [ $# -gt 0 ]; do
     --build-jobs)  build_jobs=$2; shift 2 ;;
     --timeout)     limit=$2; shift 2 ;;
     --units)       units=$2; shift 2 ;;
-    --no-baseline) baseline=0; shift ;;
+    --baseline-dir) baseline_dir=$2; shift 2 ;;
     -*)            echo "mutants: unknown option $1"; exit 2 ;;
     *)             ids+=("$1"); shift ;;
   esac
@@ -63,6 +65,13 @@ while IFS=$'\t' read -r id unit file line class operator old new test waiver; do
 done < "$table"
 
 [ ${#selected[@]} -gt 0 ] || { echo "mutants: no rows selected from $table"; exit 1; }
+
+# At most two rows of the whole table may carry a waiver
+waivers=$(awk -F'\t' '$1 ~ /^m[0-9]/ && $10 != ""' "$table" | wc -l)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers waived rows in $table, at most two are allowed"
+  exit 1
+fi
 
 # -----------------------------------------------------------------------------
 # One copy, optionally mutated, and its test
@@ -170,7 +179,7 @@ result_of() {
 start=$SECONDS
 declare -A baseline_ok
 tests=$(for id in "${selected[@]}"; do echo "${row_test[$id]}"; done | sort -u)
-if [ $baseline -eq 1 ]; then
+if [ -z "$baseline_dir" ]; then
   for test in $tests; do
     throttle
     run_copy "baseline_$test" "$test" "" "" "" "" &
@@ -187,9 +196,14 @@ if [ $baseline -eq 1 ]; then
   done
 else
   for test in $tests; do
-    baseline_ok[$test]=1
+    status=$(cat "$baseline_dir/$test/status" 2> /dev/null || echo "FAIL no status in $baseline_dir")
+    if [ "$status" = "PASS" ]; then
+      baseline_ok[$test]=1
+      printf 'baseline %-22s passed in %s\n' "$test" "$baseline_dir"
+    else
+      printf 'baseline %-22s FAILED in %s (%s)\n' "$test" "$baseline_dir" "${status#FAIL }"
+    fi
   done
-  echo "baseline runs skipped (--no-baseline)"
 fi
 
 # -----------------------------------------------------------------------------
