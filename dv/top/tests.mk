@@ -34,6 +34,14 @@ $(eval $(call kin_test,top_one_beat_rate,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+te
 $(eval $(call kin_test,top_skew,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew,124,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew_lag,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew_lag,125,$(TOP_VFLAGS)))
 
+# The measurements over a window that fits CI. Each fails below its target
+# as the full window does, and make measure runs the 200,000-cycle figures.
+TOP_CI_WINDOW := +cycles=20000
+
+$(eval $(call kin_test,top_throughput_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW),122,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_one_beat_rate_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=one_beat_rate $(TOP_CI_WINDOW),123,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_skew_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW),124,$(TOP_VFLAGS)))
+
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails
 # on the missing vectors.
