@@ -154,9 +154,8 @@ LARGE_BUILD_JOBS ?= 4
 build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
-# The long measurements at full size (200,000 cycles at about 60 cycles per CPU
-# second in Verilator) run only under `make measure`, outside CI, because each
-# takes about an hour.
+# The 200,000-cycle measurements at full size run only under `make measure`,
+# outside CI. make test runs the same workloads over 20,000 cycles.
 MEASURE_TESTS := top_throughput top_one_beat_rate top_skew top_skew_lag
 
 TESTS ?= $(filter-out $(MEASURE_TESTS),$(TEST_NAMES))
