@@ -223,16 +223,24 @@ model:
 # -----------------------------------------------------------------------------
 # Synthesis with the stock OpenROAD flow
 # -----------------------------------------------------------------------------
-# Runs the flow to the floorplan, whose timing is the first after synthesis,
-# and fails on negative setup slack at the slow corner. SYN_FLAGS takes -D and
-# -G options, and SYN_NAME keeps a reduced build apart from the full one.
+# Runs the flow's synthesis step and times its netlist at the slow corner with
+# syn/time.tcl, which buffers high-fanout nets as placement would and leaves
+# reset untimed. It fails on negative setup slack. SYN_FLAGS takes -D and -G
+# options, and SYN_NAME keeps a reduced build apart from the full one.
 SYN_TOP      ?= kin_top
 SYN_FILELIST ?= rtl/kin_top.f
 SYN_FLAGS    ?=
 SYN_NAME     ?= $(SYN_TOP)
 SYN_CORES    ?= $(shell nproc)
 SYN_WORK     := $(BUILD)/syn/$(SYN_NAME)
+SYN_RESULTS  := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS  := $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
+SYN_WC_LIBS  := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                $(ELAB_LIBS)
 
 ORFS := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
@@ -242,21 +250,54 @@ synth:
 	@[ -f $(SYN_FILELIST) ] || { echo "synth: $(SYN_FILELIST) not found"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@start=$$(date +%s); \
-	 if ! (cd $(SYN_WORK) && $(ORFS) floorplan) > $(SYN_WORK)/synth.log 2>&1; then \
+	 if ! (cd $(SYN_WORK) && TMPDIR=/tmp $(ORFS) synth) > $(SYN_WORK)/synth.log 2>&1; then \
 	   tail -n 30 $(SYN_WORK)/synth.log; echo "synth: flow failed, see $(SYN_WORK)/synth.log"; exit 1; \
 	 fi; \
-	 report=$(SYN_REPORTS)/2_floorplan_final.rpt; \
-	 tns=$$(awk '/^tns max/ {print $$3}' $$report 2> /dev/null); \
-	 slack=$$(awk '/^worst slack max/ {print $$4}' $$report 2> /dev/null); \
-	 area=$$(awk '/Chip area for top module/ {print $$NF}' $(SYN_REPORTS)/synth_stat.txt 2> /dev/null); \
-	 if [ -z "$$tns" ] || [ -z "$$slack" ] || [ -z "$$area" ]; then \
-	   echo "synth: timing or area missing from $(SYN_REPORTS)"; exit 1; \
+	 report=$(SYN_REPORTS)/timing.rpt; rm -f $$report; \
+	 if ! KIN_LIBS='$(SYN_WC_LIBS)' KIN_ODB=$(SYN_RESULTS)/1_synth.odb KIN_SDC=$(SYN_RESULTS)/1_synth.sdc \
+	      KIN_REPORT=$$report PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	      openroad -no_init -exit syn/time.tcl > $(SYN_WORK)/time.log 2>&1; then \
+	   tail -n 30 $(SYN_WORK)/time.log; echo "synth: timing failed, see $(SYN_WORK)/time.log"; exit 1; \
 	 fi; \
-	 echo "synth $(SYN_NAME): area $$area um2, worst setup slack $$slack ps, tns $$tns ps" \
-	      "(slow corner, before placement, $$(( $$(date +%s) - start )) s)"; \
-	 if awk -v slack="$$slack" 'BEGIN { exit !(slack + 0 < 0) }'; then \
+	 summary=$$(grep -m1 '^summary ' $$report 2> /dev/null); \
+	 set -- $$summary; \
+	 if [ "$$2" != cells ] || [ "$$4" != macros ] || [ "$$6" != area ] || [ "$$8" != wns ] || \
+	    [ "$$10" != tns ] || [ "$$12" != failing_endpoints ] || [ -z "$${13}" ]; then \
+	   echo "synth: no timing summary in $$report"; exit 1; \
+	 fi; \
+	 echo "synth $(SYN_NAME): $$3 cells, $$5 macros, area $$7 um2, worst setup slack $$9 ps," \
+	      "tns $${11} ps, $${13} failing endpoints (slow corner, before placement," \
+	      "$$(( $$(date +%s) - start )) s, paths in $$report)"; \
+	 if awk -v slack="$$9" 'BEGIN { exit !(slack + 0 < 0) }'; then \
 	   echo "synth: negative setup slack"; exit 1; \
 	 fi
+
+# Gate-level reset check: the netlist of make synth starts from X in Icarus,
+# is held in reset with idle requests and unknown data, and every control
+# output of the block must be known in each of the cycles after reset.
+SYN_STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SYN_CELLS_V := $(SYN_STDCELL)/asap7sc7p5t_AO_RVT_TT_201020.v \
+               $(SYN_STDCELL)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+               $(SYN_STDCELL)/asap7sc7p5t_OA_RVT_TT_201020.v \
+               $(SYN_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+               $(SYN_STDCELL)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+SYN_MACRO_V := dv/unit/common/fakeregfile_128x64.sv dv/unit/common/fakeram7_64x21.sv
+
+.PHONY: synth-reset
+synth-reset:
+	@bench=syn/gate/tb_reset_$(SYN_TOP).sv; netlist=$(SYN_RESULTS)/1_2_yosys.v; \
+	 [ -f $$bench ] || { echo "synth-reset: no gate-level reset bench for $(SYN_TOP)"; exit 1; }; \
+	 [ -f $$netlist ] || { echo "synth-reset: $$netlist missing, run make synth first"; exit 1; }; \
+	 mkdir -p $(SYN_WORK)/gate; \
+	 if ! iverilog -g2012 -o $(SYN_WORK)/gate/reset.vvp -s tb_reset_$(SYN_TOP) rtl/kin_pkg.sv $$bench \
+	      $$netlist $(SYN_CELLS_V) $(SYN_MACRO_V) > $(SYN_WORK)/gate/compile.log 2>&1; then \
+	   tail -n 20 $(SYN_WORK)/gate/compile.log; echo "synth-reset: compile failed"; exit 1; \
+	 fi; \
+	 vvp -n $(SYN_WORK)/gate/reset.vvp > $(SYN_WORK)/gate/reset.log 2>&1; \
+	 if ! grep -q "^PASS" $(SYN_WORK)/gate/reset.log || grep -q "FATAL\|^FAIL\|^ERROR" $(SYN_WORK)/gate/reset.log; then \
+	   tail -n 20 $(SYN_WORK)/gate/reset.log; echo "synth-reset $(SYN_NAME): FAILED"; exit 1; \
+	 fi; \
+	 echo "synth-reset $(SYN_NAME): $$(grep -m1 '^PASS' $(SYN_WORK)/gate/reset.log)"
 
 # -----------------------------------------------------------------------------
 # Targets not built yet

@@ -5,12 +5,18 @@
 set clock_port      i_clk
 set clock_period    2083
 
-# Port budgets in ps. The maximum delays leave 70 percent of the cycle inside
-# the block. The minimum delays stand for the fastest path of the switch-core
-# logic at each port and are checked for hold.
-set input_delay_max  625
+# Port budgets as a share of the period. Each block is timed alone, and an
+# input is taken to arrive after 30 percent of the cycle and an output to be
+# needed 30 percent before its end. The share covers clock-to-output, a few
+# gates and the wire between blocks, because block outputs are meant to leave
+# from registers. A path with more logic than that on both sides of a boundary
+# is only checked when the two blocks are timed together. The minimum delays
+# stand for the fastest path of the neighbouring logic and are checked for hold.
+set input_share      0.30
+set output_share     0.30
+set input_delay_max  [expr {round($input_share * $clock_period)}]
 set input_delay_min  50
-set output_delay_max 625
+set output_delay_max [expr {round($output_share * $clock_period)}]
 set output_delay_min 0
 
 create_clock -name core_clock -period $clock_period [get_ports $clock_port]
