@@ -81,6 +81,10 @@ module kin_slot_alloc
     return (left > right) ? left : right;
   endfunction
 
+  function automatic delta_t beats_d(input logic [BEATS_W-1:0] beats);
+    return delta_t'({{(DELTA_W - BEATS_W) {1'b0}}, beats});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Lane decision
   // ---------------------------------------------------------------------------
@@ -92,20 +96,23 @@ module kin_slot_alloc
 
   // Within the reservation a charge always fits. Above it, the shared slots it
   // takes must be free and the group's shared use after the charge must stay
-  // within the fairness share of the shared slots still free.
-  function automatic decision_t decide(input delta_t account, input delta_t beats,
-                                       input delta_t reserve, input delta_t shared_free,
+  // within the fairness share of the shared slots still free. The decision
+  // takes the account less the reservation before (below) and after (above)
+  // the charge, so the shared slots taken and the reservation filled follow
+  // from their signs without a comparator.
+  function automatic decision_t decide(input delta_t below, input delta_t above,
+                                       input delta_t beats, input delta_t shared_free,
                                        input logic [FAIR_PROD_W-1:0] fair_limit);
     decision_t                   result;
-    delta_t                      after;
-    delta_t                      excess;
+    logic                        below_neg;
+    logic                        above_neg;
     logic      [FAIR_PROD_W+1:0] scaled;
-    after = account + beats;
-    excess = after - reserve;
-    scaled = (FAIR_PROD_W + 2)'(excess) << 4;
-    result.inc = max_d(after, reserve) - max_d(account, reserve);
-    result.unfilled = max_d(reserve - after, '0) - max_d(reserve - account, '0);
-    result.ok       = (after <= reserve) ||
+    below_neg = below[DELTA_W-1];
+    above_neg = above[DELTA_W-1];
+    scaled = (FAIR_PROD_W + 2)'(above) << 4;
+    result.inc = !below_neg ? beats : !above_neg ? above : '0;
+    result.unfilled = !below_neg ? '0 : !above_neg ? below : -beats;
+    result.ok       = above_neg || (above == '0) ||
         ((result.inc <= shared_free) && (scaled <= (FAIR_PROD_W + 2)'(fair_limit)));
     return result;
   endfunction
@@ -391,6 +398,27 @@ module kin_slot_alloc
   delta_t    [NUM_BANKS-1:0]                  step_free_r;
   logic      [     FAIR_W:0]                  fair_share;
 
+  // Account variants, one per outcome of the two decisions still being written
+  localparam int VARIANTS = 4;
+
+  typedef delta_t [VARIANTS-1:0] variants_t;
+
+  variants_t [LANES-1:0] below_nxt;
+  variants_t [LANES-1:0] above_nxt;
+  variants_t             taken_below_nxt;
+  variants_t             taken_above_nxt;
+  variants_t [LANES-1:0] below_r;
+  variants_t [LANES-1:0] above_r;
+  variants_t             taken_below_r;
+  variants_t             taken_above_r;
+  logic                  same_group_nxt;
+  logic                  same_group_r;
+  logic      [LANES-1:0] lane_ok_r;
+  delta_t    [LANES-1:0] lane_below;
+  delta_t    [LANES-1:0] lane_above;
+  delta_t                taken_below;
+  delta_t                taken_above;
+
   // Stage 1 reads of the lane copies
   always_comb begin
     for (int counter = 0; counter < COUNTERS; counter++) begin
@@ -417,13 +445,63 @@ module kin_slot_alloc
     end
   end
 
+  // Stage 1 account. The credits written in this cycle and the next are taken
+  // here, because both are known a cycle ahead. The two lane decisions of this
+  // cycle arrive too late, so the account is registered for each of their four
+  // outcomes and stage 2 selects one with the registered decisions.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [   BANK_W-1:0]                bank;
+      logic [ACCOUNT_W-1:0]                base;
+      logic [ACCOUNT_W-1:0]                credits;
+      logic [    LANES-1:0][ACCOUNT_W-1:0] writes;
+      logic [ VARIANTS-1:0][ACCOUNT_W-1:0] account;
+      bank    = ch1_bank_r[lane];
+      credits = '0;
+      if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT &&
+          ev2_group_r[bank] == ch1_group_r[lane]) begin
+        credits = ACCOUNT_W'(ev2_count_r[bank]);
+      end
+      if (ev1_valid_r[bank] && ev1_type_r[bank] == EVENT_CREDIT &&
+          ev1_group_r[bank] == ch1_group_r[lane]) begin
+        credits = credits + ACCOUNT_W'(ev1_count_r[bank]);
+      end
+      for (int writer = 0; writer < LANES; writer++) begin
+        writes[writer] = '0;
+        if (ch2_valid_r[writer] && ch2_bank_r[writer] == bank &&
+            ch2_group_r[writer] == ch1_group_r[lane]) begin
+          writes[writer] = ACCOUNT_W'(ch2_beats_r[writer]);
+        end
+      end
+      base = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
+          field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
+          field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) - credits;
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        account[variant] = base + (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0);
+        below_nxt[lane][variant] = widen(account[variant]) - widen(ch1_reserve_r[lane]);
+        above_nxt[lane][variant] = below_nxt[lane][variant] + beats_d(ch1_beats_r[lane]);
+        if (lane == 1) begin
+          logic [ACCOUNT_W-1:0] taken;
+          taken = account[variant] + (same_group_nxt ? ACCOUNT_W'(ch1_beats_r[0]) : '0);
+          taken_below_nxt[variant] = widen(taken) - widen(ch1_reserve_r[lane]);
+          taken_above_nxt[variant] = taken_below_nxt[variant] + beats_d(ch1_beats_r[lane]);
+        end
+      end
+    end
+  end
+
+  assign same_group_nxt = ch1_valid_r[0] && (ch1_bank_r[0] == ch1_bank_r[1]) &&
+      (ch1_group_r[0] == ch1_group_r[1]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ch1_valid_r <= '0;
       ch2_valid_r <= '0;
+      lane_ok_r   <= '0;
     end else begin
       ch1_valid_r <= i_charge_valid;
       ch2_valid_r <= ch1_valid_r;
+      lane_ok_r   <= lane_ok;
     end
   end
 
@@ -437,9 +515,14 @@ module kin_slot_alloc
     ch2_beats_r   <= ch1_beats_r;
     ch2_reserve_r <= ch1_reserve_r;
     ch2_row_r     <= ch2_row_nxt;
+    below_r       <= below_nxt;
+    above_r       <= above_nxt;
+    taken_below_r <= taken_below_nxt;
+    taken_above_r <= taken_above_nxt;
+    same_group_r  <= same_group_nxt;
   end
 
-  // Stage 2: the credit of this cycle comes first, then lane 0, then lane 1
+  // Stage 2 rows, forwarded from the writes of the last cycle for the new row
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int counter = 0; counter < COUNTERS; counter++) begin
@@ -466,19 +549,23 @@ module kin_slot_alloc
   end
 
   assign lane_same_bank  = ch2_valid_r[0] && (ch2_bank_r[0] == ch2_bank_r[1]);
-  assign lane_same_group = lane_same_bank && (ch2_group_r[0] == ch2_group_r[1]);
+  assign lane_same_group = same_group_r;
 
+  // Stage 2: the credit of this cycle comes first, then lane 0, then lane 1
   always_comb begin
     delta_t free1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_below[lane] = below_r[lane][lane_ok_r];
+      lane_above[lane] = above_r[lane][lane_ok_r];
+    end
+    taken_below = taken_below_r[lane_ok_r];
+    taken_above = taken_above_r[lane_ok_r];
+
     lane0 = decide(
-      widen(
-        lane_account[0]
-      ),
-      delta_t'({
-        7'd0, ch2_beats_r[0]
-      }),
-      widen(
-        ch2_reserve_r[0]
+      lane_below[0],
+      lane_above[0],
+      beats_d(
+        ch2_beats_r[0]
       ),
       free_now[ch2_bank_r[0]],
       fair_limit_r[ch2_bank_r[0]]
@@ -486,28 +573,13 @@ module kin_slot_alloc
     lane_ok[0] = ch2_valid_r[0] && lane0.ok;
 
     free1 = free_now[ch2_bank_r[1]] - (lane_same_bank ? lane0.inc : '0);
-    lane1_after_taken = decide(
-      widen(
-        lane_account[1] + (lane_same_group ? ACCOUNT_W'(ch2_beats_r[0]) : '0)
-      ),
-      delta_t'({
-        7'd0, ch2_beats_r[1]
-      }),
-      widen(
-        ch2_reserve_r[1]
-      ),
-      free1,
-      fair_limit_r[ch2_bank_r[1]]
-    );
+    lane1_after_taken = decide(taken_below, taken_above, beats_d(ch2_beats_r[1]), free1,
+                               fair_limit_r[ch2_bank_r[1]]);
     lane1_after_refused = decide(
-      widen(
-        lane_account[1]
-      ),
-      delta_t'({
-        7'd0, ch2_beats_r[1]
-      }),
-      widen(
-        ch2_reserve_r[1]
+      lane_below[1],
+      lane_above[1],
+      beats_d(
+        ch2_beats_r[1]
       ),
       free_now[ch2_bank_r[1]],
       fair_limit_r[ch2_bank_r[1]]
@@ -798,6 +870,31 @@ module kin_slot_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         unfilled_r[bank] >= 0 && charged_r[bank] + unfilled_r[bank] <= delta_t'(BANK_SLOTS));
   end
+
+  // The account variant selected in stage 2 must equal the account read back
+  // from the forwarded rows
+  a_lane0_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ch2_valid_r[0] |-> lane_below[0] == widen(
+      lane_account[0]
+  ) - widen(
+      ch2_reserve_r[0]
+  ));
+
+  a_lane1_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ch2_valid_r[1] |-> lane_below[1] == widen(
+      lane_account[1]
+  ) - widen(
+      ch2_reserve_r[1]
+  ));
+
+  a_lane1_taken_account :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ch2_valid_r[1] |-> taken_below == widen(
+      lane_account[1] + (lane_same_group ? ACCOUNT_W'(ch2_beats_r[0]) : '0)
+  ) - widen(
+      ch2_reserve_r[1]
+  ));
 
   a_one_acct_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acct_valid |-> !acct_pending_r);
