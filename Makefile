@@ -262,7 +262,7 @@ synth:
 	 summary=$$(grep -m1 '^summary ' $$report 2> /dev/null); \
 	 set -- $$summary; \
 	 if [ "$$2" != cells ] || [ "$$4" != macros ] || [ "$$6" != area ] || [ "$$8" != wns ] || \
-	    [ "$$10" != tns ] || [ "$$12" != failing_endpoints ] || [ -z "$${13}" ]; then \
+	    [ "$${10}" != tns ] || [ "$${12}" != failing_endpoints ] || [ -z "$${13}" ]; then \
 	   echo "synth: no timing summary in $$report"; exit 1; \
 	 fi; \
 	 echo "synth $(SYN_NAME): $$3 cells, $$5 macros, area $$7 um2, worst setup slack $$9 ps," \

@@ -314,9 +314,8 @@ module kin_slot_alloc
       // The reservation word is padded to the macro width, and only its low bits hold r
       logic   [RESV_W-1:0] reserve_word;
       // verilator lint_on UNUSEDSIGNAL
-      delta_t              account;
-      delta_t              reserve;
-      delta_t              after;
+      delta_t              below;
+      delta_t              above;
       for (int counter = 0; counter < COUNTERS; counter++) begin
         ev_row[bank][counter] = ev2_row_r[bank][counter];
         if (hist_we_r[counter][bank] &&
@@ -333,22 +332,24 @@ module kin_slot_alloc
           field(ev_row[bank][C1], ev2_group_r[bank][PACK_W-1:0]) -
           field(ev_row[bank][DC], ev2_group_r[bank][PACK_W-1:0]);
 
-      account = widen(ev_account[bank]);
-      reserve = widen(ev_reserve[bank]);
-      after = account - delta_t'({7'd0, ev2_count_r[bank]});
+      // Signs of the account less the reservation before and after the credit
+      below = widen(ev_account[bank]) - widen(ev_reserve[bank]);
+      above = below - beats_d(ev2_count_r[bank]);
       ev_charged[bank] = '0;
       ev_unfilled[bank] = '0;
       ev_free[bank] = '0;
       if (ev2_valid_r[bank]) begin
         case (ev2_type_r[bank])
           EVENT_CREDIT: begin
-            ev_charged[bank]  = -delta_t'({7'd0, ev2_count_r[bank]});
-            ev_unfilled[bank] = max_d(reserve - after, '0) - max_d(reserve - account, '0);
-            ev_free[bank]     = max_d(account, reserve) - max_d(after, reserve);
+            ev_charged[bank] = -beats_d(ev2_count_r[bank]);
+            ev_unfilled[bank] = below[DELTA_W-1] ? beats_d(ev2_count_r[bank]) :
+                above[DELTA_W-1] ? -above : '0;
+            ev_free[bank] = below[DELTA_W-1] ? '0 :
+                above[DELTA_W-1] ? below : beats_d(ev2_count_r[bank]);
           end
           EVENT_RELEASE: begin
-            ev_unfilled[bank] = -max_d(reserve - account, '0);
-            ev_free[bank]     = max_d(reserve - account, '0);
+            ev_unfilled[bank] = below[DELTA_W-1] ? below : '0;
+            ev_free[bank]     = below[DELTA_W-1] ? -below : '0;
           end
           default: ;
         endcase
@@ -384,7 +385,6 @@ module kin_slot_alloc
   decision_t                                  lane0;
   decision_t                                  lane1_after_taken;
   decision_t                                  lane1_after_refused;
-  decision_t                                  lane1;
   logic      [    LANES-1:0]                  lane_ok;
 
   // Per-bank totals: charged slots, unfilled reservations, free shared slots
@@ -403,21 +403,22 @@ module kin_slot_alloc
 
   typedef delta_t [VARIANTS-1:0] variants_t;
 
-  variants_t [LANES-1:0] below_nxt;
-  variants_t [LANES-1:0] above_nxt;
-  variants_t             taken_below_nxt;
-  variants_t             taken_above_nxt;
-  variants_t [LANES-1:0] below_r;
-  variants_t [LANES-1:0] above_r;
-  variants_t             taken_below_r;
-  variants_t             taken_above_r;
-  logic                  same_group_nxt;
-  logic                  same_group_r;
-  logic      [LANES-1:0] lane_ok_r;
-  delta_t    [LANES-1:0] lane_below;
-  delta_t    [LANES-1:0] lane_above;
-  delta_t                taken_below;
-  delta_t                taken_above;
+  variants_t [LANES-1:0]                below_nxt;
+  variants_t [LANES-1:0]                above_nxt;
+  variants_t                            taken_below_nxt;
+  variants_t                            taken_above_nxt;
+  variants_t [LANES-1:0]                below_r;
+  variants_t [LANES-1:0]                above_r;
+  variants_t                            taken_below_r;
+  variants_t                            taken_above_r;
+  logic      [LANES-1:0][NUM_BANKS-1:0] ch2_bank_hot_r;
+  logic                                 same_group_nxt;
+  logic                                 same_group_r;
+  logic      [LANES-1:0]                lane_ok_r;
+  delta_t    [LANES-1:0]                lane_below;
+  delta_t    [LANES-1:0]                lane_above;
+  delta_t                               taken_below;
+  delta_t                               taken_above;
 
   // Stage 1 reads of the lane copies
   always_comb begin
@@ -451,11 +452,13 @@ module kin_slot_alloc
   // outcomes and stage 2 selects one with the registered decisions.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [   BANK_W-1:0]                bank;
-      logic [ACCOUNT_W-1:0]                base;
-      logic [ACCOUNT_W-1:0]                credits;
-      logic [    LANES-1:0][ACCOUNT_W-1:0] writes;
-      logic [ VARIANTS-1:0][ACCOUNT_W-1:0] account;
+      logic   [   BANK_W-1:0]                bank;
+      logic   [ACCOUNT_W-1:0]                credits;
+      logic   [    LANES-1:0][ACCOUNT_W-1:0] writes;
+      logic   [ VARIANTS-1:0][ACCOUNT_W-1:0] adjust;
+      logic   [ VARIANTS-1:0][ACCOUNT_W-1:0] adjust_taken;
+      delta_t                                below_offset;
+      delta_t                                above_offset;
       bank    = ch1_bank_r[lane];
       credits = '0;
       if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT &&
@@ -473,18 +476,27 @@ module kin_slot_alloc
           writes[writer] = ACCOUNT_W'(ch2_beats_r[writer]);
         end
       end
-      base = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
-          field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
-          field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) - credits;
+      // Register-only terms first, so the RAM data meets one modular sum and
+      // one offset
+      below_offset = -widen(ch1_reserve_r[lane]);
+      above_offset = beats_d(ch1_beats_r[lane]) - widen(ch1_reserve_r[lane]);
       for (int variant = 0; variant < VARIANTS; variant++) begin
-        account[variant] = base + (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0);
-        below_nxt[lane][variant] = widen(account[variant]) - widen(ch1_reserve_r[lane]);
-        above_nxt[lane][variant] = below_nxt[lane][variant] + beats_d(ch1_beats_r[lane]);
+        logic [ACCOUNT_W-1:0] account;
+        logic [ACCOUNT_W-1:0] taken;
+        adjust[variant] = (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0) - credits;
+        adjust_taken[variant] = adjust[variant] +
+            (same_group_nxt ? ACCOUNT_W'(ch1_beats_r[0]) : '0);
+        account = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
+            field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
+            field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) + adjust[variant];
+        below_nxt[lane][variant] = widen(account) + below_offset;
+        above_nxt[lane][variant] = widen(account) + above_offset;
         if (lane == 1) begin
-          logic [ACCOUNT_W-1:0] taken;
-          taken = account[variant] + (same_group_nxt ? ACCOUNT_W'(ch1_beats_r[0]) : '0);
-          taken_below_nxt[variant] = widen(taken) - widen(ch1_reserve_r[lane]);
-          taken_above_nxt[variant] = taken_below_nxt[variant] + beats_d(ch1_beats_r[lane]);
+          taken = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
+              field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
+              field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) + adjust_taken[variant];
+          taken_below_nxt[variant] = widen(taken) + below_offset;
+          taken_above_nxt[variant] = widen(taken) + above_offset;
         end
       end
     end
@@ -520,6 +532,11 @@ module kin_slot_alloc
     taken_below_r <= taken_below_nxt;
     taken_above_r <= taken_above_nxt;
     same_group_r  <= same_group_nxt;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        ch2_bank_hot_r[lane][bank] <= (ch1_bank_r[lane] == BANK_W'(bank));
+      end
+    end
   end
 
   // Stage 2 rows, forwarded from the writes of the last cycle for the new row
@@ -584,8 +601,7 @@ module kin_slot_alloc
       free_now[ch2_bank_r[1]],
       fair_limit_r[ch2_bank_r[1]]
     );
-    lane1 = lane_ok[0] ? lane1_after_taken : lane1_after_refused;
-    lane_ok[1] = ch2_valid_r[1] && lane1.ok;
+    lane_ok[1] = ch2_valid_r[1] && (lane_ok[0] ? lane1_after_taken.ok : lane1_after_refused.ok);
   end
 
   assign o_charge_ok = lane_ok;
@@ -595,12 +611,12 @@ module kin_slot_alloc
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      ram_we[C0][bank] = lane_ok[0] && (ch2_bank_r[0] == BANK_W'(bank));
+      ram_we[C0][bank] = lane_ok[0] && ch2_bank_hot_r[0][bank];
       ram_waddr[C0][bank] = ch2_group_r[0][GROUP_W-1:PACK_W];
       ram_wdata[C0][bank] = replace(ch_row[0][C0], ch2_group_r[0][PACK_W-1:0],
                                     ch_field[C0][0] + ACCOUNT_W'(ch2_beats_r[0]));
 
-      ram_we[C1][bank] = lane_ok[1] && (ch2_bank_r[1] == BANK_W'(bank));
+      ram_we[C1][bank] = lane_ok[1] && ch2_bank_hot_r[1][bank];
       ram_waddr[C1][bank] = ch2_group_r[1][GROUP_W-1:PACK_W];
       ram_wdata[C1][bank] = replace(ch_row[1][C1], ch2_group_r[1][PACK_W-1:0],
                                     ch_field[C1][1] + ACCOUNT_W'(ch2_beats_r[1]));
@@ -637,7 +653,7 @@ module kin_slot_alloc
       delta_t room;
       lane_take = '0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (ch2_valid_r[lane] && ch2_bank_r[lane] == BANK_W'(bank)) begin
+        if (ch2_valid_r[lane] && ch2_bank_hot_r[lane][bank]) begin
           lane_take = lane_take + delta_t'({7'd0, ch2_beats_r[lane]});
         end
       end
@@ -677,7 +693,9 @@ module kin_slot_alloc
       if (sweep_r) begin
         resv_we[bank]    = 1'b1;
         resv_waddr[bank] = sweep_addr_r;
-      end else if (claim_go && claim_ok) begin
+      end else if (maint_state_r == MAINT_CLAIMED && o_resv_ok) begin
+        // Written a cycle after the check, which stays off the check's path.
+        // Nothing reads the group's reservation until the claim is done.
         resv_we[bank]    = 1'b1;
         resv_wdata[bank] = maint_banks_r[bank] ? RESV_W'(maint_amount_r) : '0;
       end else if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_RELEASE) begin
@@ -696,25 +714,41 @@ module kin_slot_alloc
   delta_t [NUM_BANKS-1:0] step_unfilled;
   delta_t [NUM_BANKS-1:0] step_free;
 
+  // The sums are formed for each outcome of the two lane decisions, which
+  // arrive last and only select one.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      step_charged[bank]  = ev_charged[bank];
-      step_unfilled[bank] = ev_unfilled[bank];
-      step_free[bank]     = ev_free[bank];
-      if (lane_ok[0] && ch2_bank_r[0] == BANK_W'(bank)) begin
-        step_charged[bank]  = step_charged[bank] + delta_t'({7'd0, ch2_beats_r[0]});
-        step_unfilled[bank] = step_unfilled[bank] + lane0.unfilled;
-        step_free[bank]     = step_free[bank] - lane0.inc;
-      end
-      if (lane_ok[1] && ch2_bank_r[1] == BANK_W'(bank)) begin
-        step_charged[bank]  = step_charged[bank] + delta_t'({7'd0, ch2_beats_r[1]});
-        step_unfilled[bank] = step_unfilled[bank] + lane1.unfilled;
-        step_free[bank]     = step_free[bank] - lane1.inc;
-      end
+      delta_t [VARIANTS-1:0] charged;
+      delta_t [VARIANTS-1:0] unfilled;
+      delta_t [VARIANTS-1:0] free;
+      delta_t                base_unfilled;
+      delta_t                base_free;
+      base_unfilled = ev_unfilled[bank];
+      base_free     = ev_free[bank];
       if (claim_go && claim_ok && maint_banks_r[bank]) begin
-        step_unfilled[bank] = step_unfilled[bank] + widen(maint_amount_r);
-        step_free[bank]     = step_free[bank] - widen(maint_amount_r);
+        base_unfilled = base_unfilled + widen(maint_amount_r);
+        base_free     = base_free - widen(maint_amount_r);
       end
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        charged[variant] = ev_charged[bank];
+        unfilled[variant] = base_unfilled;
+        free[variant] = base_free;
+        if (variant[0] && ch2_bank_hot_r[0][bank]) begin
+          charged[variant]  = charged[variant] + beats_d(ch2_beats_r[0]);
+          unfilled[variant] = unfilled[variant] + lane0.unfilled;
+          free[variant]     = free[variant] - lane0.inc;
+        end
+        if (variant[1] && ch2_bank_hot_r[1][bank]) begin
+          charged[variant] = charged[variant] + beats_d(ch2_beats_r[1]);
+          unfilled[variant] = unfilled[variant] +
+              (variant[0] ? lane1_after_taken.unfilled : lane1_after_refused.unfilled);
+          free[variant] = free[variant] -
+              (variant[0] ? lane1_after_taken.inc : lane1_after_refused.inc);
+        end
+      end
+      step_charged[bank]  = charged[lane_ok];
+      step_unfilled[bank] = unfilled[lane_ok];
+      step_free[bank]     = free[lane_ok];
     end
   end
 
