@@ -19,6 +19,7 @@ module tb_reset_kin_slot_alloc;
   logic        [          1:0][  BEATS_W-1:0] charge_beats;
   logic        [          1:0][ACCOUNT_W-1:0] charge_reserve;
   logic        [          1:0]                charge_ok;
+  kin_credit_t                                idle_credit;
   kin_credit_t [NUM_BANKS-1:0]                credit;
   logic                                       resv_valid;
   logic                                       resv_ready;
@@ -61,20 +62,19 @@ module tb_reset_kin_slot_alloc;
 
   // Idle requests, unknown data, and the fairness register at its reset value
   initial begin
-    charge_valid   = '0;
-    charge_bank    = 'x;
-    charge_group   = 'x;
-    charge_beats   = 'x;
-    charge_reserve = 'x;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      credit[bank]       = 'x;
-      credit[bank].valid = 1'b0;
-    end
-    resv_valid = 1'b0;
-    resv       = 'x;
-    acct_valid = 1'b0;
-    acct_group = 'x;
-    fair_num   = '0;
+    charge_valid      = '0;
+    charge_bank       = 'x;
+    charge_group      = 'x;
+    charge_beats      = 'x;
+    charge_reserve    = 'x;
+    idle_credit       = 'x;
+    idle_credit.valid = 1'b0;
+    credit            = {NUM_BANKS{idle_credit}};
+    resv_valid        = 1'b0;
+    resv              = 'x;
+    acct_valid        = 1'b0;
+    acct_group        = 'x;
+    fair_num          = '0;
   end
 
   int errors = 0;
