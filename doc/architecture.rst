@@ -212,3 +212,71 @@ The AXI4-Lite slave holds one write and one read at a time. A write's address an
 order and applied one cycle after both are held, and a read is answered two cycles after its address is
 taken. The drop counters are 128 flop counters fed from registered events, and the error log is a 16-entry
 shift register filled in lane order.
+
+11. Synthesis
+=============
+
+Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<block>``, which runs the
+synthesis step of the OpenROAD flow with ``syn/config.mk`` (slang front end, hierarchy kept for the RAM
+wrappers and tiles) and then times the netlist with ``syn/time.tcl`` at the ASAP7 slow corner, at 480 MHz
+(2,083 ps) with 50 ps of setup uncertainty. Before the timing, OpenROAD buffers the nets whose fanout breaks
+the slew and capacitance limits, as placement would. Without this step a register driving a few hundred pins
+reads as 1.7 ns, and the flow's floorplan step does not insert buffers. Reset is not timed, because it is
+buffered as a tree at placement.
+
+The port budgets are set in ``syn/constraint.sdc``. An input arrives 30 percent into the cycle and an output
+is needed 30 percent before its end, which covers clock-to-output, a few gates and the wire between blocks
+whose outputs leave from registers. A path with more logic than that on both sides of a block boundary is
+checked only when the two blocks are timed together, which no run here has done.
+
+The whole engine was not synthesized in one run. It is estimated at well over a million cells, of which about
+two million are in the datapath alone (1,088 lane operators of about 1,800 cells), and Yosys and OpenROAD on
+that netlist do not fit the 24 GB shared by the machine's synthesis and simulation jobs. The blocks were run
+one at a time from the same configuration and constraints.
+
+The results are listed below. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<block>`` with
+the block name of the row. Cells are counted after buffering, and the area includes the macros.
+
+==================  =======  ======  ==========  ==========  ===================
+Block               Cells    Macros  Area (um2)  Slack (ps)  Failing endpoints
+==================  =======  ======  ==========  ==========  ===================
+kin_gct             43,419   160     50,242      +855        0
+kin_slot_alloc      67,702   208     66,778      -645        2,290
+kin_csr             51,830   0       6,816       +877        0
+kin_egress          258,838  0       39,319      +380        0
+==================  =======  ======  ==========  ==========  ===================
+
+The worst path of each block is listed below.
+
+==================  ==========================================================================================
+Block               Worst path
+==================  ==========================================================================================
+kin_gct             Input ``i_grp_status`` through the command sequencer to a context RAM write enable
+kin_slot_alloc      Write history of the account RAMs through the credit account to ``step_unfilled_r``
+kin_csr             Input ``i_error`` to an error log entry register
+kin_egress          Input ``i_rbeat_valid`` to output ``o_rbeat_ready`` through a replicator lane, with no
+                    register between them
+==================  ==========================================================================================
+
+The slot allocator row is from the revision before its decision path was restructured. Its failing paths
+were in three groups: the credit pipeline's account and the per-bank totals after it (-645 ps), the account
+sums ahead of the decision registers (-411 ps), and the reservation and account RAM writes behind the
+reservation check and the charge decision (-137 ps). The account is now registered in stage 1 for each
+outcome of the two decisions still being written, and stage 2 selects one with the registered decisions. The
+totals are formed for each outcome and selected last, the credit deltas follow from signs, and a claimed
+reservation is written a cycle after its check.
+
+The egress worst path passes through the block without a register, so with the driving and receiving
+blocks it is longer than the table shows.
+
+The following blocks were not synthesized, because the machine's synthesis slots, shared with the other
+synthesis and simulation jobs, did not become free for them: ``kin_ingress``, ``kin_chunk_control``,
+``kin_store`` (``kin_bank`` and ``kin_xbar``), ``kin_reduce`` (``kin_scheduler``, ``kin_sequencer`` and
+``kin_datapath`` with its lane operator and tree), and the whole engine ``kin_top``. The restructured slot
+allocator has not been synthesized either. Nothing here shows that the engine closes at 480 MHz.
+
+The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
+synthesized netlist from X with the platform's cell models and the project's macro models, holds it in reset
+with idle requests and unknown data, and requires every control output to be known in each of the cycles
+after reset. ``kin_gct`` passes. ``kin_slot_alloc`` passes on the netlist of the revision before the
+restructure. The check was not run on the other blocks.
