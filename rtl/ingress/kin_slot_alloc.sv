@@ -97,22 +97,22 @@ module kin_slot_alloc
   // Within the reservation a charge always fits. Above it, the shared slots it
   // takes must be free and the group's shared use after the charge must stay
   // within the fairness share of the shared slots still free. The decision
-  // takes the account less the reservation before (below) and after (above)
+  // takes the account less the reservation before (below) and after (excess)
   // the charge, so the shared slots taken and the reservation filled follow
   // from their signs without a comparator.
-  function automatic decision_t decide(input delta_t below, input delta_t above,
+  function automatic decision_t decide(input delta_t below, input delta_t excess,
                                        input delta_t beats, input delta_t shared_free,
                                        input logic [FAIR_PROD_W-1:0] fair_limit);
     decision_t                   result;
     logic                        below_neg;
-    logic                        above_neg;
+    logic                        excess_neg;
     logic      [FAIR_PROD_W+1:0] scaled;
     below_neg = below[DELTA_W-1];
-    above_neg = above[DELTA_W-1];
-    scaled = (FAIR_PROD_W + 2)'(above) << 4;
-    result.inc = !below_neg ? beats : !above_neg ? above : '0;
-    result.unfilled = !below_neg ? '0 : !above_neg ? below : -beats;
-    result.ok       = above_neg || (above == '0) ||
+    excess_neg = excess[DELTA_W-1];
+    scaled = (FAIR_PROD_W + 2)'(excess) << 4;
+    result.inc = !below_neg ? beats : !excess_neg ? excess : '0;
+    result.unfilled = !below_neg ? '0 : !excess_neg ? below : -beats;
+    result.ok       = excess_neg || (excess == '0) ||
         ((result.inc <= shared_free) && (scaled <= (FAIR_PROD_W + 2)'(fair_limit)));
     return result;
   endfunction
