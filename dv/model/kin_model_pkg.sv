@@ -270,6 +270,9 @@ package kin_model_pkg;
     int             expected_required;
     longint         matched;
     bit             verbose;
+    // The engine may decline a replay or resend when its job queue is busy,
+    // so a generator whose children retransmit can make them optional
+    bit             replays_optional;
 
     function new();
       foreach (group[g]) begin
@@ -714,12 +717,12 @@ package kin_model_pkg;
         end
         ENTRY_FINAL: begin
           if (format != DROP_NONE) return format;
-          send_result(g, entry, child, entry.uncertain);
+          send_result(g, entry, child, entry.uncertain || replays_optional);
           return DROP_REPLAY;
         end
         ENTRY_PARTIAL: begin
           if (format != DROP_NONE) return format;
-          send_up(g, entry, entry.uncertain);
+          send_up(g, entry, entry.uncertain || replays_optional);
           return DROP_REPLAY;
         end
         default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;
