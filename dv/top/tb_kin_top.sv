@@ -206,6 +206,13 @@ module tb_kin_top;
   longint    first_result_cycle;
   longint    last_result_cycle;
 
+  // Packets for traffic generators that react to the engine, kept while
+  // traffic_hooks is set
+  bit        traffic_hooks;
+  kin_packet engine_in[$];
+  kin_drop_e engine_in_outcome[$];
+  kin_packet engine_out[$];
+
   function automatic void clear_held();
     foreach (held_seq[g, c, e]) begin
       held_seq[g][c][e]   = -1;
@@ -223,6 +230,10 @@ module tb_kin_top;
           packet  = drv[p].done.pop_front();
           outcome = model.receive(p, packet);
           outcome_count[outcome]++;
+          if (traffic_hooks) begin
+            engine_in.push_back(packet);
+            engine_in_outcome.push_back(outcome);
+          end
           if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED) begin
             if (errlog_expect.size() < 16) begin
               errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
@@ -242,6 +253,7 @@ module tb_kin_top;
           kin_packet packet;
           packet = mon[p].received.pop_front();
           model.check_out(packet);
+          if (traffic_hooks) engine_out.push_back(packet);
           if (packet.hdr.kind == KIND_RESULT) begin
             held_seq[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8]   = packet.hdr.seq;
             held_cycle[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = cycle;
@@ -475,6 +487,7 @@ module tb_kin_top;
     rst_n          = 1'b0;
     scoreboard_on  = 1'b0;
     perf_active    = 1'b0;
+    traffic_hooks  = 1'b0;
     watchdog_limit = 2000000;
     results_seen   = 0;
     first_result_cycle = -1;
