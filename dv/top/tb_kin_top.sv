@@ -482,6 +482,7 @@ module tb_kin_top;
   // ---------------------------------------------------------------------------
   `include "tb_kin_top_tests.svh"
   `include "tb_kin_top_perf.svh"
+  `include "tb_kin_top_stress.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -524,6 +525,8 @@ module tb_kin_top;
       "one_beat_rate": test_throughput(1);
       "skew":          test_throughput(2);
       "skew_lag":      test_throughput(3);
+      "throughput32":  test_throughput(4);
+      "stress":        test_stress();
       default:         kin_fail($sformatf("unknown test %s", test_name));
     endcase
     $display("results checked %0d, packets in %0d", model.matched, outcome_count.sum());
