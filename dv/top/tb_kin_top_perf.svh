@@ -2,8 +2,9 @@
 // tb_kin_top_perf.svh : latency and throughput measurements
 // =============================================================================
 
-localparam int LATENCY_TARGET    = 48;
-localparam int THROUGHPUT_TARGET = 95;
+localparam int LATENCY_TARGET      = 48;
+localparam int THROUGHPUT_TARGET   = 95;
+localparam int THROUGHPUT32_TARGET = 75;
 
 // -----------------------------------------------------------------------------
 // Unloaded latency, last contribution beat to first result beat
@@ -52,33 +53,41 @@ endtask
 // -----------------------------------------------------------------------------
 // Root traffic at full rate on every port
 // -----------------------------------------------------------------------------
-// Mode 0 sends chunks of 1 to 32 beats, mode 1 one-beat chunks, mode 2 delays
-// each child by a fixed random 0 to 800 cycles after every result, and mode 3
-// delays child 7 of every group by 800 cycles.
-localparam int PERF_GROUPS   = 64;
-localparam int PERF_CHILDREN = 8;
-localparam int RETRY_CYCLES  = 30000;
+// Mode 0 sends chunks of 1 to 32 beats to 64 groups of 8 children, mode 1
+// one-beat chunks, mode 2 delays each child by a fixed random 0 to 800 cycles
+// after every result, mode 3 delays child 7 of every group by 800 cycles, and
+// mode 4 sends to 16 groups of 32 children. Every child sends on a fixed port
+// drawn at random.
+localparam int PERF_MAX_GROUPS = 64;
+localparam int RETRY_CYCLES    = 30000;
+localparam int WAKE_SLOTS      = 1024;
 
-int        perf_next[PERF_GROUPS][PERF_CHILDREN];
-int        perf_delay[PERF_GROUPS][PERF_CHILDREN];
-longint    perf_sent_cycle[PERF_GROUPS][PERF_CHILDREN][ENTRIES_PER_GROUP];
-kin_packet perf_sent[PERF_GROUPS][PERF_CHILDREN][ENTRIES_PER_GROUP];
-int        perf_count[PERF_GROUPS][ENTRIES_PER_GROUP];
-int        perf_count_seq[PERF_GROUPS][ENTRIES_PER_GROUP];
-int        perf_rotate[NUM_PORTS];
+typedef struct packed {
+  int     id;
+  int     seq;
+  longint sent;
+} perf_retry_t;
+
+int          perf_groups;
+int          perf_children;
+int          perf_port[PERF_MAX_GROUPS][MAX_CHILDREN];
+int          perf_next[PERF_MAX_GROUPS][MAX_CHILDREN];
+int          perf_delay[PERF_MAX_GROUPS][MAX_CHILDREN];
+bit          perf_blocked[PERF_MAX_GROUPS][MAX_CHILDREN];
+kin_packet   perf_sent[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+bit          perf_counted[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+int          perf_count[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
+int          perf_count_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
+int          perf_ready_q[NUM_PORTS][$];
+int          perf_wake[WAKE_SLOTS][$];
+perf_retry_t perf_retry[$];
+longint      perf_window_beats;
+longint      perf_lost_beats;
+longint      perf_retransmits;
 
 // Results of chunk seq held by child
 function automatic bit perf_held(input int g, input int child, input int seq);
   return held_seq[g][child][seq % 8] == seq;
-endfunction
-
-function automatic bit perf_ready(input int g, input int child, input int mode);
-  int     seq;
-  longint since;
-  seq = perf_next[g][child];
-  if (seq >= CHUNK_WINDOW && !perf_held(g, child, seq - CHUNK_WINDOW)) return 1'b0;
-  since = (seq >= CHUNK_WINDOW) ? held_cycle[g][child][(seq - CHUNK_WINDOW) % 8] : perf_start;
-  return cycle >= since + perf_delay[g][child];
 endfunction
 
 function automatic int perf_chunk_count(input int g, input int seq, input int mode);
@@ -89,40 +98,106 @@ function automatic int perf_chunk_count(input int g, input int seq, input int mo
   return perf_count[g][seq % 8];
 endfunction
 
-// Keeps two packets queued on every port, and retransmits a contribution
-// whose result has not come back in RETRY_CYCLES
+// Child id ready at cycle at, or at once when that has passed
+function automatic void perf_wake_at(input int id, input longint at);
+  if (at <= cycle) perf_ready_q[perf_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
+  else perf_wake[at % WAKE_SLOTS].push_back(id);
+endfunction
+
+// Window rule, then the child's delay after the result that opened the window
+function automatic void perf_schedule(input int g, input int child);
+  int seq;
+  seq = perf_next[g][child];
+  if (seq < CHUNK_WINDOW) begin
+    perf_wake_at(g * MAX_CHILDREN + child, perf_start + perf_delay[g][child]);
+  end else if (perf_held(g, child, seq - CHUNK_WINDOW)) begin
+    perf_wake_at(g * MAX_CHILDREN + child, held_cycle[g][child][(seq - CHUNK_WINDOW) % 8] + perf_delay[g][child]);
+  end else begin
+    perf_blocked[g][child] = 1'b1;
+  end
+endfunction
+
+// Keeps two packets queued on every port and retransmits a contribution whose
+// result has not come back in RETRY_CYCLES. The work per cycle follows the
+// packets that moved, never the number of groups.
 function automatic void perf_feed(input int mode, input bit stop);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    int child;
-    child = p;
-    for (int g = 0; g < PERF_GROUPS; g++) begin
-      for (int back = 1; back <= CHUNK_WINDOW; back++) begin
-        int seq;
-        seq = perf_next[g][child] - back;
-        if (seq >= 0 && !perf_held(g, child, seq) && cycle - perf_sent_cycle[g][child][seq % 8] > RETRY_CYCLES) begin
-          kin_packet again;
-          again = perf_sent[g][child][seq % 8].copy();
-          again.retransmission = 1'b1;
-          perf_sent_cycle[g][child][seq % 8] = cycle;
-          send(again);
-        end
-      end
+  // Results open the window
+  while (engine_out.size() != 0) begin
+    kin_packet packet;
+    int        g;
+    int        child;
+    packet = engine_out.pop_front();
+    g      = packet.hdr.group;
+    child  = packet.hdr.child;
+    if (packet.hdr.kind == KIND_RESULT && g < perf_groups && perf_blocked[g][child] &&
+        perf_next[g][child] - CHUNK_WINDOW == int'(packet.hdr.seq)) begin
+      perf_blocked[g][child] = 1'b0;
+      perf_wake_at(g * MAX_CHILDREN + child, cycle + perf_delay[g][child]);
     end
-    if (stop) continue;
-    for (int tries = 0; tries < PERF_GROUPS && drv[p].pending[0].size() < 2; tries++) begin
-      int g;
-      g = perf_rotate[p];
-      perf_rotate[p] = (perf_rotate[p] + 1) % PERF_GROUPS;
-      if (perf_ready(g, child, mode)) begin
-        int        seq;
-        kin_packet packet;
-        seq    = perf_next[g][child];
-        packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
-        perf_sent[g][child][seq % 8]       = packet;
-        perf_sent_cycle[g][child][seq % 8] = cycle;
-        perf_next[g][child]++;
-        send(packet);
+  end
+
+  // Goodput: first transmissions that end inside the window
+  while (engine_in.size() != 0) begin
+    kin_packet packet;
+    kin_drop_e outcome;
+    packet  = engine_in.pop_front();
+    outcome = engine_in_outcome.pop_front();
+    if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle > perf_start &&
+        packet.last_cycle <= perf_window_end) begin
+      perf_window_beats += packet.data.size();
+      perf_counted[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = 1'b1;
+    end
+  end
+
+  while (perf_wake[cycle % WAKE_SLOTS].size() != 0) begin
+    int id;
+    id = perf_wake[cycle % WAKE_SLOTS].pop_front();
+    perf_ready_q[perf_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
+  end
+
+  // Retransmissions, oldest first
+  while (perf_retry.size() != 0 && perf_retry[0].sent + RETRY_CYCLES <= cycle) begin
+    perf_retry_t entry;
+    int          g;
+    int          child;
+    entry = perf_retry.pop_front();
+    g     = entry.id / MAX_CHILDREN;
+    child = entry.id % MAX_CHILDREN;
+    if (!perf_held(g, child, entry.seq)) begin
+      kin_packet again;
+      again = perf_sent[g][child][entry.seq % 8].copy();
+      again.retransmission = 1'b1;
+      // The first copy was refused or lost its way, so it is not counted
+      if (perf_counted[g][child][entry.seq % 8]) begin
+        perf_lost_beats += again.data.size();
+        perf_counted[g][child][entry.seq % 8] = 1'b0;
       end
+      perf_retransmits++;
+      send(again);
+      perf_retry.push_back('{entry.id, entry.seq, cycle});
+    end
+  end
+  if (stop) return;
+
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    while (drv[p].pending[0].size() < 2 && perf_ready_q[p].size() != 0) begin
+      int        id;
+      int        g;
+      int        child;
+      int        seq;
+      kin_packet packet;
+      id     = perf_ready_q[p].pop_front();
+      g      = id / MAX_CHILDREN;
+      child  = id % MAX_CHILDREN;
+      seq    = perf_next[g][child];
+      packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
+      packet.port = p;
+      perf_sent[g][child][seq % 8]    = packet;
+      perf_counted[g][child][seq % 8] = 1'b0;
+      perf_next[g][child]++;
+      send(packet);
+      perf_retry.push_back('{id, seq, cycle});
+      perf_schedule(g, child);
     end
   end
 endfunction
@@ -136,33 +211,56 @@ task automatic test_throughput(input int mode);
   longint refused;
   longint window_end;
   int     percent_x100;
+  int     target;
   logic [31:0] value;
   string  name;
-  name   = (mode == 0) ? "throughput" : (mode == 1) ? "one_beat_rate" : (mode == 2) ? "skew" : "skew_lag";
-  window = 200000;
+  case (mode)
+    0:       name = "throughput";
+    1:       name = "one_beat_rate";
+    2:       name = "skew";
+    3:       name = "skew_lag";
+    default: name = "throughput32";
+  endcase
+  target        = (mode == 4) ? THROUGHPUT32_TARGET : THROUGHPUT_TARGET;
+  perf_groups   = (mode == 4) ? 16 : 64;
+  perf_children = (mode == 4) ? 32 : 8;
+  window        = 200000;
   void'($value$plusargs("cycles=%d", window));
   start_engine();
-  for (int g = 0; g < PERF_GROUPS; g++) begin
-    install(g, root_context(PERF_CHILDREN, $urandom_range(2), $urandom_range(5), 1, 0, 0), CST_OK);
-    for (int c = 0; c < PERF_CHILDREN; c++) begin
-      perf_next[g][c]  = 0;
-      perf_delay[g][c] = (mode == 2) ? $urandom_range(800) : (mode == 3 && c == 7) ? 800 : 0;
-      for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_sent_cycle[g][c][e] = 0;
+  for (int g = 0; g < perf_groups; g++) begin
+    install(g, root_context(perf_children, $urandom_range(2), $urandom_range(5), 1, 0, 8), CST_OK);
+    for (int c = 0; c < perf_children; c++) begin
+      perf_port[g][c]    = $urandom_range(NUM_PORTS - 1);
+      perf_next[g][c]    = 0;
+      perf_blocked[g][c] = 1'b0;
+      perf_delay[g][c]   = (mode == 2) ? $urandom_range(800) : (mode == 3 && c == 7) ? 800 : 0;
+      for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_counted[g][c][e] = 1'b0;
     end
     for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_count_seq[g][e] = -1;
   end
-  foreach (perf_rotate[p]) perf_rotate[p] = $urandom_range(PERF_GROUPS - 1);
+  foreach (perf_ready_q[p]) perf_ready_q[p].delete();
+  foreach (perf_wake[w]) perf_wake[w].delete();
+  perf_retry.delete();
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  perf_window_beats = 0;
+  perf_lost_beats   = 0;
+  perf_retransmits  = 0;
 
   // Measured window
+  @(negedge clk);
   for (int p = 0; p < NUM_PORTS; p++) drv[p].clear_counts();
-  perf_start       = cycle;
-  window_end       = cycle + window;
-  perf_window_end  = window_end;
-  perf_first_beats = 0;
-  perf_active      = 1'b1;
+  perf_start      = cycle;
+  window_end      = cycle + window;
+  perf_window_end = window_end;
+  traffic_hooks   = 1'b1;
+  for (int g = 0; g < perf_groups; g++) begin
+    for (int c = 0; c < perf_children; c++) perf_schedule(g, c);
+  end
   while (cycle < window_end) begin
-    @(negedge clk);
     perf_feed(mode, 1'b0);
+    @(negedge clk);
   end
   beats_in = 0;
   stalls   = 0;
@@ -170,9 +268,7 @@ task automatic test_throughput(input int mode);
     beats_in += drv[p].beats_sent[0];
     stalls   += drv[p].credit_stall_cycles;
   end
-  perf_active = 1'b0;
-  accepted    = perf_first_beats;
-  offered  = NUM_PORTS * window;
+  offered = NUM_PORTS * window;
 
   // Drain, retransmitting what was refused
   while (!drivers_idle() || model.expected_required != 0) begin
@@ -181,7 +277,10 @@ task automatic test_throughput(input int mode);
     if (cycle > window_end + 400000) kin_fail($sformatf("traffic did not drain, missing:%s", model.missing()));
   end
   drain();
-  refused = 0;
+  perf_feed(mode, 1'b1);
+  traffic_hooks = 1'b0;
+  accepted      = perf_window_beats - perf_lost_beats;
+  refused       = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
     host.port_count(p, DROP_NO_SPACE, value);
     refused += value;
@@ -189,13 +288,14 @@ task automatic test_throughput(input int mode);
   check_counters(model.uncertain.sum() != 0);
 
   percent_x100 = int'((accepted * 10000) / offered);
-  $display("%s: %0d cycles, %0d beats offered, %0d beats in, %0d accepted once, %0d refused for space, %0d credit stall cycles",
-           name, window, offered, beats_in, accepted, refused, stalls);
+  $display("%s: %0d groups of %0d children, %0d cycles, %0d beats offered, %0d beats in, %0d accepted once, %0d refused for space, %0d retransmissions, %0d credit stall cycles",
+           name, perf_groups, perf_children, window, offered, beats_in, accepted, refused, perf_retransmits,
+           stalls);
   $display("figure %s_percent %0d.%02d", name, percent_x100 / 100, percent_x100 % 100);
   case (mode)
-    0: if (percent_x100 < THROUGHPUT_TARGET * 100) begin
-      kin_fail($sformatf("throughput %0d.%02d%% below the target of %0d%%", percent_x100 / 100, percent_x100 % 100,
-                         THROUGHPUT_TARGET));
+    0, 4: if (percent_x100 < target * 100) begin
+      kin_fail($sformatf("%s %0d.%02d%% below the target of %0d%%", name, percent_x100 / 100, percent_x100 % 100,
+                         target));
     end
     2: if (refused != 0 || stalls != 0) begin
       kin_fail($sformatf("skew: %0d packets refused for space and %0d credit stall cycles, target none of either",

@@ -36,6 +36,16 @@ $(eval $(call kin_test,top_throughput,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=
 $(eval $(call kin_test,top_one_beat_rate,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=one_beat_rate,123,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew,124,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew_lag,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew_lag,125,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_throughput32,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput32,126,$(TOP_VFLAGS)))
+
+# The throughput workload over a shorter window, which once stopped on the
+# release queue of the chunk control block near cycle 13,100
+$(eval $(call kin_test,top_throughput_release,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput +cycles=20000,122,$(TOP_VFLAGS)))
+
+# Random traffic with faults on 48 groups, on fixed seeds
+$(eval $(call kin_test,top_stress_1,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,131,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_stress_2,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,132,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_stress_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,133,$(TOP_VFLAGS)))
 
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails
