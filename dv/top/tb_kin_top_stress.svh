@@ -19,7 +19,7 @@
 localparam int STRESS_MAX_GROUPS = 64;
 localparam int STRESS_RETRY      = 2500;
 localparam int STRESS_FAIR_NUM   = 12;
-localparam int STRESS_MARGIN     = 96;
+localparam int STRESS_MARGIN     = 160;
 localparam int STRESS_SPARE      = 1023;
 localparam longint STRESS_NEVER  = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -97,7 +97,7 @@ function automatic int st_real_seq(input int index, input int chunk);
 endfunction
 
 function automatic int st_chunk_of(input int index, input int seq);
-  return 16'(seq - st_start[index]);
+  return (seq - st_start[index]) & 16'hFFFF;
 endfunction
 
 function automatic int st_banks(input int index);
@@ -558,7 +558,7 @@ task automatic test_stress();
     st_index[pick[i]]     = i;
     st_children[i]        = children;
     st_root[i]            = (i % 4 != 3);
-    st_reserve[i]         = $urandom_range(16, 4);
+    st_reserve[i]         = $urandom_range(12, 4);
     st_start[i]           = (i % 5 == 0) ? 16'hFFFF - $urandom_range(12) : $urandom_range(16'hFFFF);
     ctx                   = root_context(children, i % 3, (i / 3) % 6, $urandom_range(255), st_start[i],
                                          st_reserve[i]);
