@@ -562,7 +562,7 @@ task automatic test_stress();
     st_gid[i]             = pick[i];
     st_index[pick[i]]     = i;
     st_children[i]        = children;
-    st_root[i]            = (i % 4 != 3);
+    st_root[i]            = (i % 4 != 3) || $test$plusargs("all_root");
     st_reserve[i]         = $urandom_range(12, 4);
     st_start[i]           = (i % 5 == 0) ? 16'hFFFF - $urandom_range(12) : $urandom_range(16'hFFFF);
     ctx                   = root_context(children, i % 3, (i / 3) % 6, $urandom_range(255), st_start[i],
