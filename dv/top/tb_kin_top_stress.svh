@@ -532,7 +532,7 @@ task automatic test_stress();
 
   reset_engine(8);
   enable_engine(STRESS_FAIR_NUM);
-  model.replays_optional = 1'b1;
+  model.replay_optional = 1'b1;
 
   // Random traffic conditions on every port
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -675,5 +675,5 @@ task automatic test_stress();
     end
   end
   check_pools_free();
-  model.replays_optional = 1'b0;
+  model.replay_optional = 1'b0;
 endtask

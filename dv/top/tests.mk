@@ -27,6 +27,31 @@ $(eval $(call kin_test,top_backpressure,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+tes
 $(eval $(call kin_test,top_reset,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset,116,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_registers,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=registers,117,$(TOP_VFLAGS)))
 
+# Protocol, recovery and concurrency cases
+$(eval $(call kin_test,top_install_first,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=install_first,131,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_same_entry,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=same_entry,132,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_next_chunk,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=next_chunk,133,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_ack_release,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_release,134,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_ack_replay,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_replay,135,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_replay_flood,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=replay_flood,136,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_resend_parent,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=resend_parent,137,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_count_timeout,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=count_timeout,138,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_discard_seen,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=discard_seen,139,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_abort_half,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=abort_half,140,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_abort_multicast,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=abort_multicast,141,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_duplicate_done,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=duplicate_done,142,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_discard_landing,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=discard_landing,143,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_replay_four,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=replay_four,144,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_late_errors,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=late_errors,145,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_retire,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=retire,146,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_errlog_overflow,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=errlog_overflow,147,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_nonroot_sizes,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=nonroot_sizes,148,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_permutations,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=permutations,149,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_port_mix,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=port_mix,150,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_concurrent,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=concurrent,151,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_reset_busy,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_busy,152,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_pool_share,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=pool_share,153,$(TOP_VFLAGS)))
+
 # Measurements, each printing its figure
 $(eval $(call kin_test,top_latency,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency,121,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_throughput,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput,122,$(TOP_VFLAGS)))
@@ -43,6 +68,14 @@ $(eval $(call kin_test,top_throughput_release,tb_kin_top,rtl/kin_top.f,$(TOP_SRC
 $(eval $(call kin_test,top_stress_1,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,131,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_stress_2,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,132,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_stress_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,133,$(TOP_VFLAGS)))
+
+# The measurements over a window that fits CI. Each fails below its target
+# as the full window does, and make measure runs the 200,000-cycle figures.
+TOP_CI_WINDOW := +cycles=20000
+
+$(eval $(call kin_test,top_throughput_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW),122,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_one_beat_rate_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=one_beat_rate $(TOP_CI_WINDOW),123,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_skew_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW),124,$(TOP_VFLAGS)))
 
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails
