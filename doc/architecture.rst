@@ -240,8 +240,24 @@ Case                                               Measured
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
-Synthesis figures for the bank and the crossbar come from ``make synth`` with the settings named below, at the
-slow corner before placement.
+The bank and the crossbar are synthesized alone, at the slow corner before placement, by
+``make synth SYN_TOP=kin_bank SYN_NAME=bank SYN_FILELIST=rtl/store/store_unit.f`` and the same with
+``SYN_TOP=kin_xbar SYN_NAME=xbar``. Their cells, area, macros and worst slack are not recorded yet, because
+neither run has finished on the present RTL. The paths expected to be longest are listed below, with the
+logic on each.
+
+=====================================================  =====================================================
+Path                                                   Logic on the path
+=====================================================  =====================================================
+Port beat to ``o_wr_ready`` in the crossbar            Bank compare, rotation, a four-level saturating prefix
+                                                       count and the grant, all between port registers
+Grant to staging RAM or head                           One 16-input AND-OR multiplexer per column, ending at
+                                                       the RAM input or the head flops
+Link RAM output to the next quarter access             Only the address and the enable of the reserved
+                                                       quarter depend on it (chain readers and the landing)
+Head beats to the payload lanes                        The head is read by an 8-way multiplexer on a
+                                                       registered position
+=====================================================  =====================================================
 
 8. Reduction
 ============
