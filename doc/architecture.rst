@@ -332,7 +332,7 @@ the block name of the row. Cells are counted after buffering, and the area inclu
 Block               Cells    Macros  Area (um2)  Slack (ps)  Failing endpoints
 ==================  =======  ======  ==========  ==========  ===================
 kin_gct             43,419   160     50,242      +855        0
-kin_slot_alloc      67,702   208     66,778      -645        2,290
+kin_slot_alloc      69,957   208     67,033      -444        238
 kin_csr             51,830   0       6,816       +877        0
 kin_egress          258,838  0       39,319      +380        0
 ==================  =======  ======  ==========  ==========  ===================
@@ -349,13 +349,12 @@ kin_egress          Input ``i_rbeat_valid`` to output ``o_rbeat_ready`` through 
                     register between them
 ==================  ==========================================================================================
 
-The slot allocator row is from the revision before its decision path was restructured. Its failing paths
-were in three groups: the credit pipeline's account and the per-bank totals after it (-645 ps), the account
-sums ahead of the decision registers (-411 ps), and the reservation and account RAM writes behind the
-reservation check and the charge decision (-137 ps). The account is now registered in stage 1 for each
-outcome of the two decisions still being written, and stage 2 selects one with the registered decisions. The
-totals are formed for each outcome and selected last, the credit deltas follow from signs, and a claimed
-reservation is written a cycle after its check.
+Before its decision path was restructured, the slot allocator failed by 645 ps at 2,290 endpoints, in the
+credit pipeline's account and the per-bank totals after it, the account sums ahead of the decision registers
+and the RAM writes behind the reservation check. The account is now registered in stage 1 for each outcome
+of the two decisions still being written, the totals are formed for each outcome and selected last, the
+credit deltas follow from signs, and a claimed reservation is written a cycle after its check. The remaining
+failures are in the credit pipeline, from the forwarded account row through the credit account to the totals.
 
 The egress worst path passes through the block without a register, so with the driving and receiving
 blocks it is longer than the table shows.
@@ -363,11 +362,10 @@ blocks it is longer than the table shows.
 The following blocks were not synthesized, because the machine's synthesis slots, shared with the other
 synthesis and simulation jobs, did not become free for them: ``kin_ingress``, ``kin_chunk_control``,
 ``kin_store`` (``kin_bank`` and ``kin_xbar``), ``kin_reduce`` (``kin_scheduler``, ``kin_sequencer`` and
-``kin_datapath`` with its lane operator and tree), and the whole engine ``kin_top``. The restructured slot
-allocator has not been synthesized either. Nothing here shows that the engine closes at 480 MHz.
+``kin_datapath`` with its lane operator and tree), and the whole engine ``kin_top``. Nothing here shows that the engine closes at 480 MHz.
 
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
 synthesized netlist from X with the platform's cell models and the project's macro models, holds it in reset
 with idle requests and unknown data, and requires every control output to be known in each of the cycles
 after reset. ``kin_gct`` passes. ``kin_slot_alloc`` passes on the netlist of the revision before the
-restructure. The check was not run on the other blocks.
+restructure and was not rerun. The check was not run on the other blocks.
