@@ -42,6 +42,7 @@ module kin_admission
     input logic [1:0][1:0] i_extra_take,
     output logic [1:0][1:0] o_extra_ok,
     input logic [1:0][NUM_RES-1:0] i_resv_return,
+    output logic o_event_hold,
     // lanes
     output logic [1:0] o_op_valid,
     output kin_lane_op_t [1:0] o_op,
@@ -60,33 +61,38 @@ module kin_admission
   localparam int INT_FINAL = 3;
   localparam int INT_LATE = 3 + P;
   localparam int AVAIL_W = 8;
+  localparam int RES_START_W = $clog2(RES_START_DEPTH + 1);
+  localparam int RELEASE_W = $clog2(RELEASE_DEPTH + 1);
+  localparam int EVENT_W = $clog2(EVENT_FIFO_DEPTH + 1);
 
   // ===========================================================================
   // Event queues
   // ===========================================================================
-  logic        [  1:0]              res_start_ready;
-  logic        [  1:0]              res_start_valid;
-  logic        [  1:0][ENTRY_W-1:0] res_start_entry;
-  logic        [  1:0]              res_start_pop;
-  logic        [  1:0]              release_ready;
-  logic        [  1:0]              release_valid;
-  kin_int_op_t [  1:0]              release_op;
-  logic        [  1:0]              release_pop;
-  logic        [P-1:0]              final_ready;
-  logic        [P-1:0]              final_valid;
-  logic        [P-1:0][ENTRY_W-1:0] final_entry;
-  logic        [P-1:0]              final_pop;
-  logic        [P-1:0]              late_ready;
-  logic        [P-1:0]              late_valid;
-  logic        [P-1:0][ENTRY_W-1:0] late_entry;
-  logic        [P-1:0]              late_pop;
+  logic        [  1:0]                  res_start_ready;
+  logic        [  1:0]                  res_start_valid;
+  logic        [  1:0][    ENTRY_W-1:0] res_start_entry;
+  logic        [  1:0]                  res_start_pop;
+  logic        [  1:0][RES_START_W-1:0] res_start_count;
+  logic        [  1:0][  RELEASE_W-1:0] release_count;
+  logic        [P-1:0][    EVENT_W-1:0] final_count;
+  logic        [P-1:0][    EVENT_W-1:0] late_count;
+  logic        [  1:0]                  release_ready;
+  logic        [  1:0]                  release_valid;
+  kin_int_op_t [  1:0]                  release_op;
+  logic        [  1:0]                  release_pop;
+  logic        [P-1:0]                  final_ready;
+  logic        [P-1:0]                  final_valid;
+  logic        [P-1:0][    ENTRY_W-1:0] final_entry;
+  logic        [P-1:0]                  final_pop;
+  logic        [P-1:0]                  late_ready;
+  logic        [P-1:0]                  late_valid;
+  logic        [P-1:0][    ENTRY_W-1:0] late_entry;
+  logic        [P-1:0]                  late_pop;
 
-  // Queue occupancy is not used, overflow is asserted instead
-  /* verilator lint_off PINCONNECTEMPTY */
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_queues
     kin_fifo #(
         .WIDTH(ENTRY_W),
-        .DEPTH(OP_FIFO_DEPTH)
+        .DEPTH(RES_START_DEPTH)
     ) u_res_start (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -96,12 +102,12 @@ module kin_admission
         .o_valid(res_start_valid[lane]),
         .i_ready(res_start_pop[lane]),
         .o_data (res_start_entry[lane]),
-        .o_count()
+        .o_count(res_start_count[lane])
     );
 
     kin_fifo #(
         .WIDTH($bits(kin_int_op_t)),
-        .DEPTH(OP_FIFO_DEPTH)
+        .DEPTH(RELEASE_DEPTH)
     ) u_release (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -111,7 +117,7 @@ module kin_admission
         .o_valid(release_valid[lane]),
         .i_ready(release_pop[lane]),
         .o_data (release_op[lane]),
-        .o_count()
+        .o_count(release_count[lane])
     );
   end
 
@@ -128,7 +134,7 @@ module kin_admission
         .o_valid(final_valid[port]),
         .i_ready(final_pop[port]),
         .o_data (final_entry[port]),
-        .o_count()
+        .o_count(final_count[port])
     );
 
     kin_fifo #(
@@ -143,25 +149,71 @@ module kin_admission
         .o_valid(late_valid[port]),
         .i_ready(late_pop[port]),
         .o_data (late_entry[port]),
-        .o_count()
+        .o_count(late_count[port])
     );
   end
 
-  /* verilator lint_on PINCONNECTEMPTY */
+  // ---------------------------------------------------------------------------
+  // Event queue backpressure
+  // ---------------------------------------------------------------------------
+  // A release comes only from a header, at most one per header, and leaves the
+  // lane in the cycle of its decision. Headers are taken only while the queue
+  // has room for every header still in the lane, so the release queue never
+  // fills. The room is registered, which costs one place.
+  logic [  1:0][RELEASE_W-1:0] lane_headers_r;
+  logic [  1:0]                release_room_r;
+
+  // A port raises at most one late or final event per packet it was granted.
+  // Its headers wait while either of its queues holds EVENT_HOLD events, so at
+  // most the packets already granted can still add to it.
+  logic [P-1:0]                port_open_r;
+
+  // The sequencer gets a hold while a start queue is filling, and the queue
+  // keeps room for the chunks that the reduction holds past issue.
+  logic                        res_start_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_headers_r   <= '0;
+      release_room_r   <= '1;
+      port_open_r      <= '1;
+      res_start_hold_r <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        lane_headers_r[lane] <= lane_headers_r[lane] + RELEASE_W'(pick_port[lane]) -
+            RELEASE_W'(i_lane_rsp_valid[lane]);
+        release_room_r[lane] <= (int'(lane_headers_r[lane]) + int'(release_count[lane]) + 2 <=
+                                 RELEASE_DEPTH);
+      end
+      for (int port = 0; port < P; port++) begin
+        port_open_r[port] <= (int'(final_count[port]) < EVENT_HOLD) &&
+            (int'(late_count[port]) < EVENT_HOLD);
+      end
+      res_start_hold_r <= (int'(res_start_count[0]) >= RES_START_HOLD) ||
+          (int'(res_start_count[1]) >= RES_START_HOLD);
+    end
+  end
+
+  assign o_event_hold = res_start_hold_r;
 
   // ===========================================================================
   // Resource credits
   // ===========================================================================
   // A lane takes a reservation at selection, or a job slot at its decision
   // stage, only when enough is left for everything else that may take one in
-  // the same cycle: lane 0 one, lane 1 two, and the decision stages three and
-  // four. The lanes give every reservation back one cycle after their write.
+  // the same cycle: lane 0 one and lane 1 two. A replay or resend also needs
+  // half the queue free. The lanes give every reservation back one cycle
+  // after their write.
+  localparam int EXTRA_FREE = (JOB_QUEUE_DEPTH / 2 > 3) ? JOB_QUEUE_DEPTH / 2 : 3;
+  localparam int IDLE_SWEEP_FREE = DISCARD_DEPTH / 2 + 1;
+
   logic [NUM_RES-1:0][AVAIL_W-1:0] resv_r;
   logic [NUM_RES-1:0][AVAIL_W-1:0] avail;
   logic [NUM_RES-1:0][AVAIL_W-1:0] depth;
   logic [NUM_RES-1:0][AVAIL_W-1:0] used;
   logic [        1:0][NUM_RES-1:0] res_ok;
   logic [        1:0][NUM_RES-1:0] take_resv;
+  logic [        1:0]              idle_sweep_ok;
 
   always_comb begin
     depth[RES_JOB0] = AVAIL_W'(JOB_QUEUE_DEPTH);
@@ -177,9 +229,15 @@ module kin_admission
       res_ok[0][res] = (avail[res] >= AVAIL_W'(1)) && !avail[res][AVAIL_W-1];
       res_ok[1][res] = (avail[res] >= AVAIL_W'(2)) && !avail[res][AVAIL_W-1];
     end
+    for (int lane = 0; lane < 2; lane++) begin
+      idle_sweep_ok[lane] = (avail[RES_DISC] >= AVAIL_W'(IDLE_SWEEP_FREE + lane)) &&
+          !avail[RES_DISC][AVAIL_W-1];
+    end
+
+    // Replays and resends only while half the queue is free
     for (int job = 0; job < 2; job++) begin
-      o_extra_ok[0][job] = (avail[job] >= AVAIL_W'(3)) && !avail[job][AVAIL_W-1];
-      o_extra_ok[1][job] = (avail[job] >= AVAIL_W'(4)) && !avail[job][AVAIL_W-1];
+      o_extra_ok[0][job] = (avail[job] >= AVAIL_W'(EXTRA_FREE)) && !avail[job][AVAIL_W-1];
+      o_extra_ok[1][job] = (avail[job] >= AVAIL_W'(EXTRA_FREE + 1)) && !avail[job][AVAIL_W-1];
     end
   end
 
@@ -259,7 +317,8 @@ module kin_admission
       // Acks may leave a result free behind, so they wait for a free slot
       for (int stream = 0; stream < S; stream++) begin
         port_req[lane][stream] = i_adm_valid[stream/V][stream%V] &&
-            (stream_req[stream].seq[0] == 1'(lane)) &&
+            (stream_req[stream].seq[0] == 1'(lane)) && release_room_r[lane] &&
+            port_open_r[stream/V] &&
             (stream_req[stream].kind != 2'(KIND_ACK) || res_ok[lane][RES_FREE]);
       end
     end
@@ -296,7 +355,7 @@ module kin_admission
     for (int lane = 0; lane < 2; lane++) begin
       logic sweep_ok;
       kin_int_op_t chosen;
-      sweep_ok = i_sweep_valid[lane] && needs_met(int_op_needs(LOP_SWEEP), res_ok[lane]);
+      sweep_ok = i_sweep_valid[lane];
       pick_sweep[lane] = sweep_ok && (i_sweep_due[lane] || (!int_found[lane] && !port_found[lane]));
       pick_int[lane] = !pick_sweep[lane] && int_found[lane];
       pick_port[lane] = !pick_sweep[lane] && !int_found[lane] && port_found[lane];
@@ -309,6 +368,12 @@ module kin_admission
       o_op[lane].epoch = chosen.epoch;
       o_op[lane].req = stream_req[port_index[lane]];
       o_op[lane].resv = int_op_needs(chosen.op);
+      o_op[lane].due = pick_sweep[lane] && i_sweep_due[lane];
+      // A sweep takes a discard slot when one is free and times out without
+      // one. Idle sweeps leave two slots for due ones.
+      if (pick_sweep[lane] && (i_sweep_due[lane] ? res_ok[lane][RES_DISC] : idle_sweep_ok[lane])) begin
+        o_op[lane].resv = NUM_RES'(1 << RES_DISC);
+      end
       if (pick_port[lane]) begin
         o_op[lane].op = LOP_PORT;
         o_op[lane].entry =
@@ -379,6 +444,12 @@ module kin_admission
     a_release_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_release_valid[lane] |-> release_ready[lane]);
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_bound
+    a_release_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(lane_headers_r[lane]) + int'(release_count[lane]) <= RELEASE_DEPTH);
   end
 
   for (genvar res = 0; res < NUM_RES; res++) begin : g_credit

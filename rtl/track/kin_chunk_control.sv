@@ -132,6 +132,8 @@ module kin_chunk_control
   logic             [                     1:0]                                rec_valid;
   kin_int_op_t      [                     1:0]                                rec_op;
   logic             [                     1:0]                                rec_take;
+  logic                                                                       recovery_hold;
+  logic                                                                       event_hold;
 
   // ---------------------------------------------------------------------------
   // Selection
@@ -169,6 +171,7 @@ module kin_chunk_control
       .i_extra_take     (extra_take),
       .o_extra_ok       (extra_ok),
       .i_resv_return    (resv_return),
+      .o_event_hold     (event_hold),
       .o_op_valid       (op_valid),
       .o_op             (op),
       .i_lane_rsp_valid (lane_rsp_valid),
@@ -286,7 +289,7 @@ module kin_chunk_control
       .o_query_group      (query_group),
       .i_jobs_group_busy  (jobs_group_busy),
       .i_frees_group_busy (frees_group_busy),
-      .o_reduce_hold      (o_reduce_hold),
+      .o_reduce_hold      (recovery_hold),
       .i_reduce_idle      (i_reduce_idle),
       .o_busy_query_valid (o_busy_query_valid),
       .o_busy_query_group (o_busy_query_group),
@@ -301,6 +304,8 @@ module kin_chunk_control
       .i_free_done_valid  (i_free_done_valid),
       .i_free_done_entry  (i_free_done_entry)
   );
+
+  assign o_reduce_hold = recovery_hold || event_hold;
 
   // ---------------------------------------------------------------------------
   // Counter pulses, one per cycle

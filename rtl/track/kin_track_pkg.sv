@@ -18,8 +18,11 @@ package kin_track_pkg;
   localparam int JOB_SENT_DEPTH = 16;
   localparam int FREE_DEPTH = 8;
   localparam int DISCARD_DEPTH = 4;
-  localparam int OP_FIFO_DEPTH = 8;
-  localparam int EVENT_FIFO_DEPTH = 4;
+  localparam int RELEASE_DEPTH = 16;
+  localparam int RES_START_DEPTH = 64;
+  localparam int RES_START_HOLD = 16;
+  localparam int EVENT_FIFO_DEPTH = 16;
+  localparam int EVENT_HOLD = 2;
   localparam int DRAIN_CYCLES = 12;
 
   // Resources reserved at selection, one bit each
@@ -39,7 +42,8 @@ package kin_track_pkg;
     ES_PARTIAL   = 3'd3,
     ES_OVERWRITE = 3'd4,
     ES_FINAL     = 3'd5,
-    ES_DONE      = 3'd6
+    ES_DONE      = 3'd6,
+    ES_TIMED_OUT = 3'd7
   } kin_entry_state_e;
 
   // stored doubles as the ack bitmap once the entry is final
@@ -77,6 +81,7 @@ package kin_track_pkg;
     logic [SEQ_W-1:0]   seq;
     logic [EPOCH_W-1:0] epoch;
     logic [NUM_RES-1:0] resv;
+    logic               due;
     kin_adm_req_t       req;
   } kin_lane_op_t;
 
@@ -106,7 +111,7 @@ package kin_track_pkg;
     case (op)
       LOP_RES_START, LOP_FINAL: return NUM_RES'((1 << RES_JOB0) | (1 << RES_JOB1));
       LOP_RELEASE:              return NUM_RES'(1 << RES_FREE);
-      LOP_LATE, LOP_SWEEP:      return NUM_RES'(1 << RES_DISC);
+      LOP_LATE:                 return NUM_RES'(1 << RES_DISC);
       default:                  return '0;
     endcase
   endfunction

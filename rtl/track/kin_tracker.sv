@@ -73,10 +73,15 @@ module kin_tracker
   // ---------------------------------------------------------------------------
   // Lanes, split by entry parity
   // ---------------------------------------------------------------------------
-  logic           [1:0][1:0] lane_job_valid;
-  kin_job_t       [1:0][1:0] lane_job;
-  logic           [1:0]      lane_free_valid;
-  kin_free_pend_t [1:0]      lane_free;
+  logic           [1:0][        1:0] lane_job_valid;
+  kin_job_t       [1:0][        1:0] lane_job;
+  logic           [1:0]              lane_free_valid;
+  kin_free_pend_t [1:0]              lane_free;
+  logic           [1:0][ENTRY_W-1:0] up_query_entry;
+  // Only the upward queue is asked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [1:0][        1:0] lane_query_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     kin_tracker_lane u_lane (
@@ -89,6 +94,8 @@ module kin_tracker
         .i_abort_group   (i_abort_group),
         .i_extra_ok      (i_extra_ok[lane]),
         .o_extra_take    (o_extra_take[lane]),
+        .o_up_query_entry(up_query_entry[lane]),
+        .i_up_query_busy (lane_query_busy[0][lane]),
         .o_lookup_valid  (o_lookup_valid[lane]),
         .o_lookup_group  (o_lookup_group[lane]),
         .i_lookup_ctx    (i_lookup_ctx[lane]),
@@ -131,23 +138,25 @@ module kin_tracker
 
   for (genvar job = 0; job < 2; job++) begin : g_jobs
     kin_tracker_jobs u_jobs (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_push_valid  ({lane_job_valid[1][job], lane_job_valid[0][job]}),
-        .i_push_job    ({lane_job[1][job], lane_job[0][job]}),
-        .o_count       (o_job_count[job]),
-        .o_job_valid   (o_job_valid[job]),
-        .i_job_ready   (i_job_ready[job]),
-        .o_job         (o_job[job]),
-        .i_done_valid  (i_job_done_valid[job]),
-        .i_done_entry  (i_job_done_entry[job]),
-        .i_cancel_valid(i_cancel_valid),
-        .i_cancel_group(i_cancel_group),
-        .i_cancel_entry(i_cancel_entry),
-        .i_query_entry (query_entry),
-        .o_entry_busy  (entry_busy[job]),
-        .i_query_group (i_query_group),
-        .o_group_busy  (group_busy[job])
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_push_valid      ({lane_job_valid[1][job], lane_job_valid[0][job]}),
+        .i_push_job        ({lane_job[1][job], lane_job[0][job]}),
+        .o_count           (o_job_count[job]),
+        .o_job_valid       (o_job_valid[job]),
+        .i_job_ready       (i_job_ready[job]),
+        .o_job             (o_job[job]),
+        .i_done_valid      (i_job_done_valid[job]),
+        .i_done_entry      (i_job_done_entry[job]),
+        .i_cancel_valid    (i_cancel_valid),
+        .i_cancel_group    (i_cancel_group),
+        .i_cancel_entry    (i_cancel_entry),
+        .i_query_entry     (query_entry),
+        .o_entry_busy      (entry_busy[job]),
+        .i_lane_query_entry(up_query_entry),
+        .o_lane_query_busy (lane_query_busy[job]),
+        .i_query_group     (i_query_group),
+        .o_group_busy      (group_busy[job])
     );
   end
 

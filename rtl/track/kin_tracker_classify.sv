@@ -20,6 +20,7 @@ module kin_tracker_classify
     input  logic         [      TIME_W-1:0] i_now,
     input  logic                            i_aborting,
     input  logic         [             1:0] i_extra_ok,
+    input  logic                            i_up_busy,
     output kin_entry_t                      o_entry,
     output logic                            o_charge,
     output kin_drop_e                       o_reason,
@@ -107,9 +108,6 @@ module kin_tracker_classify
             // Contribution
             2'(KIND_CONTRIB): begin
               o_entry.seen = i_entry.seen | own;
-              if (i_entry.seen == '0) begin
-                o_entry.start = i_now;
-              end
               o_release_valid = !all_seen_before && all_seen_after && !i_aborting;
               case (i_entry.state)
                 ES_COLLECT: begin
@@ -124,38 +122,42 @@ module kin_tracker_classify
                     o_entry.stored      = i_entry.stored | own;
                     o_entry.count_valid = 1'b1;
                     o_entry.count       = req.count;
+                    if (i_entry.stored == '0) begin
+                      o_entry.start = i_now;
+                    end
                   end
                 end
-                ES_DISCARD: o_reason = DROP_DISCARD;
+                ES_DISCARD, ES_TIMED_OUT: o_reason = DROP_DISCARD;
+
+                // Retransmissions are replay requests whether or not a job is queued
                 ES_PARTIAL: begin
+                  o_reason = DROP_REPLAY;
                   if (i_extra_ok[0] && !i_aborting) begin
-                    o_reason        = DROP_REPLAY;
                     o_job_valid[0]  = 1'b1;
                     o_job_kind_up   = JOB_RESEND;
                     o_extra_take[0] = 1'b1;
-                  end else begin
-                    o_reason = DROP_DUPLICATE;
                   end
                 end
                 ES_FINAL: begin
+                  o_reason = DROP_REPLAY;
                   if (i_extra_ok[1] && !i_aborting) begin
-                    o_reason        = DROP_REPLAY;
                     o_job_valid[1]  = 1'b1;
                     o_job_kind_down = JOB_REPLAY;
                     o_extra_take[1] = 1'b1;
-                  end else begin
-                    o_reason = DROP_DUPLICATE;
                   end
                 end
-                default:    o_reason = DROP_DUPLICATE;
+                default: o_reason = DROP_DUPLICATE;
               endcase
             end
 
             // Result from the parent, landing over the retained partial
             2'(KIND_RESULT): begin
               case (i_entry.state)
+                // An upward job of the entry may still read the partial
                 ES_PARTIAL: begin
-                  if (i_entry.count != req.count) begin
+                  if (i_up_busy) begin
+                    o_reason = DROP_DUPLICATE;
+                  end else if (i_entry.count != req.count) begin
                     o_reason = DROP_COUNT;
                   end else begin
                     o_write       = 1'b1;
@@ -165,8 +167,8 @@ module kin_tracker_classify
                     o_state_write = 1'b1;
                   end
                 end
-                ES_OVERWRITE, ES_FINAL, ES_DONE: o_reason = DROP_DUPLICATE;
-                default:                         o_reason = DROP_UNEXPECTED;
+                ES_OVERWRITE: o_reason = DROP_DUPLICATE;
+                default:      o_reason = DROP_UNEXPECTED;
               endcase
             end
 
@@ -255,7 +257,7 @@ module kin_tracker_classify
       LOP_LATE: begin
         o_discard_valid = 1'b1;
         if (!i_aborting && (i_entry.state == ES_COLLECT || i_entry.state == ES_ISSUED ||
-                            i_entry.state == ES_OVERWRITE)) begin
+                            i_entry.state == ES_OVERWRITE || i_entry.state == ES_TIMED_OUT)) begin
           o_entry.state = ES_DISCARD;
           o_state_write = 1'b1;
         end else begin
@@ -266,23 +268,30 @@ module kin_tracker_classify
       // -----------------------------------------------------------------------
       // Timeout sweep
       // -----------------------------------------------------------------------
+      // A due sweep that finds every discard slot taken still times the chunk
+      // out, and a later visit with a slot discards it.
       LOP_SWEEP: begin
         if (i_ctx_active && !i_aborting && i_timeout != '0 && i_entry.state == ES_COLLECT &&
-            i_entry.seen != '0 && elapsed > TIME_W'(i_timeout)) begin
+            i_entry.stored != '0 && elapsed > TIME_W'(i_timeout) &&
+            (i_op.resv[RES_DISC] || i_op.due)) begin
+          o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
+          o_state_write   = 1'b1;
+          o_discard_valid = i_op.resv[RES_DISC];
+          o_timeout       = 1'b1;
+        end else if (!i_aborting && i_entry.state == ES_TIMED_OUT && i_op.resv[RES_DISC]) begin
           o_entry.state   = ES_DISCARD;
           o_state_write   = 1'b1;
           o_discard_valid = 1'b1;
-          o_timeout       = 1'b1;
         end
       end
 
       // -----------------------------------------------------------------------
       // Discarded chunk freed, collect again at the same sequence
       // -----------------------------------------------------------------------
+      // The seen bitmap stays, so the chunk cannot raise its release twice
       LOP_DISCARD_END: begin
         if (i_entry.state == ES_DISCARD) begin
           o_entry.state       = ES_COLLECT;
-          o_entry.seen        = '0;
           o_entry.stored      = '0;
           o_entry.count_valid = 1'b0;
           o_state_write       = 1'b1;

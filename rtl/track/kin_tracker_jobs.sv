@@ -10,27 +10,29 @@ module kin_tracker_jobs
     parameter int SENT_DEPTH  = JOB_SENT_DEPTH,
     parameter int OCC_W       = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // two pushes per cycle, port 0 first
-    input  logic     [        1:0] i_push_valid,
-    input  kin_job_t [        1:0] i_push_job,
-    output logic     [  OCC_W-1:0] o_count,
+    input  logic     [        1:0]              i_push_valid,
+    input  kin_job_t [        1:0]              i_push_job,
+    output logic     [  OCC_W-1:0]              o_count,
     // to the replicator
-    output logic                   o_job_valid,
-    input  logic                   i_job_ready,
-    output kin_job_t               o_job,
-    input  logic                   i_done_valid,
-    input  logic     [ENTRY_W-1:0] i_done_entry,
+    output logic                                o_job_valid,
+    input  logic                                i_job_ready,
+    output kin_job_t                            o_job,
+    input  logic                                i_done_valid,
+    input  logic     [ENTRY_W-1:0]              i_done_entry,
     // cancel of queued jobs, by entry or by group
-    input  logic                   i_cancel_valid,
-    input  logic                   i_cancel_group,
-    input  logic     [ENTRY_W-1:0] i_cancel_entry,
+    input  logic                                i_cancel_valid,
+    input  logic                                i_cancel_group,
+    input  logic     [ENTRY_W-1:0]              i_cancel_entry,
     // jobs that may still read an entry, or belong to a group
-    input  logic     [ENTRY_W-1:0] i_query_entry,
-    output logic                   o_entry_busy,
-    input  logic     [GROUP_W-1:0] i_query_group,
-    output logic                   o_group_busy
+    input  logic     [ENTRY_W-1:0]              i_query_entry,
+    output logic                                o_entry_busy,
+    input  logic     [        1:0][ENTRY_W-1:0] i_lane_query_entry,
+    output logic     [        1:0]              o_lane_query_busy,
+    input  logic     [GROUP_W-1:0]              i_query_group,
+    output logic                                o_group_busy
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
@@ -173,18 +175,25 @@ module kin_tracker_jobs
   // Queries
   // ---------------------------------------------------------------------------
   always_comb begin
-    o_entry_busy = 1'b0;
-    o_group_busy = 1'b0;
+    o_entry_busy      = 1'b0;
+    o_group_busy      = 1'b0;
+    o_lane_query_busy = '0;
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       if (slot_valid_r[slot] && !slot_cancel_r[slot]) begin
         o_entry_busy |= (slot_job_r[slot].entry == i_query_entry);
         o_group_busy |= (slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_query_group);
+        for (int lane = 0; lane < 2; lane++) begin
+          o_lane_query_busy[lane] |= (slot_job_r[slot].entry == i_lane_query_entry[lane]);
+        end
       end
     end
     for (int slot = 0; slot < SENT_DEPTH; slot++) begin
       if (sent_valid_r[slot]) begin
         o_entry_busy |= (sent_entry_r[slot] == i_query_entry);
         o_group_busy |= (sent_entry_r[slot][ENTRY_W-1-:GROUP_W] == i_query_group);
+        for (int lane = 0; lane < 2; lane++) begin
+          o_lane_query_busy[lane] |= (sent_entry_r[slot] == i_lane_query_entry[lane]);
+        end
       end
     end
   end

@@ -15,6 +15,9 @@ module kin_tracker_lane
     input  logic             [  GROUP_W-1:0] i_abort_group,
     input  logic             [          1:0] i_extra_ok,
     output logic             [          1:0] o_extra_take,
+    // upward jobs of an entry, queued or running
+    output logic             [  ENTRY_W-1:0] o_up_query_entry,
+    input  logic                             i_up_query_busy,
     // context lookup
     output logic                             o_lookup_valid,
     output logic             [  GROUP_W-1:0] o_lookup_group,
@@ -87,6 +90,7 @@ module kin_tracker_lane
   logic         [   ACCOUNT_W-1:0] reserve_r;
   logic                            hit_near_r;
   logic                            hit_far_r;
+  logic                            up_busy_r;
 
   // s4 decision, kept to s6
   kin_entry_t                      decided_r      [5:LAST];
@@ -137,8 +141,9 @@ module kin_tracker_lane
   // ---------------------------------------------------------------------------
   // s1: read and lookup
   // ---------------------------------------------------------------------------
-  assign o_lookup_valid = valid_r[1];
-  assign o_lookup_group = op_r[1].entry[ENTRY_W-1-:GROUP_W];
+  assign o_lookup_valid   = valid_r[1];
+  assign o_up_query_entry = op_r[3].entry;
+  assign o_lookup_group   = op_r[1].entry[ENTRY_W-1-:GROUP_W];
 
   kin_ram_1r1w #(
       .DEPTH(HALF_ENTRIES),
@@ -234,7 +239,9 @@ module kin_tracker_lane
       child_mask_r[4][child] <= (NCHILD_W'(child) < ctx.children);
     end
     hit_near_r <= valid_r[4] && (op_r[4].entry == op_r[3].entry);
-    hit_far_r  <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
+    hit_far_r <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
+    up_busy_r  <= i_up_query_busy || (o_job_valid[0] && o_job[0].entry == op_r[3].entry) ||
+        (valid_r[LAST] && job_valid_r[LAST][0] && op_r[LAST].entry == op_r[3].entry);
     for (int stage = 5; stage <= LAST; stage++) begin
       root_r[stage]         <= root_r[stage-1];
       children_r[stage]     <= children_r[stage-1];
@@ -275,10 +282,15 @@ module kin_tracker_lane
   logic                    probe_busy;
   logic                    anomaly;
   logic                    aborting;
+  logic                    up_busy;
   kin_job_t   [       1:0] job;
 
-  assign view     = hit_near_r ? decided_r[5] : hit_far_r ? decided_r[6] : carry_r[4];
+  assign view = hit_near_r ? decided_r[5] : hit_far_r ? decided_r[6] : carry_r[4];
   assign aborting = i_abort_active && (op_r[4].entry[ENTRY_W-1-:GROUP_W] == i_abort_group);
+
+  // Upward jobs that the query missed are still in the two stages ahead
+  assign up_busy  = up_busy_r || (hit_near_r && job_valid_r[5][0]) ||
+      (hit_far_r && job_valid_r[6][0]);
 
   kin_tracker_classify u_classify (
       .i_op               (op_r[4]),
@@ -293,6 +305,7 @@ module kin_tracker_lane
       .i_now              (i_now),
       .i_aborting         (aborting),
       .i_extra_ok         (i_extra_ok),
+      .i_up_busy          (up_busy),
       .o_entry            (decided),
       .o_charge           (charge),
       .o_reason           (reason),
@@ -439,8 +452,7 @@ module kin_tracker_lane
   logic logged6;
 
   assign is_port6 = valid_r[LAST] && (op6.op == LOP_PORT);
-  assign logged6  = !(reason6 inside {DROP_NONE, DROP_DUPLICATE, DROP_REPLAY, DROP_STALE,
-                                      DROP_DISCARD});
+  assign logged6  = (reason6 >= DROP_UNKNOWN_GROUP) && (reason6 <= DROP_UNEXPECTED);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

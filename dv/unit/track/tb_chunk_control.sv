@@ -13,6 +13,11 @@ module tb_chunk_control;
   import kin_pkg::*;
   import kin_track_pkg::kin_discard_req_t;
   import kin_track_pkg::TIME_W;
+  import kin_track_pkg::RES_DISC;
+  import kin_track_pkg::LOP_PORT;
+  import kin_track_pkg::RELEASE_DEPTH;
+  import kin_track_pkg::RES_START_DEPTH;
+  import kin_track_pkg::RES_START_HOLD;
   import tb_track_model::*;
 
   localparam int P = NUM_PORTS;
@@ -165,6 +170,8 @@ module tb_chunk_control;
   int unsigned  errors = 0;
   int unsigned  charge_ok_pct = 100;
   int unsigned  job_ready_pct = 100;
+  int unsigned  free_ready_pct = 80;
+  int unsigned  start_delay_min = 8;
   bit           auto_sequencer = 1;
 
   kin_ctx_t     ctx_table                [      NUM_GROUPS];
@@ -187,6 +194,13 @@ module tb_chunk_control;
   int unsigned  n_frees_result = 0;
   int unsigned  n_expect_free_result = 0;
   int unsigned  n_timeouts = 0;
+  int unsigned  n_model_timeouts = 0;
+  int unsigned  n_finals = 0;
+  int unsigned  n_model_finals = 0;
+  int unsigned  max_release_level = 0;
+  int unsigned  max_res_start = 0;
+  bit           abort_window = 0;
+  bit           command_running = 0;
   int unsigned  n_releases = 0;
   int unsigned  n_discards = 0;
   int unsigned  n_stops = 0;
@@ -257,9 +271,12 @@ module tb_chunk_control;
     int unsigned entry;
     int unsigned start_at;
     int unsigned done_at;
+    bit          issued;
     bit          started;
   } seq_job_t;
   seq_job_t seq_q[$];
+  // The scheduler issues one chunk a cycle while the hold is low
+  bit hold_last = 0;
   // Replicator: accepted jobs finish updated a delay
   typedef struct {
     int unsigned lane;
@@ -297,12 +314,15 @@ module tb_chunk_control;
     int unsigned  entry;
     int unsigned  seq;
     int unsigned  epoch;
+    bit           disc_slot;
+    bit           due;
     kin_adm_req_t req;
   } seen_op_t;
 
   seen_op_t          op_hist          [2] [8];
   kin_ctx_t          ctx_hist         [2] [8];
   bit          [1:0] room_hist        [2] [8];
+  bit                up_busy_hist     [2] [8];
   bit                abort_hist       [8];
   int unsigned       now_hist         [8];
   bit                charge_hist      [2] [8];
@@ -376,6 +396,9 @@ module tb_chunk_control;
         now_hist[2],
         abort_hist[2],
         room_hist[lane][2],
+        up_busy_hist[lane][2],
+        op.disc_slot,
+        op.due,
         view
     );
     last_view[entry] = view;
@@ -419,7 +442,7 @@ module tb_chunk_control;
         count_write  = 0;
       end
       MOP_SWEEP: begin
-        state_write  = out.timeout;
+        state_write  = (view.state != v0.state);
         stored_write = 0;
         count_write  = 0;
       end
@@ -463,6 +486,8 @@ module tb_chunk_control;
       n_releases++;
     end
     if (out.free_result) n_expect_free_result++;
+    if (out.timeout) n_model_timeouts++;
+    if (out.result_final) n_model_finals++;
 
     out_pending[lane]       = out;
     out_pending_valid[lane] = 1;
@@ -512,7 +537,8 @@ module tb_chunk_control;
     endcase
     if (!out_pending_valid[lane]) begin
       if (cand_v || final_v || timeout_v || free_v || disc_v || rel_v || job_v != 0)
-        fail($sformatf("lane %0d result without an operation", lane));
+        fail($sformatf("lane %0d result without an operation: %b", lane,
+                       {cand_v, final_v, timeout_v, free_v, disc_v, rel_v, job_v}));
       return;
     end
     if (cand_v !== out.cand)
@@ -580,6 +606,8 @@ module tb_chunk_control;
   int unsigned  result_q_at     [         $];
   kin_adm_req_t result_q        [         $];
   int unsigned  n_multicast = 0;
+  bit           early_result = 0;
+  int unsigned  n_result_refused = 0;
   int unsigned  n_up = 0;
 
   task automatic send(input kin_adm_req_t req);
@@ -626,7 +654,7 @@ module tb_chunk_control;
   endtask
 
   // A job the replicator took: deliver results and answer like the far side
-  task automatic on_job(input kin_job_t j);
+  task automatic on_job(input kin_job_t j, input int unsigned done_at);
     int unsigned group = j.entry / 8;
     n_jobs++;
     if (j.kind == JOB_MULTICAST) begin
@@ -651,7 +679,13 @@ module tb_chunk_control;
       req = make_req(group, j.seq, ctx_table[group].parent_child, KIND_RESULT, j.count,
                      (j.seq % P) * V + 1);
       result_q.push_back(req);
-      result_q_at.push_back(cycle + 20 + $urandom_range(0, 20));
+      // The parent answers after the partial has left, or at once to test a refusal
+      if (early_result) begin
+        result_q.push_back(req);
+        result_q_at.push_back(cycle + 1);
+        early_result = 0;
+      end
+      result_q_at.push_back(done_at + 20 + $urandom_range(0, 20));
     end
   endtask
 
@@ -694,8 +728,19 @@ module tb_chunk_control;
 
     res_start_valid = 1'b0;
     res_done_valid  = 1'b0;
+    if (!hold_last) begin
+      foreach (seq_q[index]) begin
+        if (!seq_q[index].issued) begin
+          seq_q[index].issued   = 1;
+          seq_q[index].start_at = cycle + start_delay_min + $urandom_range(0, 20);
+          seq_q[index].done_at  = seq_q[index].start_at + 22 + $urandom_range(0, 20);
+          break;
+        end
+      end
+    end
     foreach (seq_q[index]) begin
-      if (!seq_q[index].started && seq_q[index].start_at <= cycle && !res_start_valid) begin
+      if (seq_q[index].issued && !seq_q[index].started && seq_q[index].start_at <= cycle &&
+          !res_start_valid) begin
         res_start_valid = 1'b1;
         res_start_entry = ENTRY_W'(seq_q[index].entry);
         seq_q[index].started = 1;
@@ -710,7 +755,8 @@ module tb_chunk_control;
         break;
       end
     end
-    reduce_idle = (seq_q.size() == 0);
+    reduce_idle = 1'b1;
+    foreach (seq_q[index]) if (seq_q[index].issued) reduce_idle = 1'b0;
 
     for (int lane = 0; lane < 2; lane++) begin
       job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct);
@@ -727,7 +773,7 @@ module tb_chunk_control;
     end
 
     for (int bank = 0; bank < K; bank++) begin
-      free_ready[bank]      = ($urandom_range(0, 99) < 80);
+      free_ready[bank]      = ($urandom_range(0, 99) < free_ready_pct);
       free_done_valid[bank] = 1'b0;
       free_done_entry[bank] = '0;
       foreach (free_q[index]) begin
@@ -778,6 +824,7 @@ module tb_chunk_control;
         op_hist[lane][age]     = op_hist[lane][age-1];
         ctx_hist[lane][age]    = ctx_hist[lane][age-1];
         room_hist[lane][age]   = room_hist[lane][age-1];
+        up_busy_hist[lane][age] = up_busy_hist[lane][age-1];
         charge_hist[lane][age] = charge_hist[lane][age-1];
       end
       op_hist[lane][0].valid = u_dut.u_admission.o_op_valid[lane];
@@ -786,6 +833,8 @@ module tb_chunk_control;
       op_hist[lane][0].seq   = u_dut.u_admission.o_op[lane].seq;
       op_hist[lane][0].epoch = u_dut.u_admission.o_op[lane].epoch;
       op_hist[lane][0].req   = u_dut.u_admission.o_op[lane].req;
+      op_hist[lane][0].disc_slot = u_dut.u_admission.o_op[lane].resv[RES_DISC];
+      op_hist[lane][0].due       = u_dut.u_admission.o_op[lane].due;
       ctx_hist[lane][0]      = lookup_ctx[lane];
       room_hist[lane][0]     = u_dut.u_admission.o_extra_ok[lane];
       charge_hist[lane][0]   = charge_valid[lane];
@@ -795,6 +844,53 @@ module tb_chunk_control;
       now_hist[age]   = now_hist[age-1];
     end
     abort_hist[0] = u_dut.u_recovery.o_abort_active;
+    up_busy_hist[0][0] = u_dut.u_tracker.g_lane[0].u_lane.up_busy;
+    up_busy_hist[1][0] = u_dut.u_tracker.g_lane[1].u_lane.up_busy;
+
+    // The abort flag is taken from the block above, so it is checked here
+    // against the command: set from the cycle after an abort is accepted to
+    // its completion, and never set outside a command.
+    if (abort_window && !u_dut.u_recovery.o_abort_active) fail("abort flag low during an abort");
+    if (!command_running && u_dut.u_recovery.o_abort_active) fail("abort flag set with no command");
+    if (grp_done) begin
+      abort_window    = 0;
+      command_running = 0;
+    end
+    if (grp_valid && grp_ready) begin
+      command_running = 1;
+      abort_window    = (grp_op.op == GOP_ABORT);
+    end
+
+    // A running upward job of the entry must refuse the parent's result
+    for (int lane = 0; lane < 2; lane++) begin
+      int unsigned entry;
+      bit          s4_result;
+      bit          running_up;
+      if (lane == 0) begin
+        s4_result = u_dut.u_tracker.g_lane[0].u_lane.valid_r[4] &&
+            u_dut.u_tracker.g_lane[0].u_lane.op_r[4].op == LOP_PORT &&
+            u_dut.u_tracker.g_lane[0].u_lane.op_r[4].req.kind == 2'(KIND_RESULT);
+        entry = u_dut.u_tracker.g_lane[0].u_lane.op_r[4].entry;
+      end else begin
+        s4_result = u_dut.u_tracker.g_lane[1].u_lane.valid_r[4] &&
+            u_dut.u_tracker.g_lane[1].u_lane.op_r[4].op == LOP_PORT &&
+            u_dut.u_tracker.g_lane[1].u_lane.op_r[4].req.kind == 2'(KIND_RESULT);
+        entry = u_dut.u_tracker.g_lane[1].u_lane.op_r[4].entry;
+      end
+      running_up = 0;
+      foreach (rep_q[index]) running_up |= (rep_q[index].lane == 0 && rep_q[index].entry == entry);
+      if (s4_result && running_up && !up_busy_hist[lane][0])
+        fail($sformatf("lane %0d: parent's result not refused under a running send-up", lane));
+    end
+
+    // Event queue levels
+    for (int lane = 0; lane < 2; lane++) begin
+      int unsigned level;
+      level = u_dut.u_admission.lane_headers_r[lane] + u_dut.u_admission.release_count[lane];
+      if (level > max_release_level) max_release_level = level;
+      if (u_dut.u_admission.res_start_count[lane] > max_res_start)
+        max_res_start = u_dut.u_admission.res_start_count[lane];
+    end
     now_hist[0]   = tb_now();
     if (rst_n && u_dut.u_recovery.o_now != TIME_W'(tb_now())) fail("time base");
 
@@ -824,6 +920,7 @@ module tb_chunk_control;
           kin_adm_req_t again;
           again = answered_q[stream].pop_front();
           if (got.reason == DROP_NO_SPACE) send(again);
+          if (again.kind == 2'(KIND_RESULT) && got.reason == DROP_DUPLICATE) n_result_refused++;
         end
         if (got.reason != exp.reason || got.write != exp.write || got.overwrite != exp.overwrite ||
             (got.write && got.bank != BANK_W'(exp.bank)))
@@ -857,8 +954,8 @@ module tb_chunk_control;
       if (cand_valid[lane]) begin
         n_cand++;
         if (auto_sequencer) begin
-          seq_q.push_back('{entry: cand[lane].entry, start_at: cycle + 8 + $urandom_range(0, 20),
-                          done_at: cycle + 30 + $urandom_range(0, 20), started: 0});
+          seq_q.push_back('{entry: cand[lane].entry, start_at: 0, done_at: 0, issued: 0,
+                          started: 0});
         end
       end
     end
@@ -866,14 +963,15 @@ module tb_chunk_control;
     // Jobs taken by the replicator
     for (int lane = 0; lane < 2; lane++) begin
       if (job_valid[lane] && job_ready[lane]) begin
-        kin_job_t j;
+        kin_job_t    j;
+        int unsigned done_at;
         j = job[lane];
         if ((lane == 0) != (j.kind inside {JOB_UP, JOB_RESEND, JOB_ACK_UP}))
           fail("job on the wrong lane");
-        rep_q.push_back('{lane: lane, entry: j.entry, done_at: cycle + 4 + $urandom_range(0, 30)
-                        });
+        done_at = cycle + 4 + ((early_result && lane == 0) ? 40 : $urandom_range(0, 30));
+        rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at});
         jobs_seen.push_back(j);
-        on_job(j);
+        on_job(j, done_at);
       end
     end
 
@@ -899,7 +997,17 @@ module tb_chunk_control;
       if (stop_group) n_stop_group++;
       if (!withdraw_valid || withdraw_entry != stop_entry) fail("withdraw not with its stop");
     end
-    if (withdraw_valid) n_withdraw++;
+    if (withdraw_valid) begin
+      n_withdraw++;
+      // Withdrawn chunks not yet issued leave the scheduler
+      for (int index = seq_q.size() - 1; index >= 0; index--) begin
+        if (!seq_q[index].issued && (stop_group ? seq_q[index].entry / 8 == withdraw_entry / 8 :
+                                     seq_q[index].entry == withdraw_entry)) begin
+          seq_q.delete(index);
+        end
+      end
+    end
+    hold_last = reduce_hold;
     if (cancel_valid && cancel_group) n_cancel_group++;
     if (reduce_hold) n_hold++;
     answer_busy = busy_query_valid && (jobs_of_group(busy_query_group) != 0);
@@ -909,6 +1017,7 @@ module tb_chunk_control;
       acct_at = cycle + 2;
     end
     if (timeout) n_timeouts++;
+    if (result_final) n_finals++;
     if (grp_valid && grp_ready) void'(grp_pending.pop_front());
     if (grp_done) begin
       grp_done_count++;
@@ -1147,6 +1256,13 @@ module tb_chunk_control;
              1, KIND_CONTRIB)
          ));
     run_until_delivered(40000);
+    // A parent's result that lands while the send-up still reads the partial is refused
+    groups[30].chunks += 1;
+    early_result = 1;
+    send_chunk(30, groups[30].next_seq);
+    groups[30].next_seq++;
+    run_until_delivered(40000);
+    if (n_result_refused == 0) fail("parent's result not refused under its send-up");
   endtask
 
   task automatic test_no_space();
@@ -1174,13 +1290,61 @@ module tb_chunk_control;
       if (waited > 20000) fail("chunk never timed out");
     end
     step(300);
-    if (n_free_mode[FREE_ENTRY] - frees_before != K) fail("discard did not free every bank");
-    if (resolved[50*8].state != M_COLLECT || resolved[50*8].seen != 0) fail("discard did not end");
+    if (n_free_mode[FREE_ENTRY] - frees_before != K) begin
+      $display("frees %0d state %s stored %h", n_free_mode[FREE_ENTRY] - frees_before, resolved[50*8].state.name(), resolved[50*8].stored);
+      fail("discard did not free every bank");
+    end
+    if (resolved[50*8].state != M_COLLECT || resolved[50*8].stored != 0) fail("discard did not end");
+    if (resolved[50*8].seen != 32'h3) fail("discard did not keep the seen bitmap");
     // Retransmissions collect the chunk again
     groups[50].chunks = 1;
     send_chunk(50, 0);
     groups[50].next_seq = 1;
     run_until_delivered(20000);
+  endtask
+
+  // Four late errors hold every discard slot while their packets still land.
+  // A chunk that times out meanwhile is timed out within the sweep bound and
+  // discarded once a slot is free.
+  task automatic test_timeout_full();
+    int unsigned frees_before;
+    int unsigned waited;
+    for (int index = 0; index < 4; index++) begin
+      install(150 + index, 2, 1, 0, 1, 0, 0);
+      send(make_req(150 + index, 0, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+    end
+    install(160, 4, 1, 0, 1, 1, 0);
+    step(40);
+    for (int index = 0; index < 4; index++) begin
+      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8)};
+      late_q[index].push_back((150 + index) * 8);
+    end
+    step(40);
+    if (u_dut.u_recovery.o_discard_count != 4) fail("discard slots not all taken");
+    frees_before = n_free_mode[FREE_ENTRY];
+    send(make_req(160, 0, 0, KIND_CONTRIB, 100, stream_of(0, KIND_CONTRIB)));
+    // Timed out after more than one unit and within two units plus one sweep period
+    waited = 0;
+    while (n_timeouts == 0) begin
+      step();
+      if (++waited > 2 * 1024 + 32768 + 64) fail("timeout bound missed with every discard slot taken");
+    end
+    $display("timed out %0d cycles after admission with every discard slot taken", waited);
+    if (waited < 1024) fail("timed out before its timeout");
+    step(20);
+    if (resolved[160*8].state != M_TIMED_OUT) fail("timed-out chunk not waiting for a slot");
+    send(make_req(160, 0, 1, KIND_CONTRIB, 100, stream_of(1, KIND_CONTRIB)));
+    step(40);
+    if (n_free_mode[FREE_ENTRY] != frees_before) fail("freed while every slot was taken");
+    for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
+    waited = 0;
+    while (resolved[160*8].state != M_COLLECT) begin
+      step();
+      if (++waited > 40000) fail("timed-out chunk never discarded");
+    end
+    step(100);
+    if (resolved[160*8].stored != 0 || resolved[160*8].seen != 32'h3) fail("discard end state");
+    drain(5000);
   endtask
 
   task automatic test_late();
@@ -1251,7 +1415,48 @@ module tb_chunk_control;
       );
       install(group, children, 1, $urandom_range(0, 65535), $urandom_range(0, 255), 0, 16);
     end
+    // One more group is aborted in mid-traffic
+    install(99, 8, 1, 0, 3, 0, 400);
+    for (int index = 0; index < 400; index++) begin
+      pump_groups();
+      step();
+    end
+    group_command(GOP_ABORT, 99);
+    if (last_status != CST_OK) fail("abort status");
+    ctx_table[99].state = GS_INVALID;
+    groups[99].active   = 0;
+    for (int stream = 0; stream < S; stream++) begin
+      for (int index = send_q[stream].size() - 1; index >= 0; index--) begin
+        if (send_q[stream][index].group == GROUP_W'(99)) send_q[stream].delete(index);
+      end
+    end
     run_until_delivered(300000);
+  endtask
+
+  // Blocked job queues fill the result start queue up to the hold, and
+  // blocked result frees fill the release queue up to its header limit.
+  task automatic test_queues();
+    ack_pct = 0;
+    for (int index = 0; index < 48; index++) begin
+      install(200 + index, 1 + index % 3, 1, index * 7, 1, 0, 40);
+    end
+    job_ready_pct = 0;
+    start_delay_min = 2;
+    for (int index = 0; index < 3000; index++) begin
+      pump_groups();
+      step();
+    end
+    if (max_res_start < RES_START_HOLD) fail("result start queue never reached the hold level");
+    job_ready_pct  = 100;
+    free_ready_pct = 0;
+    for (int index = 0; index < 6000; index++) begin
+      pump_groups();
+      step();
+    end
+    if (max_release_level < RELEASE_DEPTH - 1) fail("release queue never reached its limit");
+    free_ready_pct = 80;
+    start_delay_min = 8;
+    run_until_delivered(200000);
   endtask
 
   // Results from the parent land a little later and pass their checks
@@ -1316,9 +1521,11 @@ module tb_chunk_control;
       "space":   test_no_space();
       "timeout": test_timeout();
       "late":    test_late();
+      "timeout_full": test_timeout_full();
       "abort":   test_abort();
       "retire":  test_retire();
       "random":  test_random(24);
+      "queues":  test_queues();
       "all": begin
         test_classes();
         test_basic();
@@ -1334,6 +1541,11 @@ module tb_chunk_control;
     $display("responses %0d candidates %0d jobs %0d releases %0d result frees %0d/%0d timeouts %0d",
              n_rsp, n_cand, n_jobs, n_releases, n_frees_result, n_expect_free_result, n_timeouts);
     if (n_frees_result != n_expect_free_result) fail("result frees differ from the model");
+    $display("timeout pulses %0d/%0d final pulses %0d/%0d release level %0d/%0d start queue %0d/%0d",
+             n_timeouts, n_model_timeouts, n_finals, n_model_finals, max_release_level,
+             RELEASE_DEPTH, max_res_start, RES_START_DEPTH);
+    if (n_timeouts != n_model_timeouts) fail("timeout pulses differ from the model");
+    if (n_finals != n_model_finals) fail("result final pulses differ from the model");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

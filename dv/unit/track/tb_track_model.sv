@@ -17,7 +17,8 @@ package tb_track_model;
     M_PARTIAL,
     M_OVERWRITE,
     M_FINAL,
-    M_DONE
+    M_DONE,
+    M_TIMED_OUT
   } m_state_e;
 
   typedef struct {
@@ -83,7 +84,8 @@ package tb_track_model;
       input m_op_e op, input kin_adm_req_t req, input int unsigned op_seq,
       input int unsigned op_epoch, input kin_ctx_t ctx, input int unsigned group,
       input int unsigned entry_low, input int unsigned now, input bit aborting,
-      input bit [1:0] job_room, inout m_entry_t view);
+      input bit [1:0] job_room, input bit up_busy, input bit discard_slot, input bit due,
+      inout m_entry_t view);
     /* verilator no_inline_task */
     m_out_t           out;
     bit        [31:0] own;
@@ -152,7 +154,6 @@ package tb_track_model;
           out.reason = DROP_OVERRUN;
         end else if (req.kind == 2'(KIND_CONTRIB)) begin
           bit before_all = ((view.seen & mask) == mask);
-          if (view.seen == 0) view.start = now;
           view.seen |= own;
           out.release_op = !before_all && ((view.seen & mask) == mask) && !aborting;
           case (view.state)
@@ -161,33 +162,37 @@ package tb_track_model;
               else if (view.count_valid && view.count != req.count) out.reason = DROP_COUNT;
               else begin
                 out.charge = 1;
+                // The timeout runs from the first contribution admitted
+                if (view.stored == 0) view.start = now;
                 view.stored |= own;
                 view.count_valid = 1;
                 view.count       = req.count;
               end
             end
-            M_DISCARD: out.reason = DROP_DISCARD;
+            M_DISCARD, M_TIMED_OUT: out.reason = DROP_DISCARD;
+            // A replay request even when no job can be queued
             M_PARTIAL: begin
+              out.reason = DROP_REPLAY;
               if (job_room[0] && !aborting) begin
-                out.reason = DROP_REPLAY;
                 out.job_up = 1;
                 out.job_up_kind = JOB_RESEND;
-              end else out.reason = DROP_DUPLICATE;
+              end
             end
             M_FINAL: begin
+              out.reason = DROP_REPLAY;
               if (job_room[1] && !aborting) begin
-                out.reason = DROP_REPLAY;
                 out.job_down = 1;
                 out.job_down_kind = JOB_REPLAY;
                 out.job_child = req.child;
-              end else out.reason = DROP_DUPLICATE;
+              end
             end
             default:   out.reason = DROP_DUPLICATE;
           endcase
         end else if (req.kind == 2'(KIND_RESULT)) begin
           case (view.state)
             M_PARTIAL: begin
-              if (view.count != req.count) out.reason = DROP_COUNT;
+              if (up_busy) out.reason = DROP_DUPLICATE;
+              else if (view.count != req.count) out.reason = DROP_COUNT;
               else begin
                 out.write     = 1;
                 out.overwrite = 1;
@@ -195,7 +200,7 @@ package tb_track_model;
                 view.state    = M_OVERWRITE;
               end
             end
-            M_OVERWRITE, M_FINAL, M_DONE: out.reason = DROP_DUPLICATE;
+            M_OVERWRITE: out.reason = DROP_DUPLICATE;
             default: out.reason = DROP_UNEXPECTED;
           endcase
         end else begin
@@ -251,24 +256,27 @@ package tb_track_model;
 
       MOP_LATE: begin
         out.discard = 1;
-        if (!aborting && view.state inside {M_COLLECT, M_ISSUED, M_OVERWRITE}) begin
+        if (!aborting && view.state inside {M_COLLECT, M_ISSUED, M_OVERWRITE, M_TIMED_OUT}) begin
           view.state = M_DISCARD;
         end else out.stop_only = 1;
       end
 
       MOP_SWEEP: begin
         if (ctx.state == GS_ACTIVE && !aborting && ctx.timeout != 0 && view.state == M_COLLECT &&
-            view.seen != 0 && ((now - view.start) % 8192) > ctx.timeout) begin
+            view.stored != 0 && ((now - view.start) % 8192) > ctx.timeout &&
+            (discard_slot || due)) begin
+          view.state  = discard_slot ? M_DISCARD : M_TIMED_OUT;
+          out.discard = discard_slot;
+          out.timeout = 1;
+        end else if (!aborting && view.state == M_TIMED_OUT && discard_slot) begin
           view.state  = M_DISCARD;
           out.discard = 1;
-          out.timeout = 1;
         end
       end
 
       MOP_DISCARD_END: begin
         if (view.state == M_DISCARD) begin
           view.state = M_COLLECT;
-          view.seen = 0;
           view.stored = 0;
           view.count_valid = 0;
         end

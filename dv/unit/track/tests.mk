@@ -14,3 +14,5 @@ $(eval $(call kin_test,track_late,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test
 $(eval $(call kin_test,track_abort,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=abort,27))
 $(eval $(call kin_test,track_retire,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=retire,28))
 $(eval $(call kin_test,track_random,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=random,29))
+$(eval $(call kin_test,track_queues,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=queues,30))
+$(eval $(call kin_test,track_timeout_full,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_full,31))
