@@ -278,7 +278,8 @@ module kin_tracker_classify
           o_state_write   = 1'b1;
           o_discard_valid = i_op.resv[RES_DISC];
           o_timeout       = 1'b1;
-        end else if (!i_aborting && i_entry.state == ES_TIMED_OUT && i_op.resv[RES_DISC]) begin
+        end else if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT &&
+                     i_op.resv[RES_DISC]) begin
           o_entry.state   = ES_DISCARD;
           o_state_write   = 1'b1;
           o_discard_valid = 1'b1;

@@ -268,7 +268,8 @@ package tb_track_model;
           view.state  = discard_slot ? M_DISCARD : M_TIMED_OUT;
           out.discard = discard_slot;
           out.timeout = 1;
-        end else if (!aborting && view.state == M_TIMED_OUT && discard_slot) begin
+        end else if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT &&
+                     discard_slot) begin
           view.state  = M_DISCARD;
           out.discard = 1;
         end
