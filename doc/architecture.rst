@@ -125,10 +125,50 @@ Every stage from s1 to s5 forwards the write made to the same entry in that cycl
 decisions of the two older operations on the same entry still in flight. A contribution decided while a
 charge for the same entry and child is still unanswered is a duplicate even if that charge fails.
 
+A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
+against the upward jobs of the three older operations still in flight, so a result never lands while an
+upward job of its entry can read the partial.
+
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
-lane plus every idle slot, so each entry is visited at least every 32,768 cycles, and a chunk is discarded
-between ``timeout`` x 1,024 and (``timeout`` + 2) x 1,024 + 32,768 cycles after its first contribution. Four
-discards can run at once.
+lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
+discard slot when one of the four is free. When none is free it still times the chunk out: the entry goes to
+a timed-out state that refuses contributions as ``DISCARD``, the timeout is counted, and the next sweep that
+reaches the entry with a free slot starts the discard. Idle sweeps leave two slots free for forced ones.
+
+The internal event queues of admission and their bounds are listed below. No event is dropped and each queue
+keeps its overflow assertion.
+
+===================  =====  ====================================================================
+Queue                Depth  Bound
+===================  =====  ====================================================================
+Release, per lane    16     Headers wait while releases queued plus headers in the lane reach 14
+Result start, per    64     Issue is held while either queue holds 16, leaving 48 places for
+lane                        chunks that the reduction holds between issue and result beat 0
+Parent's result      16     A port's headers wait while its final or late queue holds 2, so at
+final, per port             most its 8 granted packets and one more can still add an event
+Late error, per      16     As above
+port
+===================  =====  ====================================================================
+
+The release bound is exact: a release comes only from a header, in the cycle of its decision, so the sum of
+queued releases and headers in the lane never exceeds 16 (assertion ``a_release_bound``). The final and late
+bounds rest on the ports raising at most one event per granted packet, and the result start bound on the
+reduction holding fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
+20 with a write-back place, plus the sequencer's setup stages). ``track_queues`` fills the result start queue
+to the hold level with the job queues blocked, and the release queue to its limit with result frees blocked.
+
+The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
+the full size, at the slow corner before placement (1,331 s), with the results below.
+
+=============================  ======  ==========  ================  ===================
+Build                          Cells   Area (um2)  Worst slack (ps)  Total negative (ps)
+=============================  ======  ==========  ================  ===================
+Before the event queue changes 76,205  45,102      -40.7             -1,273
+=============================  ======  ==========  ================  ===================
+
+The failing paths run from the slot allocator's charge answer (``i_charge_ok``, with 625 ps of input delay)
+through the write stage's completion check into the stored bitmap, whose bit net drives 37 loads with no
+buffering before placement. They are listed as a known issue until the charge answer is registered.
 
 7. Operand store
 ================

@@ -442,16 +442,19 @@ whatever its outcome, so that the release of ``s - 4`` proceeds even when a payl
 
 A result from the parent for chunk ``s`` is admitted only at a non-root engine whose entry serves ``s`` with
 the partial sent up and with the same count. It lands over the partial and becomes final when its ``tlast``
-checks pass. A result that matches no such entry is dropped as ``UNEXPECTED``, or as ``COUNT`` when only the
-count differs.
+checks pass. A result that finds a send-up or resend job of its entry queued or running is dropped as
+``DUPLICATE``, because the job may still read the partial, and the children's retransmissions bring it again.
+Any other result that matches no such entry, including a repeated result after the first became final, is
+dropped as ``UNEXPECTED``, or as ``COUNT`` when only the count differs.
 
 An acknowledgement for chunk ``s`` is taken when the entry serves ``s`` and holds a final result. A repeated
 acknowledgement is dropped as ``DUPLICATE`` and any other as ``UNEXPECTED``.
 
 Two contributions of one child for one chunk that arrive within two cycles of each other are both counted
-against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. A
-retransmission that finds the replicator's job queue for its channel full is dropped as ``DUPLICATE`` without a
-replay, and the child's next retransmission gets it. A second result from the parent while the first is still
+against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. Every
+retransmission is dropped as ``REPLAY``. Its replay or resend is queued only while at least half of the job
+queue of its channel (8 of 16 places) is free and the group is not being aborted. Otherwise no job is queued,
+and the child's next retransmission asks again. A second result from the parent while the first is still
 landing is dropped as ``DUPLICATE``.
 
 A chunk is discarded when it times out while collecting, or when one of its packets fails after its payload
@@ -463,9 +466,12 @@ then collect it again. A late error on a parent's
 result discards the chunk in the same way, and the children's retransmissions repair it.
 
 A chunk times out when it is still collecting longer than the group's timeout after its first contribution
-was admitted. The timeout is checked by a background sweep with a fixed share of the tracker's bandwidth, so a
-chunk is discarded between ``timeout`` and ``timeout`` plus the sweep period after its first admission
-(section 9).
+was admitted. The timeout is checked by a background sweep that visits every entry at least once every
+32,768 cycles. A chunk with a timeout of ``T`` units is therefore timed out more than ``T`` x 1,024 cycles and
+at most (``T`` + 1) x 1,024 + 32,768 + 16 cycles after its first contribution was admitted, and the
+``TIMEOUTS`` counter and ``IRQ_STATUS.TIMEOUT`` follow within a few cycles. From then on the entry refuses
+contributions as ``DISCARD``. At most four discards run at once. A chunk that times out while four run is
+timed out at the same time, and its slots are freed by a later sweep visit once a discard has ended.
 
 6.5 Group checks
 ----------------
@@ -922,12 +928,12 @@ replay request in every case.
 10.4.5 Results from the parent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A result from the parent is dropped and counted while a send-up or resend job
-of its entry is reading the retained partial. Admitting the result cancels
-the queued send-up and resend jobs of the entry. While the result lands, a
-contribution for the entry is dropped and counted as a duplicate, and no
-resend is queued, because the result overwrites the retained partial in
-place.
+A result from the parent is dropped as a duplicate while a send-up or resend
+job of its entry is queued or reading the retained partial. While the result
+lands, a contribution for the entry is dropped and counted as a duplicate, and
+no resend is queued, because the result overwrites the retained partial in
+place. The engine refuses the result under a queued job as well as a running
+one, so that no job can start between the check and the landing.
 
 10.4.6 Sequence comparison
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,339 @@
+-- =============================================================================
+-- kin_nonroot_protocol.m : non-root chunk recovery with its parent
+-- =============================================================================
+
+-- One chunk of one group at a non-root engine with two hosts as children and
+-- a parent engine acting as a one-child root.  The retained partial is one
+-- buffer that the parent's result overwrites while it lands.  A run suffers
+-- up to three disturbances, each a loss, a duplicate, or a late error on the
+-- parent's result.
+
+-- =============================================================================
+-- Sizes
+-- =============================================================================
+
+const
+  CHILDREN  : 2;
+  NET_SLOTS : 4;
+  JOB_SLOTS : 2;
+  FAULTS    : 3;
+
+-- =============================================================================
+-- Types
+-- =============================================================================
+
+type
+  child_t   : 0..CHILDREN-1;
+  net_t     : 0..NET_SLOTS-1;
+  job_idx_t : 0..JOB_SLOTS-1;
+  fault_t   : 0..FAULTS;
+
+  -- UP is a contribution or partial, DOWN a result
+  kind_t    : enum { UP, DOWN };
+  -- where a packet goes: the engine from a host, a host, the parent, the
+  -- engine from the parent
+  dest_t    : enum { TO_ENGINE, TO_HOST, TO_PARENT, FROM_PARENT };
+  state_t   : enum { COLLECT, DISCARD, PARTIAL, OVERWRITE, FINAL };
+  buffer_t  : enum { EMPTY, HOLDS_PARTIAL, MIXED, HOLDS_RESULT };
+  phase_t   : enum { QUEUED, RUNNING };
+
+  message_t : record
+    kind  : kind_t;
+    dest  : dest_t;
+    child : child_t;
+    good  : boolean;
+  end;
+
+  job_rec_t : record
+    phase : phase_t;
+    -- the buffer as the job found it when it started reading
+    seen  : buffer_t;
+  end;
+
+-- =============================================================================
+-- State
+-- =============================================================================
+
+var
+  net        : array [net_t] of message_t;
+  used       : array [net_t] of boolean;
+  state      : state_t;
+  buffer     : buffer_t;
+  stored     : array [child_t] of boolean;
+  job        : array [job_idx_t] of job_rec_t;
+  job_used   : array [job_idx_t] of boolean;
+  multicast  : array [child_t] of boolean;
+  held       : array [child_t] of boolean;
+  parent_got : boolean;
+  faults     : fault_t;
+
+-- =============================================================================
+-- Helpers
+-- =============================================================================
+
+procedure send(kind : kind_t; dest : dest_t; child : child_t; good : boolean);
+var placed : boolean;
+begin
+  placed := false;
+  for i : net_t do
+    if !placed & !used[i] then
+      net[i].kind  := kind;
+      net[i].dest  := dest;
+      net[i].child := child;
+      net[i].good  := good;
+      used[i]      := true;
+      placed       := true;
+    end;
+  end;
+  -- A full network loses the packet, which counts as a disturbance
+  if !placed then
+    if faults = FAULTS then
+      error "network full with no disturbance left";
+    end;
+    faults := faults + 1;
+  end;
+end;
+
+procedure clear_slot(i : net_t);
+begin
+  used[i] := false;
+  undefine net[i];
+end;
+
+function in_flight(kind : kind_t; dest : dest_t; child : child_t) : boolean;
+begin
+  for i : net_t do
+    if used[i] & net[i].kind = kind & net[i].dest = dest & net[i].child = child then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Egress and the hosts wait for a free place, as for a credit
+function net_free() : boolean;
+begin
+  for i : net_t do
+    if !used[i] then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function up_job_busy() : boolean;
+begin
+  for j : job_idx_t do
+    if job_used[j] then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+procedure queue_up_job();
+var placed : boolean;
+begin
+  placed := false;
+  for j : job_idx_t do
+    if !placed & !job_used[j] then
+      job_used[j]    := true;
+      job[j].phase   := QUEUED;
+      undefine job[j].seen;
+      placed         := true;
+    end;
+  end;
+  -- A full queue queues nothing, and the next retransmission asks again
+end;
+
+-- =============================================================================
+-- Start
+-- =============================================================================
+
+startstate "install"
+begin
+  for i : net_t do
+    clear_slot(i);
+  end;
+  state  := COLLECT;
+  buffer := EMPTY;
+  for c : child_t do
+    stored[c]    := false;
+    multicast[c] := false;
+    held[c]      := false;
+    send(UP, TO_ENGINE, c, true);
+  end;
+  for j : job_idx_t do
+    job_used[j] := false;
+    undefine job[j];
+  end;
+  parent_got := false;
+  faults     := 0;
+end;
+
+-- =============================================================================
+-- Network: delivery, loss and duplication
+-- =============================================================================
+
+ruleset i : net_t do
+  rule "lose"
+    used[i] & faults < FAULTS
+  ==>
+    clear_slot(i);
+    faults := faults + 1;
+  end;
+
+  rule "duplicate"
+    used[i] & faults < FAULTS & net_free()
+  ==>
+    faults := faults + 1;
+    send(net[i].kind, net[i].dest, net[i].child, net[i].good);
+  end;
+
+  -- Contribution from a host
+  rule "engine takes a contribution"
+    used[i] & net[i].dest = TO_ENGINE
+  ==>
+  var c : child_t;
+  begin
+    c := net[i].child;
+    clear_slot(i);
+    switch state
+    case COLLECT:
+      if !stored[c] then
+        stored[c] := true;
+        if forall d : child_t do stored[d] end then
+          -- issue, reduction and result beat 0 are one step
+          state  := PARTIAL;
+          buffer := HOLDS_PARTIAL;
+          queue_up_job();
+        end;
+      end;
+    case PARTIAL:
+      -- retransmission: resend the partial
+      queue_up_job();
+    case FINAL:
+      -- retransmission: replay the result to this host
+      send(DOWN, TO_HOST, c, true);
+    else
+      -- discarding, or the result is landing: dropped
+    end;
+  end;
+
+  -- Partial at the parent, a one-child root
+  rule "parent takes a partial"
+    used[i] & net[i].dest = TO_PARENT
+  ==>
+  begin
+    if !net[i].good then
+      error "parent received a half-overwritten partial";
+    end;
+    clear_slot(i);
+    parent_got := true;
+    send(DOWN, FROM_PARENT, 0, true);
+  end;
+
+  -- Parent's result at the engine, refused under an upward job
+  rule "engine takes the parent's result"
+    used[i] & net[i].dest = FROM_PARENT
+  ==>
+  begin
+    clear_slot(i);
+    if state = PARTIAL & !up_job_busy() then
+      state  := OVERWRITE;
+      buffer := MIXED;
+    end;
+  end;
+
+  -- Result at a host
+  rule "host takes a result"
+    used[i] & net[i].dest = TO_HOST
+  ==>
+  var c : child_t;
+  begin
+    c := net[i].child;
+    clear_slot(i);
+    held[c] := true;
+  end;
+end;
+
+-- =============================================================================
+-- Engine: result landing, upward jobs, multicast
+-- =============================================================================
+
+rule "result lands clean"
+  state = OVERWRITE
+==>
+  state  := FINAL;
+  buffer := HOLDS_RESULT;
+  for c : child_t do
+    multicast[c] := true;
+  end;
+end;
+
+-- A late error on the parent's result discards the chunk
+rule "result fails on tlast"
+  state = OVERWRITE & faults < FAULTS
+==>
+  faults := faults + 1;
+  state  := DISCARD;
+end;
+
+rule "discard ends"
+  state = DISCARD & !up_job_busy()
+==>
+  state  := COLLECT;
+  buffer := EMPTY;
+  for c : child_t do
+    stored[c] := false;
+  end;
+end;
+
+ruleset j : job_idx_t do
+  rule "upward job starts"
+    job_used[j] & job[j].phase = QUEUED
+  ==>
+    job[j].phase := RUNNING;
+    job[j].seen  := buffer;
+  end;
+
+  rule "upward job ends"
+    job_used[j] & job[j].phase = RUNNING & net_free()
+  ==>
+    -- the partial read is whole only if the buffer held it throughout
+    send(UP, TO_PARENT, 0, job[j].seen = HOLDS_PARTIAL & buffer = HOLDS_PARTIAL);
+    job_used[j] := false;
+    undefine job[j];
+  end;
+end;
+
+ruleset c : child_t do
+  rule "multicast copy"
+    multicast[c] & net_free()
+  ==>
+    multicast[c] := false;
+    send(DOWN, TO_HOST, c, true);
+  end;
+
+  -- A host retransmits when nothing that would bring it the result is on its way
+  rule "host retransmits"
+    !held[c] & !multicast[c] & !in_flight(UP, TO_ENGINE, c) & !in_flight(DOWN, TO_HOST, c) &
+    !up_job_busy() & !in_flight(UP, TO_PARENT, 0) & !in_flight(DOWN, FROM_PARENT, 0) &
+    state != OVERWRITE & net_free()
+  ==>
+    send(UP, TO_ENGINE, c, true);
+  end;
+end;
+
+-- =============================================================================
+-- Properties
+-- =============================================================================
+
+invariant "a result is held only after it became final"
+  forall c : child_t do held[c] -> parent_got end;
+
+liveness "host 0 gets the result"
+  held[0];
+
+liveness "host 1 gets the result"
+  held[1];
