@@ -768,7 +768,18 @@ acknowledgement free enter the same pipeline as internal operations. A
 reference tracker that applies every request at once, in entry order, runs
 beside the pipeline and is compared with it.
 
-The sizes of both models are reduced as the following table shows.
+The non-root model (``model/kin_nonroot_protocol.m``) contains one chunk of a
+group at a non-root engine, its two hosts and a parent that acts as a
+one-child root. The retained partial is one buffer, which holds the partial,
+the parent's result while it lands, or the result. Upward jobs (send-up and
+resend) are queued and then read the buffer in two steps, and the parent
+stops the run if the partial it receives was read while the buffer changed.
+The network loses and duplicates packets, the parent's result can fail on
+tlast, and a run suffers up to three of these disturbances. Egress and the
+hosts send only while the network, which holds four packets, has room.
+
+The sizes of the message and pipeline models are reduced as the following
+table shows.
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -868,6 +879,16 @@ threads, so the times are upper bounds.
      - 2,886,236
      - 74 s
      - no error
+   * - Non-root model
+     - 51,031
+     - 271,929
+     - 3 s
+     - no error, liveness holds
+
+A later run of ``make model`` on the same machine at a load average of 13 to
+15 took 609 s for the message model and 82 s for the pipeline model, with the
+same state counts. The message model therefore meets the five-minute limit
+only on a lightly loaded machine.
 
 Each model was also run with one rule put back as it was before a fix, or
 weakened, to show that the checks catch it. These runs are on copies, and
@@ -997,8 +1018,8 @@ repeats each one.
      - A child's retransmission queues a resend of partial 0. The parent's
        result for chunk 0 starts to land over the retained partial while
        the resend reads it, so the resend sends a half-overwritten partial.
-     - The parent's result is refused while a send-up or resend runs, and
-       no resend is queued while the result lands (10.4.5).
+     - The parent's result is refused while a send-up or resend is queued
+       or runs, and no resend is queued while the result lands (10.4.5).
    * - MC-4
      - message
      - Child 0's contribution for chunk 0 carries a wrong element count and
@@ -1046,13 +1067,8 @@ the first is admitted again.
 The message model was cut down to run in under five minutes and leaves out
 these cases:
 
-- The non-root engine with its parent. It was modelled, as a second engine
-  acting as a one-child root above the first, and found MC-3. The model with
-  both cases passed 12.8 million states in ten minutes without finishing, and
-  the non-root case alone, without faults, passed four million states in
-  five minutes without finishing, so it was removed. The rules of 4.5 ran
-  without error over the states those runs explored, which is not a full
-  check.
+- The non-root engine with its parent. It is checked in the separate
+  non-root model, which was cut down to one chunk to finish in seconds.
 - More than one disturbance per run. A run has one loss, duplicate, slow
   landing (which can then time out or fail on tlast), refusal for space,
   wrong count or abort. The network holds two packets, and a third is lost.
@@ -1070,6 +1086,19 @@ The pipeline model sends chunks 2 to 4 only, allows one extra header
 and takes a chunk as ready when every child is stored, without the ports'
 landing registers. It does not model abort, the non-root states or slot
 accounting.
+
+The non-root model leaves out these cases:
+
+- More than one chunk. There is no window, release, entry reuse, sequence
+  comparison or acknowledgement, and the parent keeps its result for ever.
+- Timeouts, refusals for space, count errors and abort. A discard comes only
+  from a late error on the parent's result.
+- Issue, reduction and result beat 0 are one step, and a multicast is one
+  step per child.
+- The job queue is two places and a resend that finds it full is not queued.
+  The half-free rule of 10.4.4 is not modelled.
+- Hosts retransmit only when nothing that would bring them the result is on
+  its way, no upward job is queued or running and no result is landing.
 
 10.7 Running the models
 -----------------------
