@@ -60,11 +60,18 @@ module kin_tracker_lane
   // s6 has the charge answer and writes, s7 holds the results.
   localparam int LAST = 6;
 
-  logic                            valid_r        [1:LAST];
-  kin_lane_op_t                    op_r           [1:LAST];
-  kin_entry_t                      carry_r        [3:LAST];
+  logic                            valid_r            [1:LAST];
+  kin_lane_op_t                    op_r               [1:LAST];
+  kin_entry_t                      carry_r            [3:LAST];
   logic                            hazard_r;
   kin_entry_t                      hazard_word_r;
+  logic                            late_hazard_r;
+  kin_entry_t                      late_hazard_word_r;
+
+  // The RAM write is one cycle behind the lane's write
+  logic                            ram_we_r;
+  logic         [     ENTRY_W-1:0] ram_wentry_r;
+  kin_entry_t                      ram_wword_r;
 
   // Written this cycle
   logic                            wr_valid;
@@ -79,13 +86,13 @@ module kin_tracker_lane
   logic                            group_ok_r;
   kin_drop_e                       group_reason_r;
   logic                            ctx_active_r;
-  logic                            root_r         [4:LAST];
-  logic         [MAX_CHILDREN-1:0] child_mask_r   [4:LAST];
-  logic         [    NCHILD_W-1:0] children_r     [4:LAST];
-  kin_op_e                         opcode_r       [4:LAST];
-  kin_dtype_e                      dtype_r        [4:LAST];
-  logic         [      BANK_W-1:0] result_bank_r  [4:LAST];
-  logic         [     CHILD_W-1:0] parent_child_r [4:LAST];
+  logic                            root_r             [4:LAST];
+  logic         [MAX_CHILDREN-1:0] child_mask_r       [4:LAST];
+  logic         [    NCHILD_W-1:0] children_r         [4:LAST];
+  kin_op_e                         opcode_r           [4:LAST];
+  kin_dtype_e                      dtype_r            [4:LAST];
+  logic         [      BANK_W-1:0] result_bank_r      [4:LAST];
+  logic         [     CHILD_W-1:0] parent_child_r     [4:LAST];
   logic         [   TIMEOUT_W-1:0] timeout_r;
   logic         [   ACCOUNT_W-1:0] reserve_r;
   logic                            hit_near_r;
@@ -93,27 +100,27 @@ module kin_tracker_lane
   logic                            up_busy_r;
 
   // s4 decision, kept to s6
-  kin_entry_t                      decided_r      [5:LAST];
-  logic                            charge_r       [5:LAST];
-  kin_drop_e                       reason_r       [5:LAST];
-  logic                            write_r        [5:LAST];
-  logic                            overwrite_r    [5:LAST];
-  logic         [      BANK_W-1:0] bank_r         [5:LAST];
-  logic                            state_wr_r     [5:LAST];
-  logic                            stored_wr_r    [5:LAST];
-  logic                            count_wr_r     [5:LAST];
-  logic                            own_set_r      [5:LAST];
-  logic         [             1:0] job_valid_r    [5:LAST];
-  kin_job_t     [             1:0] job_r          [5:LAST];
-  logic                            free_r         [5:LAST];
-  logic                            discard_r      [5:LAST];
-  logic                            stop_only_r    [5:LAST];
-  logic                            release_r      [5:LAST];
-  logic                            final_r        [5:LAST];
-  logic                            timeout_hit_r  [5:LAST];
-  logic                            probe_busy_r   [5:LAST];
-  logic                            anomaly_r      [5:LAST];
-  logic         [             1:0] extra_r        [5:LAST];
+  kin_entry_t                      decided_r          [5:LAST];
+  logic                            charge_r           [5:LAST];
+  kin_drop_e                       reason_r           [5:LAST];
+  logic                            write_r            [5:LAST];
+  logic                            overwrite_r        [5:LAST];
+  logic         [      BANK_W-1:0] bank_r             [5:LAST];
+  logic                            state_wr_r         [5:LAST];
+  logic                            stored_wr_r        [5:LAST];
+  logic                            count_wr_r         [5:LAST];
+  logic                            own_set_r          [5:LAST];
+  logic         [             1:0] job_valid_r        [5:LAST];
+  kin_job_t     [             1:0] job_r              [5:LAST];
+  logic                            free_r             [5:LAST];
+  logic                            discard_r          [5:LAST];
+  logic                            stop_only_r        [5:LAST];
+  logic                            release_r          [5:LAST];
+  logic                            final_r            [5:LAST];
+  logic                            timeout_hit_r      [5:LAST];
+  logic                            probe_busy_r       [5:LAST];
+  logic                            anomaly_r          [5:LAST];
+  logic         [             1:0] extra_r            [5:LAST];
 
   // ---------------------------------------------------------------------------
   // Operation pipeline
@@ -153,25 +160,40 @@ module kin_tracker_lane
       .i_re   (valid_r[1]),
       .i_raddr(op_r[1].entry[ENTRY_W-1:1]),
       .o_rdata(ram_rdata),
-      .i_we   (wr_valid),
-      .i_waddr(wr_entry[ENTRY_W-1:1]),
-      .i_wdata(wr_word),
+      .i_we   (ram_we_r),
+      .i_waddr(ram_wentry_r[ENTRY_W-1:1]),
+      .i_wdata(ram_wword_r),
       .i_wmask('1)
   );
 
   assign ram_word = kin_entry_t'(ram_rdata);
 
-  // The RAM returns X for a read and write of one word in one cycle, so the
-  // written word is kept and used instead.
+  // The written word goes to the RAM a cycle later through a register, which
+  // keeps the charge answer off the RAM's write data fanout. A read misses
+  // the lane's write of its own cycle and the RAM write of its own cycle
+  // (the RAM returns X for one word read and written together), so both are
+  // kept and used instead, the younger first.
   always_ff @(posedge i_clk) begin
-    hazard_r      <= wr_valid && valid_r[1] && (wr_entry == op_r[1].entry);
-    hazard_word_r <= wr_word;
+    if (!i_rst_n) begin
+      ram_we_r <= 1'b0;
+    end else begin
+      ram_we_r <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ram_wentry_r       <= wr_entry;
+    ram_wword_r        <= wr_word;
+    hazard_r           <= wr_valid && valid_r[1] && (wr_entry == op_r[1].entry);
+    hazard_word_r      <= wr_word;
+    late_hazard_r      <= ram_we_r && valid_r[1] && (ram_wentry_r == op_r[1].entry);
+    late_hazard_word_r <= ram_wword_r;
   end
 
   // ---------------------------------------------------------------------------
   // s2 to s5: follow every write of the same entry
   // ---------------------------------------------------------------------------
-  assign s2_word = hazard_r ? hazard_word_r : ram_word;
+  assign s2_word = hazard_r ? hazard_word_r : late_hazard_r ? late_hazard_word_r : ram_word;
 
   always_ff @(posedge i_clk) begin
     carry_r[3] <= (wr_valid && wr_entry == op_r[2].entry) ? wr_word : s2_word;
