@@ -708,7 +708,9 @@ IRQ_STATUS      3     W1C     0      TIMEOUT: a chunk was discarded by timeout
 IRQ_ENABLE      3:0   RW      0      Enables for the bits above
 ==============  ====  ======  =====  ==================================================================
 
-The error log holds the oldest 16 drops found by group lookup (reasons 5 to 14), in arrival order. Entry 0 is
+The error log holds the oldest 16 drops found by group lookup (reasons 5 to 14), in arrival order. These
+include the drops of the chunk tracker (``DUPLICATE``, ``STALE``, ``OVERRUN``, ``NO_SPACE``, ``DISCARD``,
+``COUNT`` and ``UNEXPECTED``) but not ``REPLAY``, and not packets stopped while they land. Entry 0 is
 the oldest. Writing ``ERRLOG_POP`` removes entry 0 and moves the others down. An error that finds the log full
 is lost and sets ``ERRLOG_OVERFLOW``.
 
