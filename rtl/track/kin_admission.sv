@@ -205,7 +205,7 @@ module kin_admission
   // half the queue free. The lanes give every reservation back one cycle
   // after their write.
   localparam int EXTRA_FREE = (JOB_QUEUE_DEPTH / 2 > 3) ? JOB_QUEUE_DEPTH / 2 : 3;
-  localparam int IDLE_SWEEP_FREE = DISCARD_DEPTH / 2 + 1;
+  localparam int IDLE_SWEEP_FREE = 2;
 
   logic [NUM_RES-1:0][AVAIL_W-1:0] resv_r;
   logic [NUM_RES-1:0][AVAIL_W-1:0] avail;
@@ -355,7 +355,8 @@ module kin_admission
     for (int lane = 0; lane < 2; lane++) begin
       logic sweep_ok;
       kin_int_op_t chosen;
-      sweep_ok = i_sweep_valid[lane];
+      // An idle sweep runs only with a discard slot, and leaves one for a due sweep
+      sweep_ok = i_sweep_valid[lane] && (i_sweep_due[lane] || idle_sweep_ok[lane]);
       pick_sweep[lane] = sweep_ok && (i_sweep_due[lane] || (!int_found[lane] && !port_found[lane]));
       pick_int[lane] = !pick_sweep[lane] && int_found[lane];
       pick_port[lane] = !pick_sweep[lane] && !int_found[lane] && port_found[lane];
@@ -369,8 +370,7 @@ module kin_admission
       o_op[lane].req = stream_req[port_index[lane]];
       o_op[lane].resv = int_op_needs(chosen.op);
       o_op[lane].due = pick_sweep[lane] && i_sweep_due[lane];
-      // A sweep takes a discard slot when one is free and times out without
-      // one. Idle sweeps leave two slots for due ones.
+      // A due sweep takes a discard slot when one is free and times out without one
       if (pick_sweep[lane] && (i_sweep_due[lane] ? res_ok[lane][RES_DISC] : idle_sweep_ok[lane])) begin
         o_op[lane].resv = NUM_RES'(1 << RES_DISC);
       end

@@ -324,6 +324,7 @@ module tb_chunk_control;
   bit          [1:0] room_hist        [2] [8];
   bit                up_busy_hist     [2] [8];
   bit                abort_hist       [8];
+  int unsigned       abort_group_hist [8];
   int unsigned       now_hist         [8];
   bit                charge_hist      [2] [8];
   m_out_t            out_pending      [2];
@@ -394,7 +395,7 @@ module tb_chunk_control;
         entry / 8,
         entry % 8,
         now_hist[2],
-        abort_hist[2],
+        abort_hist[2] && (abort_group_hist[2] == entry / 8),
         room_hist[lane][2],
         up_busy_hist[lane][2],
         op.disc_slot,
@@ -841,9 +842,11 @@ module tb_chunk_control;
     end
     for (int age = 7; age > 0; age--) begin
       abort_hist[age] = abort_hist[age-1];
+      abort_group_hist[age] = abort_group_hist[age-1];
       now_hist[age]   = now_hist[age-1];
     end
     abort_hist[0] = u_dut.u_recovery.o_abort_active;
+    abort_group_hist[0] = u_dut.u_recovery.o_abort_group;
     up_busy_hist[0][0] = u_dut.u_tracker.g_lane[0].u_lane.up_busy;
     up_busy_hist[1][0] = u_dut.u_tracker.g_lane[1].u_lane.up_busy;
 
