@@ -133,7 +133,8 @@ Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced s
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free. When none is free it still times the chunk out: the entry goes to
 a timed-out state that refuses contributions as ``DISCARD``, the timeout is counted, and the next sweep that
-reaches the entry with a free slot starts the discard. Idle sweeps leave two slots free for forced ones.
+reaches the entry with a free slot starts the discard. An idle sweep runs only while two discard slots are
+free (three in lane 1) and takes one, so it leaves one for a forced sweep.
 
 The internal event queues of admission and their bounds are listed below. No event is dropped and each queue
 keeps its overflow assertion.
