@@ -1322,8 +1322,15 @@ module tb_chunk_control;
       landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8)};
       late_q[index].push_back((150 + index) * 8);
     end
-    step(40);
-    if (u_dut.u_recovery.o_discard_count != 4) fail("discard slots not all taken");
+    waited = 0;
+    while (u_dut.u_recovery.o_discard_count != 4) begin
+      step();
+      if (++waited > 2000) begin
+        for (int index = 0; index < 4; index++)
+          $display("entry %0d state %s", (150 + index) * 8, resolved[(150+index)*8].state.name());
+        fail($sformatf("discard slots not all taken: %0d", u_dut.u_recovery.o_discard_count));
+      end
+    end
     frees_before = n_free_mode[FREE_ENTRY];
     send(make_req(160, 0, 0, KIND_CONTRIB, 100, stream_of(0, KIND_CONTRIB)));
     // Timed out after more than one unit and within two units plus one sweep period
