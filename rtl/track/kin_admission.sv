@@ -172,29 +172,6 @@ module kin_admission
   // keeps room for the chunks that the reduction holds past issue.
   logic                        res_start_hold_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lane_headers_r   <= '0;
-      release_room_r   <= '1;
-      port_open_r      <= '1;
-      res_start_hold_r <= 1'b0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        lane_headers_r[lane] <= lane_headers_r[lane] + RELEASE_W'(pick_port[lane]) -
-            RELEASE_W'(i_lane_rsp_valid[lane]);
-        release_room_r[lane] <= (int'(lane_headers_r[lane]) + int'(release_count[lane]) + 2 <=
-                                 RELEASE_DEPTH);
-      end
-      for (int port = 0; port < P; port++) begin
-        port_open_r[port] <= (int'(final_count[port]) < EVENT_HOLD) &&
-            (int'(late_count[port]) < EVENT_HOLD);
-      end
-      res_start_hold_r <= (int'(res_start_count[0]) >= RES_START_HOLD) ||
-          (int'(res_start_count[1]) >= RES_START_HOLD);
-    end
-  end
-
-  assign o_event_hold = res_start_hold_r;
 
   // ===========================================================================
   // Resource credits
@@ -402,6 +379,31 @@ module kin_admission
       end
     end
   end
+
+  // Event queue levels, after selection
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_headers_r   <= '0;
+      release_room_r   <= '1;
+      port_open_r      <= '1;
+      res_start_hold_r <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        lane_headers_r[lane] <= lane_headers_r[lane] + RELEASE_W'(pick_port[lane]) -
+            RELEASE_W'(i_lane_rsp_valid[lane]);
+        release_room_r[lane] <= (int'(lane_headers_r[lane]) + int'(release_count[lane]) + 2 <=
+                                 RELEASE_DEPTH);
+      end
+      for (int port = 0; port < P; port++) begin
+        port_open_r[port] <= (int'(final_count[port]) < EVENT_HOLD) &&
+            (int'(late_count[port]) < EVENT_HOLD);
+      end
+      res_start_hold_r <= (int'(res_start_count[0]) >= RES_START_HOLD) ||
+          (int'(res_start_count[1]) >= RES_START_HOLD);
+    end
+  end
+
+  assign o_event_hold = res_start_hold_r;
 
   // ===========================================================================
   // Decisions back to the streams
