@@ -719,6 +719,37 @@ def build_every_code(rng, writer):
             writer.datapath(dtype, OPCODES[index % len(OPCODES)], 1 << child, BEAT_BYTES, operands)
 
 
+def build_range_edges(rng, writer):
+    # Lanes that carry only FP16 and FP8 leave out the subnormal and overflow
+    # logic of binary32, so their sums are driven to the ends of that range:
+    # every child at the largest finite value, the largest beside the smallest
+    # subnormal, and runs of the smallest subnormal alone.
+    for dtype in (DT_FP16, DT_E4M3, DT_E5M2):
+        source = Source(rng, dtype)
+        mask = (1 << source.man_bits) - 1
+        largest = source.encode(0, source.max_finite_exp(), mask if source.has_inf else mask - 1)
+        sign = 1 << (source.width - 1)
+        picks = (largest, largest - 1, 1, 2, mask, 0)
+        for opcode in OPCODES:
+            for style in range(4):
+                present = 0xFF if style < 2 else random_mask(rng, CHILDREN)
+                beats = [bytearray() for _ in range(CHILDREN)]
+                for _ in range(lanes_of(dtype)):
+                    common = rng.getrandbits(1) * sign
+                    for c in range(CHILDREN):
+                        if style == 0:
+                            value = largest | common
+                        elif style == 1:
+                            value = (largest if c % 2 else 1) | rng.getrandbits(1) * sign
+                        elif style == 2:
+                            value = 1 | (common if rng.random() < 0.8 else common ^ sign)
+                        else:
+                            value = rng.choice(picks) | rng.getrandbits(1) * sign
+                        beats[c] += element_bytes(dtype, value)
+                operands = fill_absent(rng, beats, present)
+                writer.datapath(dtype, opcode, present, BEAT_BYTES, operands)
+
+
 def build_combiner(rng, writer, random_cases):
     for dtype in DTYPES:
         for opcode in OPCODES:
@@ -810,6 +841,9 @@ def main():
     build_every_code(rng, writer)
     build_combiner(rng, writer, args.combiner_cases)
     build_groups(rng, writer, args.group_cases)
+
+    # Added after the others from a stream of their own, so the earlier cases stay as they were
+    build_range_edges(random.Random(args.seed + 1), writer)
 
     units = ("datapath", "combiner")
     required = REQUIRED_EVENTS + [(d, unit, o) for d in DTYPES for o in OPCODES for unit in units]

@@ -1,3 +1,4 @@
+rtl/reduce/kin_reduce_pkg.sv
 rtl/reduce/kin_lane_op.sv
 rtl/reduce/kin_unpack.sv
 rtl/reduce/kin_tree.sv

@@ -22,15 +22,12 @@ module kin_combiner #(
 );
 
   import kin_pkg::*;
+  import kin_reduce_pkg::*;
 
   localparam int LANES = BEAT_W / 8;
   localparam int COLUMNS = LANES / 2;
-  localparam int OP_LATENCY = 4;
-  localparam int PACK_LATENCY = 2;
+  localparam int OP_LATENCY = LANE_LATENCY;
   localparam int NODE_STAGES = 2 * OP_LATENCY;
-
-  // Accepted set to o_valid is 11 cycles
-  localparam int COMB_LATENCY = NODE_STAGES + 1 + PACK_LATENCY;
 
   typedef struct packed {
     logic             upper;
@@ -142,7 +139,10 @@ module kin_combiner #(
 
   for (genvar node = 0; node < 2; node++) begin : g_level1
     for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-      kin_lane_op u_op (
+      kin_lane_op #(
+          .FORMATS(lane_formats(column, LANES)),
+          .WIDENED(1'b0)
+      ) u_op (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_valid    (valid_in),
@@ -160,7 +160,10 @@ module kin_combiner #(
   end
 
   for (genvar column = 0; column < COLUMNS; column++) begin : g_level2
-    kin_lane_op u_op (
+    kin_lane_op #(
+        .FORMATS(lane_formats(column, LANES)),
+        .WIDENED(1'b0)
+    ) u_op (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_valid    (valid_r[OP_LATENCY-1]),

@@ -23,14 +23,9 @@ module kin_datapath #(
 );
 
   import kin_pkg::*;
+  import kin_reduce_pkg::*;
 
   localparam int LANES = BEAT_W / 8;
-  localparam int UNPACK_LATENCY = 1;
-  localparam int TREE_LATENCY = 12;
-  localparam int PACK_LATENCY = 2;
-
-  // i_valid to o_valid is 15 cycles
-  localparam int DP_LATENCY = UNPACK_LATENCY + TREE_LATENCY + PACK_LATENCY;
 
   typedef struct packed {
     kin_dtype_e       dtype;

@@ -1,5 +1,5 @@
 // =============================================================================
-// kin_reduce_pkg.sv : scheduler and sequencer internal types
+// kin_reduce_pkg.sv : reduction types, latencies and lane formats
 // =============================================================================
 
 package kin_reduce_pkg;
@@ -13,9 +13,53 @@ package kin_reduce_pkg;
   localparam int ROW_W = 2;
   localparam int ROWS_W = 3;
 
+  // ---------------------------------------------------------------------------
+  // Datapath stages
+  // ---------------------------------------------------------------------------
+  // Pipeline cuts of the lane operator, after classify (bit 0), align (bit 1)
+  // and add (bit 2). The operator always ends in its result register. Align
+  // and add share a stage, which leaves the most slack of the three-stage cuts.
+  localparam logic [2:0] LANE_CUTS = 3'b101;
+  localparam int LANE_LATENCY = 1 + $countones(LANE_CUTS);
+
+  localparam int UNPACK_LATENCY = 1;
+  localparam int TREE_LATENCY = 3 * LANE_LATENCY;
+  localparam int PACK_LATENCY = 2;
+
   // Fixed latencies of kin_datapath and kin_combiner, checked by assertions
-  localparam int DP_LATENCY = 15;
-  localparam int COMB_LATENCY = 11;
+  localparam int DP_LATENCY = UNPACK_LATENCY + TREE_LATENCY + PACK_LATENCY;
+  localparam int COMB_LATENCY = 2 * LANE_LATENCY + 1 + PACK_LATENCY;
+
+  // ---------------------------------------------------------------------------
+  // Lane formats
+  // ---------------------------------------------------------------------------
+  // One bit per kin_dtype_e value, set for each type a lane can carry
+  localparam int NUM_DTYPES = 6;
+
+  typedef logic [NUM_DTYPES-1:0] kin_formats_t;
+
+  localparam kin_formats_t FORMATS_ALL = '1;
+  localparam kin_formats_t FORMATS_FP8 = kin_formats_t'((1 << DT_E4M3) | (1 << DT_E5M2));
+  localparam kin_formats_t FORMATS_NARROW =
+      kin_formats_t'((1 << DT_BF16) | (1 << DT_FP16)) | FORMATS_FP8;
+
+  // Formats of one lane out of a beat of the given lanes: the first quarter
+  // takes 32-bit elements, the first half 16-bit ones and every lane FP8
+  function automatic kin_formats_t lane_formats(input int lane, input int lanes);
+    if (lane < lanes / 4) return FORMATS_ALL;
+    if (lane < lanes / 2) return FORMATS_NARROW;
+    return FORMATS_FP8;
+  endfunction
+
+  // Stored fraction bits of the widest format carried
+  function automatic int widened_man_w(input kin_formats_t formats);
+    if (formats[DT_FP32] || formats[DT_INT32]) return 23;
+    if (formats[DT_FP16]) return 10;
+    if (formats[DT_BF16]) return 7;
+    if (formats[DT_E4M3]) return 3;
+    if (formats[DT_E5M2]) return 2;
+    return 23;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Chunk descriptor, one RAM word per entry

@@ -18,10 +18,9 @@ module kin_tree #(
 );
 
   import kin_pkg::*;
+  import kin_reduce_pkg::*;
 
-  localparam int OP_LATENCY = 4;
-  localparam int LEVELS = 3;
-  localparam int TREE_LATENCY = LEVELS * OP_LATENCY;
+  localparam int OP_LATENCY = LANE_LATENCY;
 
   // ---------------------------------------------------------------------------
   // Level control
@@ -59,7 +58,10 @@ module kin_tree #(
   // Level 1: (c0+c1) (c2+c3) (c4+c5) (c6+c7)
   for (genvar node = 0; node < 4; node++) begin : g_level1
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      kin_lane_op u_op (
+      kin_lane_op #(
+          .FORMATS(lane_formats(lane, LANES)),
+          .WIDENED(1'b1)
+      ) u_op (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_valid    (i_valid),
@@ -79,7 +81,10 @@ module kin_tree #(
   // Level 2: left and right halves
   for (genvar node = 0; node < 2; node++) begin : g_level2
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      kin_lane_op u_op (
+      kin_lane_op #(
+          .FORMATS(lane_formats(lane, LANES)),
+          .WIDENED(1'b0)
+      ) u_op (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
           .i_valid    (valid_r[OP_LATENCY-1]),
@@ -98,7 +103,10 @@ module kin_tree #(
 
   // Level 3: root
   for (genvar lane = 0; lane < LANES; lane++) begin : g_level3
-    kin_lane_op u_op (
+    kin_lane_op #(
+        .FORMATS(lane_formats(lane, LANES)),
+        .WIDENED(1'b0)
+    ) u_op (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_valid    (valid_r[2*OP_LATENCY-1]),

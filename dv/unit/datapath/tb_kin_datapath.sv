@@ -161,6 +161,17 @@ module tb_kin_datapath;
       end
     end
 
+    // Lanes past the type's lanes are built without its format and must stay absent
+    for (int k = lanes_of(dtype); k < LANES; k++) begin
+      lane_checks++;
+      if (o_wide_present[k]) begin
+        if (errors < REPORTED) begin
+          report_lane(index, "o_wide_present", k, 32'd0, 32'd1);
+        end
+        errors++;
+      end
+    end
+
     if (errors != 0) begin
       fail($sformatf("datapath case %0d, %0d lanes differ", index, errors));
     end
