@@ -1,4 +1,3 @@
-rtl/reduce/kin_reduce_pkg.sv
 rtl/reduce/kin_lane_op.sv
 rtl/reduce/kin_unpack.sv
 rtl/reduce/kin_tree.sv
