@@ -182,8 +182,53 @@ per bank, and passes one row of one beat per cycle to the datapath. For groups o
 a beat are passed in consecutive cycles, their binary32 partials are held in the partial buffer, and the
 combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
 
-The datapath has a latency of 15 cycles: unpack 1, three tree levels of 4 stages, and pack 2. The combiner adds
-11. The stages of the control path are listed below, counted from the cycle a port clears the last landing
+The datapath has a latency of 12 cycles: unpack 1, three tree levels of 3 stages, and pack 2. The combiner adds
+9. Both are constants of ``kin_reduce_pkg`` (``DP_LATENCY`` and ``COMB_LATENCY``), from which the sequencer
+takes them. A lane operator's stages are classify and compare, then align, add and count leading zeros, then
+normalise and round.
+
+Each lane operator is built for the types that can reach its lane, as listed below. In the first tree level
+an operand is one widened element, so fraction bits below the widest type carried are not built. Sums of
+FP16 and FP8 elements are multiples of 2^-24 below 2^21 in magnitude, so an operator that carries FP8 alone
+has no subnormal clamp and no overflow check. Every operator asserts that its operands lie within its types.
+
+=========================  ======================  ==============================================
+Lanes                      Types                   Left out
+=========================  ======================  ==============================================
+Tree lanes 0 to 31         every type              nothing
+Tree lanes 32 to 63        BF16, FP16, E4M3, E5M2  INT32 order and sum, adder bits above 28
+Tree lanes 64 to 127       E4M3, E5M2              as above, and the subnormal clamp and overflow
+Combiner columns 0 to 31   every type              nothing
+Combiner columns 32 to 63  BF16, FP16, E4M3, E5M2  INT32 order and sum, adder bits above 28
+=========================  ======================  ==============================================
+
+The stage count was chosen from the four-stage operator that every lane carried before, synthesized with
+``make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`` at the slow corner and 480 MHz, before
+placement, with data pins timed only. Its figures and the worst path into each stage register of its
+floorplan database are given below. The input pins carry the SDC's input delay of 625 ps, which the table
+leaves out of the classify stage.
+
+======================================  ========  ===========  ===========  ======
+Lane operator, four stages              Cells     Area (um2)   Slack (ps)   Stages
+======================================  ========  ===========  ===========  ======
+Every type, as built before             2,393     305.9        +649         4
+======================================  ========  ===========  ===========  ======
+
+==========================  ===========
+Stage                       Path (ps)
+==========================  ===========
+Classify and compare        750
+Align                       505
+Add, count leading zeros    870
+Normalise and round         890
+==========================  ===========
+
+Each path includes about 55 ps of clock to output. The required time is 2,025 ps after the clock
+uncertainty and setup. Joining align with add gives a stage of about 1,320 ps, so three stages fit, and
+that cut is the one used. Two stages, classify with align (about 1,200 ps plus the input delay) and add
+with round (about 1,700 ps), were estimated in the same way and not synthesized.
+
+The stages of the control path are listed below, counted from the cycle a port clears the last landing
 register of a chunk.
 
 =====  ===============================================================
