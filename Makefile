@@ -139,14 +139,23 @@ endef
 include $(sort $(wildcard dv/unit/*/tests.mk)) $(wildcard dv/top/tests.mk)
 
 TEST_TIMEOUT    ?= 1200
-TEST_BUILD_JOBS ?= 1
+TEST_BUILD_JOBS ?= 2
 TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial unique \
-                   --timescale 1ns/1ps --build-jobs $(TEST_BUILD_JOBS) $(LINT_VLT)
+                   --timescale 1ns/1ps $(LINT_VLT)
+
+# Generated C++ is cut into files and functions of bounded size, so that gcc
+# optimizes even the full-size builds in parallel and in bounded memory. -O1
+# runs within a few percent of -O2 and compiles faster. The full-size builds
+# hold the 1,088 lane operators and take LARGE_BUILD_JOBS compilers each.
+TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 \
+                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
+LARGE_BUILD_JOBS ?= 4
+build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
-# The long measurements at full size (200,000 cycles at about 60 cycles per CPU
-# second in Verilator) run only under `make measure`, outside CI, because each
-# takes about an hour.
+# The 200,000-cycle measurements at full size run only under `make measure`,
+# outside CI. make test runs the same workloads over 20,000 cycles.
 MEASURE_TESTS := top_throughput top_one_beat_rate top_skew top_skew_lag
 
 TESTS ?= $(filter-out $(MEASURE_TESTS),$(TEST_NAMES))
@@ -164,7 +173,8 @@ test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint 
 define kin_build_rule
 $(BUILD)/test/build/$($(1)_KEY)/status: FORCE
 	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache scripts/run_test.sh build $$(@D) \
-	  $($(1)_TOP) $(TEST_VFLAGS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
+	  $($(1)_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($(1)_TOP)) \
+	  $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
 endef
 
 $(foreach name,$(TEST_NAMES),$(if $(BUILT_$($(name)_KEY)),,\
@@ -268,9 +278,19 @@ pnr coverage formal:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-mutants:
-	@scripts/mutants_run.sh --build $(BUILD)/mutants --jobs 2 --build-jobs 2 \
-	  --units "common ingress track store reduce egress csr"
+# Deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy of
+# the repository and run against its test. A unit's rows run once its own
+# tests pass. The unmutated results come from the test runs of the same make,
+# and a survivor without a waiver, a build error or a time-out fails.
+MUTANT_UNITS   ?= common ingress track store reduce egress csr
+MUTANT_JOBS    ?= 3
+MUTANT_TIMEOUT ?= 2400
+MUTANT_TESTS   := $(sort $(shell awk -F'\t' '$$1 ~ /^m[0-9]/ && index(" $(MUTANT_UNITS) ", " " $$2 " ") {print $$9}' \
+                    dv/mutants/mutants.tsv 2> /dev/null))
+
+mutants: $(foreach name,$(MUTANT_TESTS),$(BUILD)/test/$(name)/status)
+	@scripts/mutants_run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) --build-jobs $(TEST_BUILD_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --units "$(MUTANT_UNITS)" --baseline-dir $(BUILD)/test
 
 clean:
 	rm -rf $(BUILD)
