@@ -114,3 +114,46 @@ SR-6    Groups at the same sequence retain their        serious   The result of 
         results in the same banks, which overflow                 ((s + g) mod 8) mod min(n, 8), so groups at one
         while others have room.                                   sequence spread their results over the banks.
 ======  ==============================================  ========  ==================================================  ============================
+
+4. Review of the store and latency changes
+==========================================
+
+The operand store was changed to take a random bank per packet at full rate (three grants per bank into 128
+beats of RAM staging, a landing engine for parents' results, and result read lanes that take one request per
+cycle), and a shorter latency path was planned (express issue, prepared replicator jobs and FIFO bypasses).
+Both plans were given, with the requirements only, to a reviewer who had no part in them. The findings are
+listed below. The latency path has not landed in the engine, so its three findings stand against the plan.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix or reason for none                              Covered by
+======  ==============================================  ========  ==================================================  ============================
+RV-1    The planned latency column is worked from the   serious   None yet. The latency path is not in the engine,    top_latency, which fails
+        one-beat, two-child case, counts no cycle for             and the column must be reworked from the worst      above 48 cycles (listed in
+        the alignment FIFO and uses a shorter header              measured case before it is built.                   the known failures)
+        delay than the replicator section, so the
+        worst case reaches 48 to 49 cycles.
+RV-2    A prepared job that absorbed the tracker's      serious   None yet. Any free of a slot that absorbed a        Not yet
+        job is freed without its done when the                    tracker job must return the done, and a job is
+        group's context lookup returns closing, so                absorbed only after its lookup. Listed in the
+        the entry is never released.                              known issues against the unlanded path.
+RV-3    An ingress bypass beat takes the output entry   serious   None yet. The bypass must also wait for reads in    Not yet
+        that a read-ahead already in flight will fill,            flight. Listed in the known issues against the
+        so one beat is lost or reordered.                         unlanded path.
+RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (one landing only);
+        beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    two interleaved landings not
+        landing cursor writes one into the other's                interleaved beats follow their own chains. The      yet tested
+        chain.                                                    microarchitecture now states it.
+RV-5    A late error in the middle of a parent's        serious   Holds by the chunk protocol: a parent's result is   top_late_errors (written, not
+        result leaves the retained chain half                     final only after its tlast checks, and a late       yet run)
+        overwritten, and a reader could send it as a              error discards the chunk, which the children's
+        valid result.                                             retransmissions repair. No reader is started on
+                                                                  a chain that is not final.
+RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput (200,000
+        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   cycles, make measure); not
+        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     yet run at full size
+        cycle.                                                    stream's beat on a quarter conflict is not built.
+RV-7    The staging's 768 register-file macros are in   minor     Open. The synthesis figures of the bank and the     Not yet
+        no budget, and the stated capacity (128)                  crossbar are not measured. The room counter uses
+        differs from body plus head (136).                        128 beats, and the head only holds beats already
+                                                                  counted in it.
+======  ==============================================  ========  ==================================================  ============================
