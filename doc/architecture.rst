@@ -429,7 +429,7 @@ The worst path of each block is listed below.
 Block               Worst path
 ==================  ==========================================================================================
 kin_gct             Input ``i_grp_status`` through the command sequencer to a context RAM write enable
-kin_slot_alloc      Write history of the account RAMs through the credit account to ``step_unfilled_r``
+kin_slot_alloc      Write history of the account RAMs through the credit account to ``step_free_r``   
 kin_csr             Input ``i_error`` to an error log entry register
 kin_egress          Input ``i_rbeat_valid`` to output ``o_rbeat_ready`` through a replicator lane, with no
                     register between them
