@@ -26,8 +26,8 @@ DR-1    A multicast started at result beat 0 reads      serious   The bank count
         beat 1 before the tree writes it, and at a                result read never passes that count. A parent's     (unit level)
         non-root it overtakes the parent's result as              result becomes final only after its tlast checks.
         it lands.
-DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    Not yet: the one-beat rate
-        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   test does not pass yet
+DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    top_one_beat_rate_ci
+        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   (written, not yet run)
         admitted.                                                 one-beat traffic is admitted at half rate, which
                                                                   the specification states.
 DR-3    Reclaiming a retained result under pressure     serious   No reclaim. A retained result is freed only at its  track_basic and track_random
@@ -42,7 +42,7 @@ DR-5    A discard frees the slots of a packet still     serious   The entry refu
 DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level)
         each block the other group's admitted child.              and its credits return. It never waits at the head
                                                                   of its FIFO.
-DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   Not yet
+DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors (written, not yet run)
         multicast started sends bad data with a clean             checks, and a late error discards the chunk for
         tlast.                                                    the children's retransmissions to repair.
 DR-8    A group-wide base pointer makes results that    serious   No base pointer. Each tracker entry holds its own   track_random (unit level)
@@ -65,7 +65,7 @@ DR-12   The chunk tracker needs more read-modify-       serious   Readiness come
         writes per chunk than one RAM port gives, and             The tracker runs two lanes, each taking one
         the timeout sweep starves.                                operation per cycle, and the sweep has a forced
                                                                   slot every 8 cycles.
-DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Not yet: no synthesis run
+DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Blocks in the Synthesis section
         far too large for synthesis and layout here.              reduced size. Synthesis keeps the lane operator's
                                                                   hierarchy. The combiner has 64 lanes used twice.
 DR-14   At a non-root every chunk costs 9(B + 1) beats  minor     Throughput targets are measured with the engine as  Not yet: the throughput test
@@ -79,7 +79,7 @@ DR-16   A single-cycle round-robin over 1,024 groups    minor     Two-level arbi
 DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level)
         release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when
                                                                   it ends.
-DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       Not yet
+DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       top_abort_multicast (written, not yet run)
         and its cancel sends old data with the new                entries, which an abort does not change, and the
         epoch.                                                    abort cancels queued jobs right after the bump.
 ======  ==============================================  ========  ==================================================  ============================

@@ -44,16 +44,20 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab && make test
+make lint elab test mutants
 ```
 
-`.ci/run` installs the Debian and Python packages it needs and then runs that command. The two steps are
-separate because the elaboration of the whole engine peaks near 9 GB, and the test builds of the full-size
-design take about 3 GB each. It needs the tools of
-the rtl-flow image: Verilator 5.052, slang and Yosys with read_slang. `make test TESTS="name ..."` runs a
-subset. `make measure` runs the four long measurements at full size (throughput, one-beat rate, skew and the
-lagging-child pattern), which take about an hour each in Verilator and are not part of CI. `make model` runs
-the rumur models, and `make mutants` the mutants, also outside CI.
+`.ci/run` installs the Debian and Python packages it needs and then runs that command in one make, so that
+the steps overlap. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
+read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
+four compilers for each full-size build. Elaboration reads the lane operator once and keeps it as a black box
+in the top, and an open input on any instance or a path from its inputs to its outputs without a flip-flop
+fails the check. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
+and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
+`make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
+of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
+rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
+outside CI.
 
 ## Features
 
@@ -62,19 +66,23 @@ Every unit of the engine is written and connected in `kin_top`:
 * eight ingress ports with per-VC credit FIFOs (32 and 16 beats), credit return, link-ready, header checks,
   headers admitted ahead of the FIFO head, landing registers, stop and late-error handling;
 * two-lane admission with group lookup, the chunk protocol of the specification (duplicate, stale, overrun,
-  count, replay and resend, acknowledgement, release and retention), slot charges and immediate drops;
+  count, replay and resend under the half-free rule, acknowledgement, release and retention), slot charges
+  and immediate drops, and backpressure that bounds every internal event queue;
 * a slot allocator with per-group reservations, a shared pool with a programmable fair share, and an install
   check that refuses a reservation the pool cannot honour;
 * a 1,024-group context table with install, read back, retire and abort;
 * an operand store of eight banks of 1,024 slots of 128 bytes, built from ASAP7 macros behind RAM wrappers,
-  with chains, quarter rotation with fallback, head and descriptor tables, row and result read engines,
-  in-place results and a free walker;
+  with a write crossbar that grants three streams per bank into 128 beats of RAM staging, chains, quarter
+  rotation with fallback, head and descriptor tables, row reads, result read lanes that take one request
+  per cycle, a landing engine that writes a parent's result at one beat per cycle, and a free walker;
 * a ready scheduler with a two-level round-robin and a sequencer for groups of 1 to 32 children;
-* a reduction datapath of 128 lanes with the fixed tree order, binary32 arithmetic with one final rounding,
-  and a partial combiner for groups of 9 to 32 children;
+* a reduction datapath of 128 lanes with the fixed tree order, three stages per tree level, binary32
+  arithmetic with one final rounding, lane operators built for the types that reach their lane, and a
+  partial combiner for groups of 9 to 32 children;
 * a replicator with one lane per virtual channel, multicast rounds, header rewrite and eight egress ports with
   per-VC credits;
-* AXI4-Lite registers, counters per port and reason, a 16-entry error log and a level interrupt.
+* AXI4-Lite registers, counters per port and reason, a 16-entry error log that holds every lookup drop, and a
+  level interrupt.
 
 ## Measured results
 
@@ -82,75 +90,74 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 65 to 67 cycles | at most 48 | `make test TESTS=top_latency` |
-| Datapath against softfloat and ml-dtypes vectors | 3,789 cases, bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
-| Partial combiner against the same vectors | 1,008 cases, bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
-| Store acceptance, eight ports at full rate, bank equal to port | 100.0% of beats | | `make test TESTS=store_traffic_port_banks` (unit) |
-| Store acceptance, eight ports at full rate, random bank per packet | 79.5% of beats | | `make test TESTS=store_traffic` (unit) |
+| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 65 to 67 cycles, with the four-stage tree levels | at most 48 | `make test TESTS=top_latency` |
+| Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
+| Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
+| Store acceptance, eight ports at full rate, random bank per packet | 97.8% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
+| Store acceptance, eight ports at full rate, bank equal to port | 100.0% of beats | at least 95% | `make test TESTS=store_traffic_port_banks` (unit) |
+| Back-to-back one-beat result reads on one lane | 16 beats in 22 cycles | one request per cycle | `make test TESTS=store_bank` (unit) |
+| Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
+| Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
+| Elaboration check of the whole engine | 7 minutes, 3.7 GB peak | | `make elab-kin_top` |
 | Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
+| Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
-| Mutants of `dv/mutants/mutants.tsv` | 26 killed, 2 survived, 2 not run | 30 killed or proved equivalent | `make mutants` (rows run one by one) |
 
-Throughput and skew at the top level have not been measured. They are listed below.
+Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
+SYN_TOP=<block> SYN_NAME=<block>`), is in the Synthesis section of the microarchitecture. The context table,
+the register block and egress have positive slack. The slot allocator fails by 444 ps and the chunk control
+block by 41 ps. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`.
 
-* The top-level tests were brought up last. `top_basic`, `top_abort`, `top_registers` and
-  `top_bfm_loopback` pass on the final design. Twelve more directed tests passed on the revision before it and
-  were not rerun before landing, so they stay in `dv/tests/known_failures.txt` with that reason.
-* The error log leaves out drops for duplicate, stale and discard, which the specification includes among
-  the lookup drops it logs (`top_acks`, `top_drops`).
-* A parent's result repeated after it became final is counted as DUPLICATE, where the specification says
-  UNEXPECTED (`top_nonroot`).
-* Not yet covered at the top level: timeouts and the TIMEOUT interrupt, error log overflow, retire refused
-  with BUSY, a late error on a parent's result, and the concurrent cases of the specification's section 7.
-* Unloaded latency is 65 to 67 cycles against the target of 48 (first attempt, `top_latency`). The stages
-  have not yet been shortened.
-* Throughput (targets 95% of offered beats for eight-child groups and 75% for 32-child groups over 200,000
-  cycles) and skew (no credit stall under 800 cycles of skew) are not measured. The full-size engine
-  simulates at about 60 cycles per CPU second in Verilator, so a 200,000-cycle run takes about an hour, and
-  these runs are not in CI.
-* CI takes far longer than the ten-minute aim, because the full-size datapath takes 12 to 40 minutes to
-  build in Verilator and four testbenches include it.
-* The coverage, formal and pnr targets are not built and fail with "not built yet". `make synth` runs the
-  flow to floorplan and has been run on the two-level arbiter only (slack +185 ps before placement), so timing
-  at 480 MHz of the full design is not shown.
-* The datapath is about 2 million cells at full size (1,088 lane operators of about 1,800 cells), against
-  the plan's estimate of 1.1 million for the whole engine. Layout at a reduced size has not been tried.
-* Mutants m05 and m06 survive: the chunk control test copies the abort flag into its model, and it counts
-  timeout pulses without comparing them with the model. Both need a new check. Mutants m12 and m27 were not
-  run, because each reduction build takes about 20 minutes. A full `make mutants` takes about two hours, so
-  it is not in CI.
-* The protocol model covers the root engine only. The non-root case with its parent did not finish within
-  ten minutes and was cut, so the rules for a parent's result are not fully checked.
-* The engine does not yet follow these rules of the protocol model: a parent's result is not refused while
-  a send-up or resend of its entry runs (counterexample MC-3), and a retransmission that finds the job queue
-  full is counted as a duplicate rather than a replay request, with no half-free rule on the job queue. A
-  discard clears the seen bitmap where the specification keeps it, which the release guard makes harmless
-  (a second release finds the entry serving a later chunk and does nothing).
-* The top-level tests of the protocol counterexamples (T-MC-1 to T-INS-1 in doc/test_plan.rst) are not
-  written.
-* With every packet sent to a random bank, the store accepts 79.5% of offered beats, because the crossbar
-  takes two beats per bank per cycle. With child c on port c mod 8 it accepts all of them.
-* A parent's result lands over the retained partial at one beat every two cycles, and blocks that bank's
-  staging while it lands.
-* The result read engine takes a new request about every four cycles, so multicasts of one-beat results from
-  one bank are slower than B + 1 cycles per round (read from the RTL, not measured).
+* Most top-level tests have not run on the final design. The full-size builds of this revision could not be
+  run before it landed, so the directed tests, the protocol counterexample tests, the stress tests and the
+  20,000-cycle measurement windows are listed in `dv/tests/known_failures.txt` with that reason. `top_basic`,
+  `top_abort` and `top_registers` passed on the revision with the new store.
+* Unloaded latency is 65 to 67 cycles against the target of 48 (`top_latency`), measured with four stages per
+  tree level. The tree now has three stages per level, which removes three cycles, not yet measured. A shorter
+  control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
+  because it had not passed its tests, and its review found three faults (RV-1 to RV-3 in the design review).
+  This is the second attempt at the target.
+* Throughput (95% of offered beats for eight-child groups, 75% for 32-child groups, over 200,000 cycles with
+  children on random ports) and skew (no credit stall under 800 cycles of skew) are not yet measured at the top
+  level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
+  saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
+* The stress test stopped on the bank assertion `a_result_order` near cycle 6,000 on the design before the
+  store's changes (`top_stress_1` to `top_stress_3`). It has not been rerun.
+* The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
+  before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
+* The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
+  lane operators each carry their own assertions, which makes the simulator generate code per instance.
+* `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
+  cycles.
+* The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
+  drives to its bound. The result-start queue's spare places rest on how many result starts the reduction
+  block can still send after its hold, which is not asserted there.
+* The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
+  model covers one chunk only, and the specification says what it leaves out.
+* The coverage, formal and pnr targets are not built and fail with "not built yet".
+* Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
+  (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
+  the datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown. The
+  egress block has a path from `i_rbeat_valid` to `o_rbeat_ready` with no register.
+* The datapath is about 2 million cells at full size by estimate, and the cells saved by building each lane
+  for its types have not been measured. Layout at a reduced size has not been tried.
+* The staging of the store uses 96 register-file macros per bank (768 in all), which no area budget holds yet
+  (RV-7).
+* Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
+  but no test interleaves them (RV-4).
+* Mutants m12 and m27 (reduction builds) have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
   the entry is not released.
-* The chunk tracker's internal event queues (result start, release, parent's result and late error) have
-  their overflow checked by assertions only.
-* The timeout bound of the sweep does not hold while all four discard slots are busy.
 * A late error on a parent's result, several discards at once and reset in mid-traffic of the chunk control
-  block, the store and the datapath are not tested.
+  block, the store and the datapath are not tested at unit level.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
-* Likely long paths not yet timed: the slot allocator's decision cycle, the chunk control classification
-  stage, the scheduler's pick stage and the replicator's eight-port ready into its output register.
