@@ -127,10 +127,51 @@ Every stage from s1 to s5 forwards the write made to the same entry in that cycl
 decisions of the two older operations on the same entry still in flight. A contribution decided while a
 charge for the same entry and child is still unanswered is a duplicate even if that charge fails.
 
+A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
+against the upward jobs of the three older operations still in flight, so a result never lands while an
+upward job of its entry can read the partial.
+
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
-lane plus every idle slot, so each entry is visited at least every 32,768 cycles, and a chunk is discarded
-between ``timeout`` x 1,024 and (``timeout`` + 2) x 1,024 + 32,768 cycles after its first contribution. Four
-discards can run at once.
+lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
+discard slot when one of the four is free. When none is free it still times the chunk out: the entry goes to
+a timed-out state that refuses contributions as ``DISCARD``, the timeout is counted, and the next sweep that
+reaches the entry with a free slot starts the discard. An idle sweep runs only while two discard slots are
+free (three in lane 1) and takes one, so it leaves one for a forced sweep.
+
+The internal event queues of admission and their bounds are listed below. No event is dropped and each queue
+keeps its overflow assertion.
+
+===================  =====  ====================================================================
+Queue                Depth  Bound
+===================  =====  ====================================================================
+Release, per lane    16     Headers wait while releases queued plus headers in the lane reach 14
+Result start, per    64     Issue is held while either queue holds 16, leaving 48 places for
+lane                        chunks that the reduction holds between issue and result beat 0
+Parent's result      16     A port's headers wait while its final or late queue holds 2, so at
+final, per port             most its 8 granted packets and one more can still add an event
+Late error, per      16     As above
+port
+===================  =====  ====================================================================
+
+The release bound is exact: a release comes only from a header, in the cycle of its decision, so the sum of
+queued releases and headers in the lane never exceeds 16 (assertion ``a_release_bound``). The final and late
+bounds rest on the ports raising at most one event per granted packet, and the result start bound on the
+reduction holding fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
+20 with a write-back place, plus the sequencer's setup stages). ``track_queues`` fills the result start queue
+to the hold level with the job queues blocked, and the release queue to its limit with result frees blocked.
+
+The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
+the full size, at the slow corner before placement (1,331 s), with the results below.
+
+=============================  ======  ==========  ================  ===================
+Build                          Cells   Area (um2)  Worst slack (ps)  Total negative (ps)
+=============================  ======  ==========  ================  ===================
+Before the event queue changes 76,205  45,102      -40.7             -1,273
+=============================  ======  ==========  ================  ===================
+
+The failing paths run from the slot allocator's charge answer (``i_charge_ok``, with 625 ps of input delay)
+through the write stage's completion check into the stored bitmap, whose bit net drives 37 loads with no
+buffering before placement. They are listed as a known issue until the charge answer is registered.
 
 7. Operand store
 ================
@@ -242,8 +283,24 @@ Case                                               Measured
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
-Synthesis figures for the bank and the crossbar come from ``make synth`` with the settings named below, at the
-slow corner before placement.
+The bank and the crossbar are synthesized alone, at the slow corner before placement, by
+``make synth SYN_TOP=kin_bank SYN_NAME=bank SYN_FILELIST=rtl/store/store_unit.f`` and the same with
+``SYN_TOP=kin_xbar SYN_NAME=xbar``. Their cells, area, macros and worst slack are not recorded yet, because
+neither run has finished on the present RTL. The paths expected to be longest are listed below, with the
+logic on each.
+
+=====================================================  =====================================================
+Path                                                   Logic on the path
+=====================================================  =====================================================
+Port beat to ``o_wr_ready`` in the crossbar            Bank compare, rotation, a four-level saturating prefix
+                                                       count and the grant, all between port registers
+Grant to staging RAM or head                           One 16-input AND-OR multiplexer per column, ending at
+                                                       the RAM input or the head flops
+Link RAM output to the next quarter access             Only the address and the enable of the reserved
+                                                       quarter depend on it (chain readers and the landing)
+Head beats to the payload lanes                        The head is read by an 8-way multiplexer on a
+                                                       registered position
+=====================================================  =====================================================
 
 8. Reduction
 ============
@@ -271,8 +328,53 @@ per bank, and passes one row of one beat per cycle to the datapath. For groups o
 a beat are passed in consecutive cycles, their binary32 partials are held in the partial buffer, and the
 combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
 
-The datapath has a latency of 15 cycles: unpack 1, three tree levels of 4 stages, and pack 2. The combiner adds
-11. The stages of the control path are listed below, counted from the cycle c in which a port clears the last
+The datapath has a latency of 12 cycles: unpack 1, three tree levels of 3 stages, and pack 2. The combiner adds
+9. Both are constants of ``kin_reduce_pkg`` (``DP_LATENCY`` and ``COMB_LATENCY``), from which the sequencer
+takes them. A lane operator's stages are classify and compare, then align, add and count leading zeros, then
+normalise and round.
+
+Each lane operator is built for the types that can reach its lane, as listed below. In the first tree level
+an operand is one widened element, so fraction bits below the widest type carried are not built. Sums of
+FP16 and FP8 elements are multiples of 2^-24 below 2^21 in magnitude, so an operator that carries FP8 alone
+has no subnormal clamp and no overflow check. Every operator asserts that its operands lie within its types.
+
+=========================  ======================  ==============================================
+Lanes                      Types                   Left out
+=========================  ======================  ==============================================
+Tree lanes 0 to 31         every type              nothing
+Tree lanes 32 to 63        BF16, FP16, E4M3, E5M2  INT32 order and sum, adder bits above 28
+Tree lanes 64 to 127       E4M3, E5M2              as above, and the subnormal clamp and overflow
+Combiner columns 0 to 31   every type              nothing
+Combiner columns 32 to 63  BF16, FP16, E4M3, E5M2  INT32 order and sum, adder bits above 28
+=========================  ======================  ==============================================
+
+The stage count was chosen from the four-stage operator that every lane carried before, synthesized with
+``make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`` at the slow corner and 480 MHz, before
+placement, with data pins timed only. Its figures and the worst path into each stage register of its
+floorplan database are given below. The input pins carry the SDC's input delay of 625 ps, which the table
+leaves out of the classify stage.
+
+======================================  ========  ===========  ===========  ======
+Lane operator, four stages              Cells     Area (um2)   Slack (ps)   Stages
+======================================  ========  ===========  ===========  ======
+Every type, as built before             2,393     305.9        +649         4
+======================================  ========  ===========  ===========  ======
+
+==========================  ===========
+Stage                       Path (ps)
+==========================  ===========
+Classify and compare        750
+Align                       505
+Add, count leading zeros    870
+Normalise and round         890
+==========================  ===========
+
+Each path includes about 55 ps of clock to output. The required time is 2,025 ps after the clock
+uncertainty and setup. Joining align with add gives a stage of about 1,320 ps, so three stages fit, and
+that cut is the one used. Two stages, classify with align (about 1,200 ps plus the input delay) and add
+with round (about 1,700 ps), were estimated in the same way and not synthesized.
+
+The stages of the control path are listed below, counted from the cycle c in which a port clears the last
 landing register of a chunk. A chunk that goes through the ready array takes two more cycles, or three or four
 when the arbiter changes block.
 
@@ -380,3 +482,69 @@ The AXI4-Lite slave holds one write and one read at a time. A write's address an
 order and applied one cycle after both are held, and a read is answered two cycles after its address is
 taken. The drop counters are 128 flop counters fed from registered events, and the error log is a 16-entry
 shift register filled in lane order.
+
+11. Synthesis
+=============
+
+Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<block>``, which runs the
+synthesis step of the OpenROAD flow with ``syn/config.mk`` (slang front end, hierarchy kept for the RAM
+wrappers and tiles) and then times the netlist with ``syn/time.tcl`` at the ASAP7 slow corner, at 480 MHz
+(2,083 ps) with 50 ps of setup uncertainty. Before the timing, OpenROAD buffers the nets whose fanout breaks
+the slew and capacitance limits, as placement would. Without this step a register driving a few hundred pins
+reads as 1.7 ns, and the flow's floorplan step does not insert buffers. Reset is not timed, because it is
+buffered as a tree at placement.
+
+The port budgets are set in ``syn/constraint.sdc``. An input arrives 30 percent into the cycle and an output
+is needed 30 percent before its end, which covers clock-to-output, a few gates and the wire between blocks
+whose outputs leave from registers. A path with more logic than that on both sides of a block boundary is
+checked only when the two blocks are timed together, which no run here has done.
+
+The whole engine was not synthesized in one run. It is estimated at well over a million cells, of which about
+two million are in the datapath alone (1,088 lane operators of about 1,800 cells), and Yosys and OpenROAD on
+that netlist do not fit the 24 GB shared by the machine's synthesis and simulation jobs. The blocks were run
+one at a time from the same configuration and constraints.
+
+The results are listed below. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<block>`` with
+the block name of the row. Cells are counted after buffering, and the area includes the macros.
+
+==================  =======  ======  ==========  ==========  ===================
+Block               Cells    Macros  Area (um2)  Slack (ps)  Failing endpoints
+==================  =======  ======  ==========  ==========  ===================
+kin_gct             43,419   160     50,242      +855        0
+kin_slot_alloc      69,957   208     67,033      -444        238
+kin_csr             51,830   0       6,816       +877        0
+kin_egress          258,838  0       39,319      +380        0
+==================  =======  ======  ==========  ==========  ===================
+
+The worst path of each block is listed below.
+
+==================  ==========================================================================================
+Block               Worst path
+==================  ==========================================================================================
+kin_gct             Input ``i_grp_status`` through the command sequencer to a context RAM write enable
+kin_slot_alloc      Write history of the account RAMs through the credit account to ``step_free_r``   
+kin_csr             Input ``i_error`` to an error log entry register
+kin_egress          Input ``i_rbeat_valid`` to output ``o_rbeat_ready`` through a replicator lane, with no
+                    register between them
+==================  ==========================================================================================
+
+Before its decision path was restructured, the slot allocator failed by 645 ps at 2,290 endpoints, in the
+credit pipeline's account and the per-bank totals after it, the account sums ahead of the decision registers
+and the RAM writes behind the reservation check. The account is now registered in stage 1 for each outcome
+of the two decisions still being written, the totals are formed for each outcome and selected last, the
+credit deltas follow from signs, and a claimed reservation is written a cycle after its check. The remaining
+failures are in the credit pipeline, from the forwarded account row through the credit account to the totals.
+
+The egress worst path passes through the block without a register, so with the driving and receiving
+blocks it is longer than the table shows.
+
+The following blocks were not synthesized, because the machine's synthesis slots, shared with the other
+synthesis and simulation jobs, did not become free for them: ``kin_ingress``, ``kin_chunk_control``,
+``kin_store`` (``kin_bank`` and ``kin_xbar``), ``kin_reduce`` (``kin_scheduler``, ``kin_sequencer`` and
+``kin_datapath`` with its lane operator and tree), and the whole engine ``kin_top``. Nothing here shows that the engine closes at 480 MHz.
+
+The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
+synthesized netlist from X with the platform's cell models and the project's macro models, holds it in reset
+with idle requests and unknown data, and requires every control output to be known in each of the cycles
+after reset. ``kin_gct`` passes. ``kin_slot_alloc`` passes on the netlist of the revision before the
+restructure and was not rerun. The check was not run on the other blocks.

@@ -26,8 +26,8 @@ DR-1    A multicast started at result beat 0 reads      serious   The bank count
         beat 1 before the tree writes it, and at a                result read never passes that count. A parent's     (unit level)
         non-root it overtakes the parent's result as              result becomes final only after its tlast checks.
         it lands.
-DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    Not yet: the one-beat rate
-        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   test does not pass yet
+DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    top_one_beat_rate_ci
+        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   (written, not yet run)
         admitted.                                                 one-beat traffic is admitted at half rate, which
                                                                   the specification states.
 DR-3    Reclaiming a retained result under pressure     serious   No reclaim. A retained result is freed only at its  track_basic and track_random
@@ -42,7 +42,7 @@ DR-5    A discard frees the slots of a packet still     serious   The entry refu
 DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level)
         each block the other group's admitted child.              and its credits return. It never waits at the head
                                                                   of its FIFO.
-DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   Not yet
+DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors (written, not yet run)
         multicast started sends bad data with a clean             checks, and a late error discards the chunk for
         tlast.                                                    the children's retransmissions to repair.
 DR-8    A group-wide base pointer makes results that    serious   No base pointer. Each tracker entry holds its own   track_random (unit level)
@@ -65,7 +65,7 @@ DR-12   The chunk tracker needs more read-modify-       serious   Readiness come
         writes per chunk than one RAM port gives, and             The tracker runs two lanes, each taking one
         the timeout sweep starves.                                operation per cycle, and the sweep has a forced
                                                                   slot every 8 cycles.
-DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Not yet: no synthesis run
+DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Blocks in the Synthesis section
         far too large for synthesis and layout here.              reduced size. Synthesis keeps the lane operator's
                                                                   hierarchy. The combiner has 64 lanes used twice.
 DR-14   At a non-root every chunk costs 9(B + 1) beats  minor     Throughput targets are measured with the engine as  Not yet: the throughput test
@@ -79,7 +79,7 @@ DR-16   A single-cycle round-robin over 1,024 groups    minor     Two-level arbi
 DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level)
         release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when
                                                                   it ends.
-DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       Not yet
+DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       top_abort_multicast (written, not yet run)
         and its cancel sends old data with the new                entries, which an abort does not change, and the
         epoch.                                                    abort cancels queued jobs right after the bump.
 ======  ==============================================  ========  ==================================================  ============================
@@ -113,4 +113,47 @@ SR-5    An abort frees the slots that a running         serious   The abort's qu
 SR-6    Groups at the same sequence retain their        serious   The result of chunk s of group g overwrites child   track_random (unit level)
         results in the same banks, which overflow                 ((s + g) mod 8) mod min(n, 8), so groups at one
         while others have room.                                   sequence spread their results over the banks.
+======  ==============================================  ========  ==================================================  ============================
+
+4. Review of the store and latency changes
+==========================================
+
+The operand store was changed to take a random bank per packet at full rate (three grants per bank into 128
+beats of RAM staging, a landing engine for parents' results, and result read lanes that take one request per
+cycle), and a shorter latency path was planned (express issue, prepared replicator jobs and FIFO bypasses).
+Both plans were given, with the requirements only, to a reviewer who had no part in them. The findings are
+listed below. The latency path has not landed in the engine, so its three findings stand against the plan.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix or reason for none                              Covered by
+======  ==============================================  ========  ==================================================  ============================
+RV-1    The planned latency column is worked from the   serious   None yet. The latency path is not in the engine,    top_latency, which fails
+        one-beat, two-child case, counts no cycle for             and the column must be reworked from the worst      above 48 cycles (listed in
+        the alignment FIFO and uses a shorter header              measured case before it is built.                   the known failures)
+        delay than the replicator section, so the
+        worst case reaches 48 to 49 cycles.
+RV-2    A prepared job that absorbed the tracker's      serious   None yet. Any free of a slot that absorbed a        Not yet
+        job is freed without its done when the                    tracker job must return the done, and a job is
+        group's context lookup returns closing, so                absorbed only after its lookup. Listed in the
+        the entry is never released.                              known issues against the unlanded path.
+RV-3    An ingress bypass beat takes the output entry   serious   None yet. The bypass must also wait for reads in    Not yet
+        that a read-ahead already in flight will fill,            flight. Listed in the known issues against the
+        so one beat is lost or reordered.                         unlanded path.
+RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (one landing only);
+        beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    two interleaved landings not
+        landing cursor writes one into the other's                interleaved beats follow their own chains. The      yet tested
+        chain.                                                    microarchitecture now states it.
+RV-5    A late error in the middle of a parent's        serious   Holds by the chunk protocol: a parent's result is   top_late_errors (written, not
+        result leaves the retained chain half                     final only after its tlast checks, and a late       yet run)
+        overwritten, and a reader could send it as a              error discards the chunk, which the children's
+        valid result.                                             retransmissions repair. No reader is started on
+                                                                  a chain that is not final.
+RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput (200,000
+        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   cycles, make measure); not
+        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     yet run at full size
+        cycle.                                                    stream's beat on a quarter conflict is not built.
+RV-7    The staging's 768 register-file macros are in   minor     Open. The synthesis figures of the bank and the     Not yet
+        no budget, and the stated capacity (128)                  crossbar are not measured. The room counter uses
+        differs from body plus head (136).                        128 beats, and the head only holds beats already
+                                                                  counted in it.
 ======  ==============================================  ========  ==================================================  ============================

@@ -442,16 +442,19 @@ whatever its outcome, so that the release of ``s - 4`` proceeds even when a payl
 
 A result from the parent for chunk ``s`` is admitted only at a non-root engine whose entry serves ``s`` with
 the partial sent up and with the same count. It lands over the partial and becomes final when its ``tlast``
-checks pass. A result that matches no such entry is dropped as ``UNEXPECTED``, or as ``COUNT`` when only the
-count differs.
+checks pass. A result that finds a send-up or resend job of its entry queued or running is dropped as
+``DUPLICATE``, because the job may still read the partial, and the children's retransmissions bring it again.
+Any other result that matches no such entry, including a repeated result after the first became final, is
+dropped as ``UNEXPECTED``, or as ``COUNT`` when only the count differs.
 
 An acknowledgement for chunk ``s`` is taken when the entry serves ``s`` and holds a final result. A repeated
 acknowledgement is dropped as ``DUPLICATE`` and any other as ``UNEXPECTED``.
 
 Two contributions of one child for one chunk that arrive within two cycles of each other are both counted
-against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. A
-retransmission that finds the replicator's job queue for its channel full is dropped as ``DUPLICATE`` without a
-replay, and the child's next retransmission gets it. A second result from the parent while the first is still
+against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. Every
+retransmission is dropped as ``REPLAY``. Its replay or resend is queued only while at least half of the job
+queue of its channel (8 of 16 places) is free and the group is not being aborted. Otherwise no job is queued,
+and the child's next retransmission asks again. A second result from the parent while the first is still
 landing is dropped as ``DUPLICATE``.
 
 A chunk is discarded when it times out while collecting, or when one of its packets fails after its payload
@@ -463,9 +466,12 @@ then collect it again. A late error on a parent's
 result discards the chunk in the same way, and the children's retransmissions repair it.
 
 A chunk times out when it is still collecting longer than the group's timeout after its first contribution
-was admitted. The timeout is checked by a background sweep with a fixed share of the tracker's bandwidth, so a
-chunk is discarded between ``timeout`` and ``timeout`` plus the sweep period after its first admission
-(section 9).
+was admitted. The timeout is checked by a background sweep that visits every entry at least once every
+32,768 cycles. A chunk with a timeout of ``T`` units is therefore timed out more than ``T`` x 1,024 cycles and
+at most (``T`` + 1) x 1,024 + 32,768 + 16 cycles after its first contribution was admitted, and the
+``TIMEOUTS`` counter and ``IRQ_STATUS.TIMEOUT`` follow within a few cycles. From then on the entry refuses
+contributions as ``DISCARD``. At most four discards run at once. A chunk that times out while four run is
+timed out at the same time, and its slots are freed by a later sweep visit once a discard has ended.
 
 6.5 Group checks
 ----------------
@@ -702,7 +708,9 @@ IRQ_STATUS      3     W1C     0      TIMEOUT: a chunk was discarded by timeout
 IRQ_ENABLE      3:0   RW      0      Enables for the bits above
 ==============  ====  ======  =====  ==================================================================
 
-The error log holds the oldest 16 drops found by group lookup (reasons 5 to 14), in arrival order. Entry 0 is
+The error log holds the oldest 16 drops found by group lookup (reasons 5 to 14), in arrival order. These
+include the drops of the chunk tracker (``DUPLICATE``, ``STALE``, ``OVERRUN``, ``NO_SPACE``, ``DISCARD``,
+``COUNT`` and ``UNEXPECTED``) but not ``REPLAY``, and not packets stopped while they land. Entry 0 is
 the oldest. Writing ``ERRLOG_POP`` removes entry 0 and moves the others down. An error that finds the log full
 is lost and sets ``ERRLOG_OVERFLOW``.
 
@@ -762,7 +770,18 @@ acknowledgement free enter the same pipeline as internal operations. A
 reference tracker that applies every request at once, in entry order, runs
 beside the pipeline and is compared with it.
 
-The sizes of both models are reduced as the following table shows.
+The non-root model (``model/kin_nonroot_protocol.m``) contains one chunk of a
+group at a non-root engine, its two hosts and a parent that acts as a
+one-child root. The retained partial is one buffer, which holds the partial,
+the parent's result while it lands, or the result. Upward jobs (send-up and
+resend) are queued and then read the buffer in two steps, and the parent
+stops the run if the partial it receives was read while the buffer changed.
+The network loses and duplicates packets, the parent's result can fail on
+tlast, and a run suffers up to three of these disturbances. Egress and the
+hosts send only while the network, which holds four packets, has room.
+
+The sizes of the message and pipeline models are reduced as the following
+table shows.
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -862,6 +881,16 @@ threads, so the times are upper bounds.
      - 2,886,236
      - 74 s
      - no error
+   * - Non-root model
+     - 51,031
+     - 271,929
+     - 3 s
+     - no error, liveness holds
+
+A later run of ``make model`` on the same machine at a load average of 13 to
+15 took 609 s for the message model and 82 s for the pipeline model, with the
+same state counts. The message model therefore meets the five-minute limit
+only on a lightly loaded machine.
 
 Each model was also run with one rule put back as it was before a fix, or
 weakened, to show that the checks catch it. These runs are on copies, and
@@ -922,12 +951,12 @@ replay request in every case.
 10.4.5 Results from the parent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A result from the parent is dropped and counted while a send-up or resend job
-of its entry is reading the retained partial. Admitting the result cancels
-the queued send-up and resend jobs of the entry. While the result lands, a
-contribution for the entry is dropped and counted as a duplicate, and no
-resend is queued, because the result overwrites the retained partial in
-place.
+A result from the parent is dropped as a duplicate while a send-up or resend
+job of its entry is queued or reading the retained partial. While the result
+lands, a contribution for the entry is dropped and counted as a duplicate, and
+no resend is queued, because the result overwrites the retained partial in
+place. The engine refuses the result under a queued job as well as a running
+one, so that no job can start between the check and the landing.
 
 10.4.6 Sequence comparison
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -991,8 +1020,8 @@ repeats each one.
      - A child's retransmission queues a resend of partial 0. The parent's
        result for chunk 0 starts to land over the retained partial while
        the resend reads it, so the resend sends a half-overwritten partial.
-     - The parent's result is refused while a send-up or resend runs, and
-       no resend is queued while the result lands (10.4.5).
+     - The parent's result is refused while a send-up or resend is queued
+       or runs, and no resend is queued while the result lands (10.4.5).
    * - MC-4
      - message
      - Child 0's contribution for chunk 0 carries a wrong element count and
@@ -1040,13 +1069,8 @@ the first is admitted again.
 The message model was cut down to run in under five minutes and leaves out
 these cases:
 
-- The non-root engine with its parent. It was modelled, as a second engine
-  acting as a one-child root above the first, and found MC-3. The model with
-  both cases passed 12.8 million states in ten minutes without finishing, and
-  the non-root case alone, without faults, passed four million states in
-  five minutes without finishing, so it was removed. The rules of 4.5 ran
-  without error over the states those runs explored, which is not a full
-  check.
+- The non-root engine with its parent. It is checked in the separate
+  non-root model, which was cut down to one chunk to finish in seconds.
 - More than one disturbance per run. A run has one loss, duplicate, slow
   landing (which can then time out or fail on tlast), refusal for space,
   wrong count or abort. The network holds two packets, and a third is lost.
@@ -1064,6 +1088,19 @@ The pipeline model sends chunks 2 to 4 only, allows one extra header
 and takes a chunk as ready when every child is stored, without the ports'
 landing registers. It does not model abort, the non-root states or slot
 accounting.
+
+The non-root model leaves out these cases:
+
+- More than one chunk. There is no window, release, entry reuse, sequence
+  comparison or acknowledgement, and the parent keeps its result for ever.
+- Timeouts, refusals for space, count errors and abort. A discard comes only
+  from a late error on the parent's result.
+- Issue, reduction and result beat 0 are one step, and a multicast is one
+  step per child.
+- The job queue is two places and a resend that finds it full is not queued.
+  The half-free rule of 10.4.4 is not modelled.
+- Hosts retransmit only when nothing that would bring them the result is on
+  its way, no upward job is queued or running and no result is landing.
 
 10.7 Running the models
 -----------------------
