@@ -146,8 +146,10 @@ so that they stay in the suite without failing `make test`.
   (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
   the datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown. The
   egress block has a path from `i_rbeat_valid` to `o_rbeat_ready` with no register.
-* The datapath is about 2 million cells at full size by estimate, and the cells saved by building each lane
-  for its types have not been measured. Layout at a reduced size has not been tried.
+* The datapath was about 2.6 million cells at full size before each lane was built for its types (1,088
+  operators of 2,393 cells, `make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`). The cells after
+  that change, and the timing of the three-stage operator, pack and unpack, have not been measured. Layout at
+  a reduced size has not been tried.
 * The staging of the store uses 96 register-file macros per bank (768 in all), which no area budget holds yet
   (RV-7).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
