@@ -4,10 +4,11 @@
 #
 # Run as: yosys -c scripts/elab.tcl, with KIN_FILELIST, KIN_TOP, KIN_FLAGS,
 # KIN_LIBS and KIN_RTLIL set in the environment. KIN_KEEP may name modules
-# that stay out of the flattened top (kin_lane_op by default).
+# that stay out of the flattened top. None is kept by default, because the
+# lane operator is built in several kinds whose parameters differ.
 
 set top $::env(KIN_TOP)
-set keep [expr {[info exists ::env(KIN_KEEP)] ? $::env(KIN_KEEP) : "kin_lane_op"}]
+set keep [expr {[info exists ::env(KIN_KEEP)] ? $::env(KIN_KEEP) : ""}]
 
 # Flip-flop cells, the only cells a combinational path may not cross
 set flops {$dff $adff $aldff $dffsr $dffe $adffe $aldffe $dffsre $sdff $sdffe $sdffce}

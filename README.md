@@ -50,9 +50,7 @@ make lint elab test mutants
 `.ci/run` installs the Debian and Python packages it needs and then runs that command in one make, so that
 the steps overlap. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
 read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
-four compilers for each full-size build. Elaboration reads the lane operator once and keeps it as a black box
-in the top, and an open input on any instance or a path from its inputs to its outputs without a flip-flop
-fails the check. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
+four compilers for each full-size build. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
 and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
@@ -100,7 +98,6 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
-| Elaboration check of the whole engine | 7 minutes, 3.7 GB peak | | `make elab-kin_top` |
 | Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
@@ -141,6 +138,10 @@ so that they stay in the suite without failing `make test`.
   block can still send after its hold, which is not asserted there.
 * The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
   model covers one chunk only, and the specification says what it leaves out.
+* The elaboration check can keep a module out of the flattened top and check it once (`KIN_KEEP`), which took
+  the whole engine from about 11 minutes and 9 GB to 7 minutes and 3.7 GB. It needs every instance to carry
+  the same parameters, and the lane operator now comes in several kinds, so `make elab` flattens the whole
+  engine again. Its time and memory with the smaller lane operators have not been measured.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
   (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
