@@ -113,6 +113,7 @@ module kin_sequencer
     logic [BEAT_REC_W-1:0] beat_out;
     logic [$clog2(REQ_DEPTH+1)-1:0] req_count;
     logic [$clog2(ALIGN_DEPTH+1)-1:0] align_count;
+    logic row_take;
 
     assign req_data = '{
             entry: i_issue.entry,
@@ -139,14 +140,18 @@ module kin_sequencer
 
     assign o_row_req[bank] = req_out;
 
-    // A row beat that finds its queue empty can go to the tree in its cycle
+    // A row beat that finds its queue empty can go to the tree in its cycle.
+    // The bank holds a beat that was refused, and the bypass queue expects no
+    // push while full, so only a taken beat is offered.
+    assign row_take = i_row_valid[bank] && o_row_ready[bank];
+
     kin_bypass_fifo #(
         .WIDTH(BEAT_REC_W),
         .DEPTH(ALIGN_DEPTH)
     ) u_align (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_valid(i_row_valid[bank]),
+        .i_valid(row_take),
         .o_ready(o_row_ready[bank]),
         .i_data (i_row_beat[bank]),
         .o_valid(align_valid[bank]),
