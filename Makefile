@@ -150,7 +150,10 @@ TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial uniq
 TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 \
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
-LARGE_BUILD_JOBS ?= 4
+LARGE_BUILD_JOBS ?= 3
+# Full-size builds peak near 8 GB each with their compilers, so at most
+# LARGE_BUILD_SLOTS of them run at once, mutant copies included
+LARGE_BUILD_SLOTS ?= 2
 build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
@@ -172,7 +175,9 @@ test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint 
 # One build rule per distinct build, taken from the first test that uses it
 define kin_build_rule
 $(BUILD)/test/build/$($(1)_KEY)/status: FORCE
-	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache scripts/run_test.sh build $$(@D) \
+	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache \
+	  KIN_LARGE=$(if $(filter $($(1)_TOP),$(LARGE_TOPS)),1,0) KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS) \
+	  scripts/run_test.sh build $$(@D) \
 	  $($(1)_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($(1)_TOP)) \
 	  $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
 endef

@@ -32,6 +32,24 @@ if [ "$mode" = "build" ]; then
   fi
   command -v "${VERILATOR:-verilator}" > /dev/null || status "FAIL verilator not found"
   rm -f "$dir/sim"
+
+  # A full-size build takes one of KIN_LARGE_SLOTS machine-wide slots, so
+  # that parallel makes and mutant copies stay within the machine's memory
+  if [ "${KIN_LARGE:-0}" = 1 ]; then
+    command -v flock > /dev/null || status "FAIL flock not found"
+    held=""
+    while [ -z "$held" ]; do
+      for slot in $(seq 1 "${KIN_LARGE_SLOTS:-2}"); do
+        exec {slot_fd}> "${TMPDIR:-/tmp}/kin_large_build.$slot"
+        if flock -n "$slot_fd"; then
+          held=$slot
+          break
+        fi
+        exec {slot_fd}>&-
+      done
+      [ -n "$held" ] || sleep 5
+    done
+  fi
   if ! "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
       > "$dir/build.log" 2>&1; then
     status "FAIL build error, see $dir/build.log"

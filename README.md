@@ -44,13 +44,14 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab test mutants
+make lint elab && make test mutants
 ```
 
-`.ci/run` installs the Debian and Python packages it needs and then runs that command in one make, so that
-the steps overlap. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
+`.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
+finish first, because the elaboration of the flattened engine peaks near 9 GB. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
 read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
-four compilers for each full-size build. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
+three compilers for each full-size build and at most two full-size builds at once, mutant copies
+included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
 and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
