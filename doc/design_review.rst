@@ -122,7 +122,8 @@ The operand store was changed to take a random bank per packet at full rate (thr
 beats of RAM staging, a landing engine for parents' results, and result read lanes that take one request per
 cycle), and a shorter latency path was planned (express issue, prepared replicator jobs and FIFO bypasses).
 Both plans were given, with the requirements only, to a reviewer who had no part in them. The findings are
-listed below. The latency path has not landed in the engine, so its three findings stand against the plan.
+listed below. The latency path and its plan were not taken into the engine or the microarchitecture,
+because its RTL had not passed its tests, so its three findings stand against that plan.
 
 ======  ==============================================  ========  ==================================================  ============================
 ID      Failing case                                    Severity  Fix or reason for none                              Covered by
