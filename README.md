@@ -44,7 +44,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab && make test mutants
+make lint elab && make test mutants MUTANT_UNITS="common ingress track store egress csr"
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
@@ -156,7 +156,8 @@ so that they stay in the suite without failing `make test`.
   (RV-7).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
   but no test interleaves them (RV-4).
-* Mutants m12 and m27 (reduction builds) have not been run to an outcome.
+* The five mutants of the reduction block (m11, m12, m25, m26, m27) each rebuild the full-size datapath, so
+  CI leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
