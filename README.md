@@ -156,8 +156,10 @@ so that they stay in the suite without failing `make test`.
   (RV-7).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
   but no test interleaves them (RV-4).
-* The five mutants of the reduction block (m11, m12, m25, m26, m27) each rebuild the full-size datapath, so
-  CI leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
+* The mutant table holds 27 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+  removed their lines, and no new draw has yet brought the table back to 30.
+* The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
+  leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
