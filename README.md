@@ -117,7 +117,8 @@ so that they stay in the suite without failing `make test`.
 * Most top-level tests have not run on the final design. The full-size builds of this revision could not be
   run before it landed, so the directed tests, the protocol counterexample tests, the stress tests and the
   20,000-cycle measurement windows are listed in `dv/tests/known_failures.txt` with that reason. `top_basic`,
-  `top_abort` and `top_registers` passed on the revision with the new store.
+  `top_abort` and `top_registers` passed on the revision with the new store and are listed too, because
+  they were not rerun on the final revision before it landed. `top_bfm_loopback` passes.
 * Unloaded latency is 65 to 67 cycles against the target of 48 (`top_latency`), measured with four stages per
   tree level. The tree now has three stages per level, which removes three cycles, not yet measured. A shorter
   control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
