@@ -44,13 +44,14 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab test mutants
+make lint elab && make test mutants MUTANT_UNITS="common ingress track store egress csr"
 ```
 
-`.ci/run` installs the Debian and Python packages it needs and then runs that command in one make, so that
-the steps overlap. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
+`.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
+finish first, because the elaboration of the flattened engine peaks near 9 GB. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
 read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
-four compilers for each full-size build. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
+three compilers for each full-size build and at most two full-size builds at once, mutant copies
+included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
 and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
@@ -98,6 +99,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
+| Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
@@ -115,7 +117,8 @@ so that they stay in the suite without failing `make test`.
 * Most top-level tests have not run on the final design. The full-size builds of this revision could not be
   run before it landed, so the directed tests, the protocol counterexample tests, the stress tests and the
   20,000-cycle measurement windows are listed in `dv/tests/known_failures.txt` with that reason. `top_basic`,
-  `top_abort` and `top_registers` passed on the revision with the new store.
+  `top_abort` and `top_registers` passed on the revision with the new store and are listed too, because
+  they were not rerun on the final revision before it landed. `top_bfm_loopback` passes.
 * Unloaded latency is 65 to 67 cycles against the target of 48 (`top_latency`), measured with four stages per
   tree level. The tree now has three stages per level, which removes three cycles, not yet measured. A shorter
   control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
@@ -155,7 +158,10 @@ so that they stay in the suite without failing `make test`.
   (RV-7).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
   but no test interleaves them (RV-4).
-* Mutants m12 and m27 (reduction builds) have not been run to an outcome.
+* The mutant table holds 27 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+  removed their lines, and no new draw has yet brought the table back to 30.
+* The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
+  leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
