@@ -74,6 +74,9 @@ module kin_rep_prep
   // the arm and is absorbed, so it runs once and its done is returned once.
   // A cancel that finds an armed job not yet absorbed means the tracker
   // dropped or cancelled that job, so the prepared job leaves without a done.
+  // A tracker job that finds its slot still without a context is not absorbed.
+  // The slot is dropped instead and the job runs from the queue, because the
+  // context may yet come back closing and free the slot with the done owed.
 
   prep_state_e              state_r      [DEPTH];
   prep_state_e              state_nxt    [DEPTH];
@@ -94,6 +97,8 @@ module kin_rep_prep
   logic         [DEPTH-1:0] arm_hit;
   logic         [DEPTH-1:0] cancel_hit;
   logic         [DEPTH-1:0] job_hit;
+  logic         [DEPTH-1:0] yield_hit;
+  logic         [DEPTH-1:0] taking;
   logic         [DEPTH-1:0] query_hit;
 
   logic                     free_found;
@@ -123,10 +128,18 @@ module kin_rep_prep
           job_matches(job_r[slot].job, i_cancel_group, i_cancel_entry);
       job_hit[slot]    = i_job_valid && ctx_known && !absorbed_r[slot] && !orphan_r[slot] &&
           (i_job.kind == KIND) && (job_r[slot].job.entry == i_job.entry);
+      yield_hit[slot]  = i_job_valid && (i_job.kind == KIND) && (job_r[slot].job.entry == i_job.entry) &&
+          ((state_r[slot] == PS_LOOKUP) || (state_r[slot] == PS_CTX) || (state_r[slot] == PS_HELD));
       query_hit[slot] = busy && (job_r[slot].job.entry[ENTRY_W-1:3] == i_query_group);
       // An arm on a held job starts it in the same cycle
-      start_vec[slot]  = !cancel_hit[slot] &&
+      start_vec[slot]  = !cancel_hit[slot] && !yield_hit[slot] &&
           ((state_r[slot] == PS_ARMED) || (arm_hit[slot] && state_r[slot] == PS_HELD));
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      taking[slot] = i_lookup_take && (lookup_index == IDX_W'(slot));
     end
   end
 
@@ -219,12 +232,12 @@ module kin_rep_prep
         cancelled_nxt[slot] = 1'b0;
       end
 
-      if (i_lookup_take && lookup_index == IDX_W'(slot)) begin
+      if (taking[slot]) begin
         state_nxt[slot] = PS_CTX;
       end
 
       if (ctx_valid_r[1] && ctx_slot_r[1] == IDX_W'(slot)) begin
-        if (cancelled_r[slot] || cancel_hit[slot] || !ctx_ok) begin
+        if (cancelled_r[slot] || cancel_hit[slot] || yield_hit[slot] || !ctx_ok) begin
           state_nxt[slot] = PS_FREE;
         end else begin
           state_nxt[slot] = (early_r[slot] || arm_hit[slot]) ? PS_ARMED : PS_HELD;
@@ -251,9 +264,18 @@ module kin_rep_prep
         state_nxt[slot] = PS_DONE;
       end
 
-      if (cancel_hit[slot]) begin
+      // A slot whose lookup is in flight waits for the answer before it is
+      // freed, so that the answer never lands on a reused slot.
+      if (cancel_hit[slot] || yield_hit[slot]) begin
         case (state_r[slot])
-          PS_LOOKUP, PS_HELD: state_nxt[slot] = PS_FREE;
+          PS_LOOKUP: begin
+            if (taking[slot]) begin
+              cancelled_nxt[slot] = 1'b1;
+            end else begin
+              state_nxt[slot] = PS_FREE;
+            end
+          end
+          PS_HELD:            state_nxt[slot] = PS_FREE;
           PS_CTX:             cancelled_nxt[slot] = 1'b1;
           PS_ARMED:           state_nxt[slot] = absorbed_nxt[slot] ? PS_DONE : PS_FREE;
           PS_RUN:             orphan_nxt[slot] = !absorbed_nxt[slot];
@@ -334,6 +356,13 @@ module kin_rep_prep
   a_absorb_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(job_hit));
 
+  a_absorb_or_yield :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (job_hit & yield_hit) == '0);
+
+  a_ctx_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctx_valid_r[1] |-> state_r[ctx_slot_r[1]] == PS_CTX);
+
   // The tracker's job names the same result as the prepared one
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_checks
     a_absorb_same :
@@ -341,6 +370,13 @@ module kin_rep_prep
         job_hit[slot] |-> i_job.epoch == job_r[slot].job.epoch &&
         i_job.seq == job_r[slot].job.seq && i_job.count == job_r[slot].job.count &&
         i_job.bank == job_r[slot].job.bank && i_job.child == job_r[slot].job.child);
+
+    // A slot that took the tracker's job returns its done when it is freed
+    a_free_owes_done :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[slot] != PS_FREE && state_nxt[slot] == PS_FREE && (absorbed_r[slot] || job_hit[slot]) |->
+        (i_end_valid && i_end_slot == IDX_W'(slot) && o_end_done) ||
+        (state_r[slot] == PS_DONE && i_done_take && done_index == IDX_W'(slot)));
 
     // An orphan is never claimed later by the tracker
     a_orphan_unclaimed :

@@ -305,6 +305,16 @@ module tb_kin_egress;
     return by_group ? (int'(j.entry) / 8 == entry / 8) : (int'(j.entry) == entry);
   endfunction
 
+  // Slots dropped for a tracker job that came before their context
+  int prep_yields = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      prep_yields += $countones(u_dut.u_replicator.g_lane[0].u_lane.u_prep.yield_hit);
+      prep_yields += $countones(u_dut.u_replicator.g_lane[1].u_lane.u_prep.yield_hit);
+    end
+  end
+
   // A tracker job for a prepared result claims the prepared record
   function automatic bit claim_prepared(input int lane, input kin_job_t j);
     foreach (outstanding[lane][index]) begin
@@ -1316,12 +1326,17 @@ module tb_kin_egress;
   // Mode 0 sends the tracker's job 0 to 25 cycles after the arm, mode 1 aborts
   // before the arm, mode 2 aborts after the header left, mode 3 sends the
   // tracker's job long after the packets ended, and mode 4 arms before the
-  // context lookup can have returned.
+  // context lookup can have returned. Mode 6 arms at once and sends the
+  // tracker's job before the lookup returns, and mode 5 has the lookup return
+  // the group closing, with the tracker's job early or late. In both the
+  // tracker's job must run from the queue and return exactly one done.
   task automatic step_prepared(input int count);
     int fastest;
-    int modes[5];
+    int modes[7];
+    int yields_before;
     fastest = WATCHDOG_CYCLES;
     modes   = '{default: 0};
+    yields_before = prep_yields;
     for (int index = 0; index < count; index++) begin
       int group;
       int seq;
@@ -1329,6 +1344,7 @@ module tb_kin_egress;
       int dtype;
       int lane;
       int mode;
+      bit early;
       int id;
       bit root;
       kin_job_t j;
@@ -1338,7 +1354,8 @@ module tb_kin_egress;
       entry = group * 8 + seq % 8;
       root  = ($urandom_range(0, 3) != 0);
       lane  = root ? 1 : 0;
-      mode  = $urandom_range(0, 4);
+      mode  = $urandom_range(0, 6);
+      early = (mode == 6) || (mode == 5 && $urandom_range(0, 1) == 1);
       modes[mode]++;
       ctx_table[group] = make_ctx($urandom_range(1, 12), root);
       dtype = $urandom_range(0, 5);
@@ -1367,9 +1384,16 @@ module tb_kin_egress;
           root: root,
           bank: j.bank
       };
+      if (mode == 5) begin
+        ctx_table[group].state = GS_CLOSING;
+      end
       @(negedge clk);
       prep_valid = 1'b0;
-      wait_cycles((mode == 4) ? $urandom_range(0, 1) : $urandom_range(3, 60));
+      if (mode == 4) begin
+        wait_cycles($urandom_range(0, 1));
+      end else if (!early) begin
+        wait_cycles($urandom_range(3, 60));
+      end
 
       // An abort before the arm: the epoch moves and the group is cancelled
       if (mode == 1) begin
@@ -1413,10 +1437,13 @@ module tb_kin_egress;
         outstanding[lane].push_back(id);
         job_count++;
       end
+      if (early) begin
+        pending[lane].push_back(j);
+      end
       @(negedge clk);
       arm_valid = 1'b0;
 
-      case (mode)
+      case (early ? 6 : mode)
         1: wait_cycles(150);
         2: begin
           while (jobs[id].wire_cycle < 0) @(posedge clk);
@@ -1434,6 +1461,7 @@ module tb_kin_egress;
           wait_cycles($urandom_range(5, 40));
           pending[lane].push_back(j);
         end
+        6: ;
         default: begin
           wait_cycles($urandom_range(0, 25));
           pending[lane].push_back(j);
@@ -1454,8 +1482,12 @@ module tb_kin_egress;
       end
     end
     check_jobs("prepared");
-    $display("step prepared: %0d jobs, modes %0d %0d %0d %0d %0d", count, modes[0], modes[1],
-             modes[2], modes[3], modes[4]);
+    if (modes[5] + modes[6] != 0 && prep_yields == yields_before) begin
+      fail("no tracker job found its prepared slot before the context");
+    end
+    $display("step prepared: %0d jobs, modes %0d %0d %0d %0d %0d %0d %0d, %0d slots dropped for an early tracker job",
+             count, modes[0], modes[1], modes[2], modes[3], modes[4], modes[5], modes[6],
+             prep_yields - yields_before);
     $display(
         "measured: %0d cycles at best from result beat 0 written to the prepared header on the bus",
         fastest);
@@ -1512,7 +1544,7 @@ module tb_kin_egress;
     step_link();
     step_cancel_load();
     set_core(4, 6, 100, 0);
-    step_prepared(60);
+    step_prepared(105);
     set_core(4, 6, 80, 0);
     step_random(random_jobs);
 
