@@ -353,18 +353,29 @@ module kin_scheduler
   assign read_word = desc_rdata[read_lane_r];
   assign push_data = '{entry: read_entry_r, desc: read_word[DESC_W-1:0]};
 
-  // Replicator job prepared as the chunk issues
-  assign o_prep_valid = push;
-  assign o_prep = '{
-          entry: read_entry_r,
-          seq: {read_word[WORD_W-1-:HIGH_W], read_entry_r[SUB_W-1:0]},
-          count: push_data.desc.count,
-          beats: push_data.desc.beats,
-          opcode: push_data.desc.opcode,
-          dtype: push_data.desc.dtype,
-          root: read_word[DESC_W],
-          bank: push_data.desc.result_bank
-      };
+  // Replicator job prepared as the chunk issues. It is registered so that the
+  // descriptor RAM output does not reach the replicator's slot flops in one
+  // cycle, which costs nothing because the arm follows some twenty cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_prep_valid <= 1'b0;
+    end else begin
+      o_prep_valid <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_prep <= '{
+        entry: read_entry_r,
+        seq: {read_word[WORD_W-1-:HIGH_W], read_entry_r[SUB_W-1:0]},
+        count: push_data.desc.count,
+        beats: push_data.desc.beats,
+        opcode: push_data.desc.opcode,
+        dtype: push_data.desc.dtype,
+        root: read_word[DESC_W],
+        bank: push_data.desc.result_bank
+    };
+  end
 
   kin_bypass_fifo #(
       .WIDTH(ISSUE_W),
