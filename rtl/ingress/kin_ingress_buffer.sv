@@ -67,7 +67,9 @@ module kin_ingress_buffer #(
   assign read      = (stored_r != '0) && (after_pop + 2'(inflight_r) <= 2'd1);
 
   // A beat that finds the RAM empty and an output register free goes straight
-  // to the output, so an idle port adds no RAM write and read to the path.
+  // to the output, so an idle port adds no RAM write and read to the path. It
+  // must also wait while a read is in flight, because that read returns into
+  // the free register in this cycle and the bypass beat would take its place.
   assign bypass    = i_valid && (stored_r == '0) && !inflight_r && (after_pop <= 2'd1);
 
   always_comb begin
@@ -139,9 +141,6 @@ module kin_ingress_buffer #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(
       o_data
   ));
-
-  a_bypass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass |-> !read && !inflight_r);
 
   a_depth_fits :
   assert property (@(posedge i_clk) DEPTH <= RAM_DEPTH);

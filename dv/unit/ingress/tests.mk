@@ -12,3 +12,7 @@ $(eval $(call kin_test,ingress_slot_alloc,tb_kin_slot_alloc,$(INGRESS_TB_F),$(IN
 # The eight-port build compiles the whole ingress at full width and is the
 # slowest of these to build
 $(eval $(call kin_test,ingress_eight_ports,tb_kin_ingress,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress.sv,,35))
+
+# Credit FIFO alone, in the two shapes the ports use
+$(eval $(call kin_test,ingress_buffer,tb_kin_ingress_buffer,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_buffer.sv,,36))
+$(eval $(call kin_test,ingress_buffer_16,tb_kin_ingress_buffer,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_buffer.sv,,37,-GDEPTH=16))
