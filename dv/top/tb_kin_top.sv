@@ -507,6 +507,7 @@ module tb_kin_top;
   // Tests
   // ---------------------------------------------------------------------------
   `include "tb_kin_top_tests.svh"
+  `include "tb_kin_top_probe.svh"
   `include "tb_kin_top_perf.svh"
   `include "tb_kin_top_stress.svh"
   `include "tb_kin_top_cases.svh"

@@ -31,6 +31,7 @@ task automatic test_latency();
       repeat (200) @(posedge clk);
       for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
       last_packet = contribution(g, 0, late_child, count);
+      probe_arm(g * 8);
       send(last_packet);
       drain();
       first = -1;
@@ -40,6 +41,7 @@ task automatic test_latency();
         end
       end
       latency = int'(first - last_packet.last_cycle);
+      probe_report(children, beat_sizes[i], last_packet.last_cycle, first);
       $display("latency: %0d children, %0d beats: %0d cycles", children, beat_sizes[i], latency);
       if (latency > worst) worst = latency;
       g++;
