@@ -511,6 +511,77 @@ module tb_kin_top;
   `include "tb_kin_top_stress.svh"
   `include "tb_kin_top_cases.svh"
 
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  // Each test runs from its own initial block, so that its inlined tasks form
+  // a coroutine of their own. One case statement over every test gave a single
+  // coroutine of over 300,000 lines, which gcc takes half an hour to optimize.
+  logic test_started  = 1'b0;
+  logic test_claimed  = 1'b0;
+  logic test_finished = 1'b0;
+
+`define KIN_TOP_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      test_finished = 1'b1; \
+    end \
+  end
+
+  `KIN_TOP_TEST("basic",           test_basic())
+  `KIN_TOP_TEST("types",           test_types())
+  `KIN_TOP_TEST("wide",            test_wide())
+  `KIN_TOP_TEST("passthrough",     test_passthrough())
+  `KIN_TOP_TEST("specials",        test_specials())
+  `KIN_TOP_TEST("vectors",         test_special_vectors())
+  `KIN_TOP_TEST("one_beat",        test_one_beat_directed())
+  `KIN_TOP_TEST("drops",           test_drops())
+  `KIN_TOP_TEST("no_credit",       test_no_credit())
+  `KIN_TOP_TEST("retransmit",      test_retransmit())
+  `KIN_TOP_TEST("acks",            test_acks())
+  `KIN_TOP_TEST("nonroot",         test_nonroot())
+  `KIN_TOP_TEST("abort",           test_abort())
+  `KIN_TOP_TEST("pool",            test_pool())
+  `KIN_TOP_TEST("install_space",   test_install_space())
+  `KIN_TOP_TEST("backpressure",    test_backpressure())
+  `KIN_TOP_TEST("reset",           test_reset())
+  `KIN_TOP_TEST("registers",       test_registers())
+  `KIN_TOP_TEST("install_first",   test_case_install_first())
+  `KIN_TOP_TEST("same_entry",      test_case_same_entry())
+  `KIN_TOP_TEST("next_chunk",      test_case_next_chunk())
+  `KIN_TOP_TEST("ack_release",     test_case_ack_release())
+  `KIN_TOP_TEST("ack_replay",      test_case_ack_replay())
+  `KIN_TOP_TEST("replay_flood",    test_case_replay_flood())
+  `KIN_TOP_TEST("resend_parent",   test_case_resend_parent())
+  `KIN_TOP_TEST("count_timeout",   test_case_count_timeout())
+  `KIN_TOP_TEST("discard_seen",    test_case_discard_seen())
+  `KIN_TOP_TEST("abort_half",      test_case_abort_half())
+  `KIN_TOP_TEST("abort_multicast", test_case_abort_multicast())
+  `KIN_TOP_TEST("duplicate_done",  test_case_duplicate_done())
+  `KIN_TOP_TEST("discard_landing", test_case_discard_landing())
+  `KIN_TOP_TEST("replay_four",     test_case_replay_four())
+  `KIN_TOP_TEST("late_errors",     test_case_late_errors())
+  `KIN_TOP_TEST("retire",          test_case_retire())
+  `KIN_TOP_TEST("errlog_overflow", test_case_errlog_overflow())
+  `KIN_TOP_TEST("nonroot_sizes",   test_case_nonroot_sizes())
+  `KIN_TOP_TEST("permutations",    test_case_permutations())
+  `KIN_TOP_TEST("port_mix",        test_case_port_mix())
+  `KIN_TOP_TEST("concurrent",      test_case_concurrent())
+  `KIN_TOP_TEST("reset_busy",      test_case_reset_busy())
+  `KIN_TOP_TEST("pool_share",      test_case_pool_share())
+  `KIN_TOP_TEST("latency",         test_latency())
+  `KIN_TOP_TEST("throughput",      test_throughput(0))
+  `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))
+  `KIN_TOP_TEST("skew",            test_throughput(2))
+  `KIN_TOP_TEST("skew_lag",        test_throughput(3))
+  `KIN_TOP_TEST("throughput32",    test_throughput(4))
+  `KIN_TOP_TEST("stress",          test_stress())
+
+`undef KIN_TOP_TEST
+
   initial begin
     rst_n          = 1'b0;
     scoreboard_on  = 1'b0;
@@ -528,57 +599,10 @@ module tb_kin_top;
     clear_held();
     scoreboard_on = 1'b1;
     $display("test %s", test_name);
-    case (test_name)
-      "basic":         test_basic();
-      "types":         test_types();
-      "wide":          test_wide();
-      "passthrough":   test_passthrough();
-      "specials":      test_specials();
-      "vectors":       test_special_vectors();
-      "one_beat":      test_one_beat_directed();
-      "drops":         test_drops();
-      "no_credit":     test_no_credit();
-      "retransmit":    test_retransmit();
-      "acks":          test_acks();
-      "nonroot":       test_nonroot();
-      "abort":         test_abort();
-      "pool":          test_pool();
-      "install_space": test_install_space();
-      "backpressure":  test_backpressure();
-      "reset":         test_reset();
-      "registers":     test_registers();
-      "install_first":   test_case_install_first();
-      "same_entry":      test_case_same_entry();
-      "next_chunk":      test_case_next_chunk();
-      "ack_release":     test_case_ack_release();
-      "ack_replay":      test_case_ack_replay();
-      "replay_flood":    test_case_replay_flood();
-      "resend_parent":   test_case_resend_parent();
-      "count_timeout":   test_case_count_timeout();
-      "discard_seen":    test_case_discard_seen();
-      "abort_half":      test_case_abort_half();
-      "abort_multicast": test_case_abort_multicast();
-      "duplicate_done":  test_case_duplicate_done();
-      "discard_landing": test_case_discard_landing();
-      "replay_four":     test_case_replay_four();
-      "late_errors":     test_case_late_errors();
-      "retire":          test_case_retire();
-      "errlog_overflow": test_case_errlog_overflow();
-      "nonroot_sizes":   test_case_nonroot_sizes();
-      "permutations":    test_case_permutations();
-      "port_mix":        test_case_port_mix();
-      "concurrent":      test_case_concurrent();
-      "reset_busy":      test_case_reset_busy();
-      "pool_share":      test_case_pool_share();
-      "latency":       test_latency();
-      "throughput":    test_throughput(0);
-      "one_beat_rate": test_throughput(1);
-      "skew":          test_throughput(2);
-      "skew_lag":      test_throughput(3);
-      "throughput32":  test_throughput(4);
-      "stress":        test_stress();
-      default:         kin_fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_started = 1'b1;
+    @(posedge clk);
+    if (!test_claimed) kin_fail($sformatf("unknown test %s", test_name));
+    wait (test_finished);
     $display("results checked %0d, packets in %0d", model.matched, outcome_count.sum());
     $display("TEST PASSED");
     $finish;
