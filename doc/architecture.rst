@@ -197,10 +197,11 @@ and the port keeps one landing register per packet whatever the order in which b
 
 Each bank grants up to three payload streams per cycle. The requests are ranked by a saturating prefix count
 in a priority order that rotates by one stream every cycle, and a stream is granted when its rank is below
-both three and the free room. The room is counted before this cycle's pops, so the staging never overflows. A
-stream that waits holds its beat. It is ranked first once in every 16 cycles, so it is granted within 16
-cycles whenever the staging then has room. The granted beats are placed in their columns by one 16-input
-AND-OR multiplexer per column.
+both three and the free room. The streams at or above the priority pointer are counted first and those below
+it after them, each half in place under a registered mask, so no rotation lies on the path to the grant. The
+room is counted before this cycle's pops, so the staging never overflows. A stream that waits holds its beat.
+It is ranked first once in every 16 cycles, so it is granted within 16 cycles whenever the staging then has
+room. The granted beats are placed in their columns by one 16-input AND-OR multiplexer per column.
 
 The payload staging of a bank holds 128 beats: a body of four columns of 32 beats, each a one-read one-write
 RAM (24 fakeregfile_32x46 macros per column, 96 per bank), and a head of 8 beats in flops. The beat at FIFO
@@ -290,8 +291,9 @@ logic on each.
 =====================================================  =====================================================
 Path                                                   Logic on the path
 =====================================================  =====================================================
-Port beat to ``o_wr_ready`` in the crossbar            Bank compare, rotation, a four-level saturating prefix
-                                                       count and the grant, all between port registers
+Port beat to ``o_wr_ready`` in the crossbar            Bank compare, two four-level saturating prefix counts
+                                                       under a registered priority mask, one saturating add
+                                                       and the grant, all between port registers
 Grant to staging RAM or head                           One 16-input AND-OR multiplexer per column, ending at
                                                        the RAM input or the head flops
 Link RAM output to the next quarter access             Only the address and the enable of the reserved

@@ -65,25 +65,50 @@ module kin_xbar
   // Up to PUSHES grants per bank per cycle into its staging
   // ---------------------------------------------------------------------------
   // Requests are ranked by a saturating prefix count in a priority order that
-  // rotates by one stream every cycle, so a waiting stream is among the first
-  // PUSHES within STREAMS cycles.
+  // rotates by one stream every cycle, so a waiting stream is ranked first once
+  // in every STREAMS cycles. The order is the streams at or above the pointer,
+  // then those below it. Both halves are counted in place under a registered
+  // mask, which keeps rotation multiplexers off the path to the grant.
   logic [NUM_BANKS-1:0][STREAMS-1:0] bank_ready;
   logic [NUM_BANKS-1:0][STREAMS-1:0] land_ready;
   logic [ STREAM_W-1:0]              priority_r;
+  logic [  STREAMS-1:0]              upper_r;
+  logic [  STREAMS-1:0]              upper_nxt;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      upper_nxt[stream] = (STREAM_W'(stream) >= priority_r + STREAM_W'(1));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       priority_r <= '0;
+      upper_r    <= '1;
     end else begin
       priority_r <= priority_r + STREAM_W'(1);
+      upper_r    <= upper_nxt;
     end
   end
 
+  function automatic logic [STREAMS-1:0][RANK_W-1:0] prefix_count(input logic [STREAMS-1:0] bits);
+    logic [STREAMS-1:0][RANK_W-1:0] level;
+    for (int position = 0; position < STREAMS; position++) begin
+      level[position] = RANK_W'(bits[position]);
+    end
+    for (int span = 0; span < SPANS; span++) begin
+      for (int position = STREAMS - 1; position >= (1 << span); position--) begin
+        level[position] = add_saturated(level[position], level[position-(1<<span)]);
+      end
+    end
+    return level;
+  endfunction
+
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic       [ STREAMS-1:0]              request;
-    logic       [ STREAMS-1:0]              rotated;
-    logic       [ STREAMS-1:0][ RANK_W-1:0] prefix;
-    logic       [ STREAMS-1:0][ RANK_W-1:0] rotated_rank;
+    logic       [ STREAMS-1:0][ RANK_W-1:0] upper_prefix;
+    logic       [ STREAMS-1:0][ RANK_W-1:0] lower_prefix;
+    logic       [  RANK_W-1:0]              total;
     logic       [ STREAMS-1:0][ RANK_W-1:0] rank;
     logic       [ STREAMS-1:0]              grant;
     logic       [  RANK_W-1:0]              limit;
@@ -100,38 +125,21 @@ module kin_xbar
       end
     end
 
-    // Rotate, count, rotate back
-    always_comb begin
-      for (int position = 0; position < STREAMS; position++) begin
-        rotated[position] = request[STREAM_W'(position)+priority_r];
-      end
-    end
+    // Ranks: the upper half first, then the lower half behind its total
+    assign upper_prefix = prefix_count(request & upper_r);
+    assign lower_prefix = prefix_count(request & ~upper_r);
+    assign total = add_saturated(upper_prefix[STREAMS-1], lower_prefix[STREAMS-1]);
 
     always_comb begin
-      logic [STREAMS-1:0][RANK_W-1:0] level;
-      for (int position = 0; position < STREAMS; position++) begin
-        level[position] = RANK_W'(rotated[position]);
-      end
-      for (int span = 0; span < SPANS; span++) begin
-        for (int position = STREAMS - 1; position >= (1 << span); position--) begin
-          level[position] = add_saturated(level[position], level[position-(1<<span)]);
-        end
-      end
-      prefix = level;
-    end
-
-    always_comb begin
-      rotated_rank[0] = '0;
-      for (int position = 1; position < STREAMS; position++) begin
-        rotated_rank[position] = prefix[position-1];
-      end
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        rank[stream] = rotated_rank[STREAM_W'(stream)-priority_r];
+      rank[0] = upper_r[0] ? '0 : upper_prefix[STREAMS-1];
+      for (int stream = 1; stream < STREAMS; stream++) begin
+        rank[stream] = upper_r[stream] ? upper_prefix[stream-1] :
+            add_saturated(upper_prefix[STREAMS-1], lower_prefix[stream-1]);
       end
     end
 
     assign limit = (room >= ROOM_W'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(room);
-    assign count = (prefix[STREAMS-1] < limit) ? prefix[STREAMS-1] : limit;
+    assign count = (total < limit) ? total : limit;
 
     always_comb begin
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -143,8 +151,7 @@ module kin_xbar
     always_comb begin
       for (int column = 0; column < COLUMNS; column++) begin
         for (int stream = 0; stream < STREAMS; stream++) begin
-          select[column][stream] = grant[stream] &&
-              (base + rank[stream] == COLUMN_W'(column));
+          select[column][stream] = grant[stream] && (base + rank[stream] == COLUMN_W'(column));
         end
       end
     end
