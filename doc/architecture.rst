@@ -240,6 +240,11 @@ back to back, and the looked-up requests wait in a second queue of 4 until the c
 reader loads the next chain in the cycle of the last read of the current one, so back-to-back one-beat results
 are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
 
+A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
+being written. Two are kept, because a direct result can overtake the tail of a combined one in the write-back
+queue. Results of one path reach the queue in chunk order, so no more than one of each path is open at a time,
+and the bank asserts this bound (``a_result_order``).
+
 7.5 Measured figures
 --------------------
 

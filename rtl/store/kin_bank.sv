@@ -133,9 +133,9 @@ module kin_bank
   logic             [    SLOT_W-1:0]                walker_slot;
   logic                                             walker_grant;
 
-  logic                                             write_active_r;
-  logic             [   ENTRY_W-1:0]                write_entry_r;
-  logic             [   BEATS_W-1:0]                write_count_r;
+  logic [OPEN_RESULTS-1:0]              write_active_r;
+  logic [OPEN_RESULTS-1:0][ENTRY_W-1:0] write_entry_r;
+  logic [OPEN_RESULTS-1:0][BEATS_W-1:0] write_count_r;
 
   // ---------------------------------------------------------------------------
   // Quarters
@@ -550,19 +550,42 @@ module kin_bank
   // ---------------------------------------------------------------------------
   // Result beats written
   // ---------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_active_r <= 1'b0;
-      write_count_r  <= '0;
-    end else if (rwrite_go) begin
-      write_active_r <= !i_rwrite.last;
-      write_count_r  <= BEATS_W'(i_rwrite.beat) + BEATS_W'(1);
+  // A direct result can overtake the tail of a combined one in the write-back
+  // queue, so each open result keeps its own written-beat count.
+  logic [OPEN_RESULTS-1:0]              write_match;
+  logic [OPEN_RESULTS-1:0]              write_open;
+
+  always_comb begin
+    logic taken;
+    taken = 1'b0;
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      write_match[record] = write_active_r[record] && write_entry_r[record] == i_rwrite.entry;
+    end
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      write_open[record] = !taken && !write_active_r[record];
+      taken |= !write_active_r[record];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rwrite_go) begin
-      write_entry_r <= i_rwrite.entry;
+    if (!i_rst_n) begin
+      write_active_r <= '0;
+      write_count_r  <= '0;
+    end else if (rwrite_go) begin
+      for (int record = 0; record < OPEN_RESULTS; record++) begin
+        if (i_rwrite.beat == '0 ? write_open[record] : write_match[record]) begin
+          write_active_r[record] <= !i_rwrite.last;
+          write_count_r[record]  <= BEATS_W'(i_rwrite.beat) + BEATS_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      if (rwrite_go && i_rwrite.beat == '0 && write_open[record]) begin
+        write_entry_r[record] <= i_rwrite.entry;
+      end
     end
   end
 
@@ -671,11 +694,29 @@ module kin_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rwrite_go |-> allocated_r[i_rwrite.slot]);
 
+  // Beats of one result in order, results of different entries interleaved
+  logic [OPEN_RESULTS-1:0] write_next;
+
+  always_comb begin
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      write_next[record] = write_match[record] &&
+          BEATS_W'(i_rwrite.beat) == write_count_r[record];
+    end
+  end
+
   a_result_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rwrite_go |-> (i_rwrite.beat == '0 && !write_active_r) ||
-      (write_active_r && i_rwrite.entry == write_entry_r &&
-       BEATS_W'(i_rwrite.beat) == write_count_r));
+      rwrite_go |-> (i_rwrite.beat == '0 && write_match == '0 && write_open != '0) ||
+      (i_rwrite.beat != '0 && $onehot(write_next)));
+
+  for (genvar record = 1; record < OPEN_RESULTS; record++) begin : g_open_checks
+    for (genvar other = 0; other < record; other++) begin : g_other
+      a_open_results_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(write_active_r[record] && write_active_r[other] &&
+            write_entry_r[record] == write_entry_r[other]));
+    end
+  end
 
   for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter_checks
     a_one_access :

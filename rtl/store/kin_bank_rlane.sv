@@ -8,36 +8,36 @@ module kin_bank_rlane
 #(
     parameter logic LANE = 1'b0
 ) (
-    input  logic                                        i_clk,
-    input  logic                                        i_rst_n,
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
     // result read request
-    input  logic                                        i_req_valid,
-    output logic                                        o_req_ready,
-    input  kin_rread_req_t                              i_req,
+    input  logic                                            i_req_valid,
+    output logic                                            o_req_ready,
+    input  kin_rread_req_t                                  i_req,
     // head table
-    output logic                                        o_hreq_valid,
-    output kin_head_req_t                               o_hreq,
-    input  logic                                        i_hreq_grant,
-    input  logic                                        i_hrsp_valid,
-    input  kin_head_t                                   i_hrsp_word,
-    // result being written
-    input  logic                                        i_write_active,
-    input  logic            [  ENTRY_W-1:0]             i_write_entry,
-    input  logic            [  BEATS_W-1:0]             i_write_count,
+    output logic                                            o_hreq_valid,
+    output kin_head_req_t                                   o_hreq,
+    input  logic                                            i_hreq_grant,
+    input  logic                                            i_hrsp_valid,
+    input  kin_head_t                                       i_hrsp_word,
+    // results being written
+    input  logic            [OPEN_RESULTS-1:0]              i_write_active,
+    input  logic            [OPEN_RESULTS-1:0][ENTRY_W-1:0] i_write_entry,
+    input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_count,
     // quarter reservation and access
-    output logic                                        o_plan_valid,
-    output logic            [QUARTER_W-1:0]             o_plan_quarter,
-    input  logic                                        i_plan_grant,
-    output logic                                        o_reserved,
-    output logic            [QUARTER_W-1:0]             o_reserved_quarter,
-    output logic                                        o_read,
-    output logic            [  INDEX_W-1:0]             o_read_index,
-    input  logic            [ QUARTERS-1:0][BEAT_W-1:0] i_rdata,
-    input  logic            [ QUARTERS-1:0][LINK_W-1:0] i_rlink,
+    output logic                                            o_plan_valid,
+    output logic            [   QUARTER_W-1:0]              o_plan_quarter,
+    input  logic                                            i_plan_grant,
+    output logic                                            o_reserved,
+    output logic            [   QUARTER_W-1:0]              o_reserved_quarter,
+    output logic                                            o_read,
+    output logic            [     INDEX_W-1:0]              o_read_index,
+    input  logic            [    QUARTERS-1:0][ BEAT_W-1:0] i_rdata,
+    input  logic            [    QUARTERS-1:0][ LINK_W-1:0] i_rlink,
     // beats out
-    output logic                                        o_valid,
-    input  logic                                        i_ready,
-    output kin_rread_beat_t                             o_beat
+    output logic                                            o_valid,
+    input  logic                                            i_ready,
+    output kin_rread_beat_t                                 o_beat
 );
 
   localparam int QUEUE = 4;
@@ -66,6 +66,8 @@ module kin_bank_rlane
   logic                         can_load;
   logic                         load;
   logic                         limit_on;
+  logic           [ENTRY_W-1:0] limit_entry;
+  logic           [BEATS_W-1:0] limit;
   logic           [ SLOT_W-1:0] out_slot;
   logic           [ENTRY_W-1:0] stream_entry_r;
 
@@ -137,7 +139,18 @@ module kin_bank_rlane
     end
   end
 
-  assign limit_on = i_write_active && (i_write_entry == (load ? found.req.entry : stream_entry_r));
+  assign limit_entry = load ? found.req.entry : stream_entry_r;
+
+  always_comb begin
+    limit_on = 1'b0;
+    limit    = '0;
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      if (i_write_active[record] && i_write_entry[record] == limit_entry) begin
+        limit_on = 1'b1;
+        limit    = i_write_count[record];
+      end
+    end
+  end
 
   kin_bank_read #(
       .CHAINS(1),
@@ -156,7 +169,7 @@ module kin_bank_rlane
       .i_meta            (LANE),
       .i_hold            (1'b0),
       .i_limit_on        (limit_on),
-      .i_limit           (i_write_count),
+      .i_limit           (limit),
       .o_plan_valid      (o_plan_valid),
       .o_plan_quarter    (o_plan_quarter),
       .i_plan_grant      (i_plan_grant),

@@ -94,6 +94,10 @@ package kin_store_pkg;
   localparam int FREE_WALKER = 1;
   localparam int FREE_STOP = 2;
 
+  // Results open for writing in one bank. Direct and combined results each
+  // reach the write-back queue in chunk order, so at most one of each is open.
+  localparam int OPEN_RESULTS = 2;
+
   // Credit sources
   localparam int CREDITS = 3;
   localparam int CREDIT_COMMIT = 0;

@@ -441,22 +441,28 @@ module tb_kin_bank;
   end
 
   // In-place result, beat by beat into the kept slots
+  int written_beats[int];
+
+  task automatic write_beat(input int entry, input int beat, input logic [BEAT_W-1:0] value);
+    @(negedge clk);
+    rwrite.entry = ENTRY_W'(entry);
+    rwrite.slot  = SLOT_W'(kept_slots[entry][beat]);
+    rwrite.beat  = BEAT_IDX_W'(beat);
+    rwrite.last  = (beat == kept_slots[entry].size() - 1);
+    rwrite.data  = value;
+    rwrite_valid = 1'b1;
+    do @(posedge clk); while (!rwrite_ready);
+    written_beats[entry] = beat + 1;
+    @(negedge clk);
+    rwrite_valid = 1'b0;
+  endtask
+
   task automatic write_result(input int entry, input logic [BEAT_W-1:0] data[$]);
-    int beats;
-    beats = kept_slots[entry].size();
-    for (int beat = 0; beat < beats; beat++) begin
+    written_beats[entry] = 0;
+    for (int beat = 0; beat < kept_slots[entry].size(); beat++) begin
       while ($urandom_range(99) < 30) @(posedge clk);
-      @(negedge clk);
-      rwrite.entry = ENTRY_W'(entry);
-      rwrite.slot  = SLOT_W'(kept_slots[entry][beat]);
-      rwrite.beat  = BEAT_IDX_W'(beat);
-      rwrite.last  = (beat == beats - 1);
-      rwrite.data  = data[beat];
-      rwrite_valid = 1'b1;
-      do @(posedge clk); while (!rwrite_ready);
+      write_beat(entry, beat, data[beat]);
       rwrite_written = beat + 1;
-      @(negedge clk);
-      rwrite_valid = 1'b0;
     end
   endtask
 
@@ -480,6 +486,15 @@ module tb_kin_bank;
         if (int'(rbeat[lane].beat) != beat || rbeat[lane].last != (beat == beats - 1) ||
             int'(rbeat[lane].lane) != lane) begin
           fail($sformatf("result beat order: entry %0d lane %0d beat %0d", entry, lane, beat));
+        end
+        if (written_beats.exists(entry) && beat >= written_beats[entry]) begin
+          fail($sformatf(
+               "result read passed the write: entry %0d lane %0d beat %0d, %0d beats written",
+               entry,
+               lane,
+               beat,
+               written_beats[entry]
+               ));
         end
         if (rbeat[lane].data !== expected[beat]) begin
           fail($sformatf("result data: entry %0d lane %0d beat %0d", entry, lane, beat));
@@ -780,6 +795,143 @@ module tb_kin_bank;
     end
   endtask
 
+  // Results of two entries written in one interleave, as a direct result
+  // overtakes the tail of a combined one, each read from its beat 0 on while
+  // a parent's result lands and another result is released in the same bank
+  function automatic chunk_t kept_chunk(input int min_beats, input int max_beats);
+    chunk_t chunk;
+    chunk         = new_chunk(1, 1);
+    chunk.beats   = $urandom_range(min_beats, max_beats);
+    chunk.discard = 1'b0;
+    chunk.keep    = 1'b1;
+    return chunk;
+  endfunction
+
+  task automatic interleaved_results(input int count);
+    int interleaved;
+    int held_beats;
+    interleaved = 0;
+    held_beats = 0;
+    for (int round = 0; round < count; round++) begin
+      chunk_t            combined;
+      chunk_t            direct;
+      chunk_t            single;
+      chunk_t            landing;
+      chunk_t            released;
+      chunk_t            chunks     [$];
+      logic [BEAT_W-1:0] data       [int] [$];
+      int                order      [$];
+      int                tail       [$];
+      int                lead;
+      packet_c           parent;
+
+      // Combined result A, direct results B then X, landing C, released D
+      combined = kept_chunk(8, MAX_BEATS);
+      direct   = kept_chunk(4, MAX_BEATS);
+      single   = kept_chunk(1, 1);
+      landing  = kept_chunk(1, MAX_BEATS);
+      released = kept_chunk(1, MAX_BEATS);
+      chunks.push_back(combined);
+      chunks.push_back(direct);
+      chunks.push_back(single);
+      chunks.push_back(landing);
+      chunks.push_back(released);
+      foreach (chunks[index]) begin
+        free_entry(chunks[index].entry, FREE_CLEAR);
+        send_chunk(chunks[index]);
+      end
+      wait_landed();
+      foreach (chunks[index]) begin
+        read_rows(chunks[index].entry, 1, chunks[index].beats, 1'b1);
+        for (int beat = 0; beat < chunks[index].beats; beat++) begin
+          data[chunks[index].entry].push_back(random_beat());
+        end
+      end
+      write_result(landing.entry, data[landing.entry]);
+      write_result(released.entry, data[released.entry]);
+
+      // A0 then B0, a run of B with A held, then both at random
+      lead = $urandom_range(2, 4);
+      order.push_back(combined.entry);
+      for (int beat = 0; beat < lead; beat++) order.push_back(direct.entry);
+      for (int beat = 1; beat < combined.beats; beat++) tail.push_back(combined.entry);
+      for (int beat = lead; beat < direct.beats; beat++) tail.push_back(direct.entry);
+      tail.shuffle();
+      foreach (tail[index]) order.push_back(tail[index]);
+
+      parent           = new();
+      parent.entry     = landing.entry;
+      parent.child     = 0;
+      parent.beats     = landing.beats;
+      parent.stream    = $urandom_range(NUM_PORTS - 1) * NUM_VCS + 1;
+      parent.overwrite = 1'b1;
+      parent.stop_at   = -1;
+      for (int beat = 0; beat < parent.beats; beat++) parent.data.push_back(random_beat());
+
+      written_beats[combined.entry] = 0;
+      written_beats[direct.entry]   = 0;
+      written_beats[single.entry]   = 0;
+      full_ready = 1'b1;
+      fork
+        begin
+          int next_beat[int];
+          int direct_done;
+          next_beat[combined.entry] = 0;
+          next_beat[direct.entry]   = 0;
+          direct_done               = 0;
+          foreach (order[index]) begin
+            int entry;
+            entry = order[index];
+            while ($urandom_range(99) < 20) @(posedge clk);
+            write_beat(entry, next_beat[entry], data[entry][next_beat[entry]]);
+            next_beat[entry]++;
+            if (entry == direct.entry && next_beat[entry] == direct.beats) begin
+              // X follows B on the direct path, possibly before A ends
+              write_beat(single.entry, 0, data[single.entry][0]);
+              direct_done = 1;
+            end
+            if (direct_done == 1 && next_beat[combined.entry] < combined.beats) begin
+              interleaved++;
+              direct_done = 2;
+            end
+            if (entry == direct.entry && next_beat[combined.entry] == 1) held_beats++;
+          end
+        end
+        begin
+          while (written_beats[combined.entry] == 0) @(posedge clk);
+          read_result(combined.entry, combined.beats, 0, data[combined.entry]);
+        end
+        begin
+          while (written_beats[direct.entry] == 0) @(posedge clk);
+          read_result(direct.entry, direct.beats, 1, data[direct.entry]);
+        end
+        begin
+          send_packet(parent);
+          while (!parent.landed) @(posedge clk);
+        end
+        begin
+          free_entry(released.entry, FREE_RESULT);
+          model_allocated -= released.beats;
+        end
+      join
+      full_ready = 1'b0;
+
+      read_result(single.entry, 1, round % 2, data[single.entry]);
+      read_result(landing.entry, landing.beats, 1 - round % 2, parent.data);
+      foreach (chunks[index]) begin
+        if (chunks[index].entry != released.entry) begin
+          free_entry(chunks[index].entry, FREE_RESULT);
+          model_allocated -= chunks[index].beats;
+        end
+        written_beats.delete(chunks[index].entry);
+      end
+    end
+    $display("interleaved results: %0d rounds, %0d with B and X done before A, %0d beats of B with A held",
+             count, interleaved, held_beats);
+    if (interleaved == 0) fail("no direct result finished inside a combined one");
+    if (held_beats == 0) fail("no direct beat was written while a combined result was held");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -845,6 +997,10 @@ module tb_kin_bank;
     // Parent's results landing at one beat per cycle beside contributions
     land_beside_contributions(4);
     check_free_count("after landing beside contributions");
+
+    // Two results open at once in the bank
+    interleaved_results(8);
+    check_free_count("after interleaved results");
 
     // Random rounds: writes of one batch beside reads of the previous one
     for (int round = 0; round < rounds; round++) begin

@@ -129,7 +129,10 @@ so that they stay in the suite without failing `make test`.
   level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
   saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
 * The stress test stopped on the bank assertion `a_result_order` near cycle 6,000 on the design before the
-  store's changes (`top_stress_1` to `top_stress_3`). It has not been rerun.
+  store's changes (`top_stress_1` to `top_stress_3`). The cause was legal traffic: a direct result overtook the
+  tail of a combined result in the same bank, and the bank tracked the written beats of one result only, so a
+  read of the combined result could pass its write. The bank now keeps a count for each open result, and
+  `store_bank` drives that pattern. The stress tests have not been rerun.
 * The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
 * The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
