@@ -307,6 +307,29 @@ Head beats to the payload lanes                        The head is read by an 8-
                                                        registered position
 =====================================================  =====================================================
 
+7.6 Staging macros
+------------------
+
+The payload staging holds the most macros of the store. Their size below is taken from the macro LEFs of the
+ASAP7 platform. For comparison, the data and link macros of one bank take 46,092 um2.
+
+The shapes of staging that were considered are listed below, each with the acceptance measured on the random
+bank workload of section 7.5 (seed 63). The first is the staging as built.
+
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+Staging of one bank       Grants  Macro              Macro size (um)  Macros  Area (um2)  Accepted  Measured by
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       97.8%     ``make test TESTS=store_traffic``
+Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.8%     ``make test TESTS=store_traffic_two_columns``
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+
+The eight banks hold 768 staging macros with an area of 78,447 um2. A staged beat is 1,065 bits wide, which
+takes 24 macros of 46 bits or 17 of 64 bits in each column. The deeper and narrower staging saves 19% of the
+area, but it accepts 88.8% of beats, below the 95% floor, and its staging never held more than 70 beats. The
+grants per cycle set the limit, not the capacity. Three grants need three columns written in one cycle, the
+column count is a power of two, and 32 beats is the shallowest register-file macro, so the staging keeps four
+columns of 32 beats. No area budget holds the staging yet.
+
 8. Reduction
 ============
 

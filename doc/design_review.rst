@@ -153,8 +153,10 @@ RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance
         show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   cycles, make measure); not
         since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     yet run at full size
         cycle.                                                    stream's beat on a quarter conflict is not built.
-RV-7    The staging's 768 register-file macros are in   minor     Open. The synthesis figures of the bank and the     Not yet
-        no budget, and the stated capacity (128)                  crossbar are not measured. The room counter uses
-        differs from body plus head (136).                        128 beats, and the head only holds beats already
-                                                                  counted in it.
+RV-7    The staging's 768 register-file macros are in   minor     Open for the budget. The macros take 78,447 um2     store_traffic_two_columns
+        no budget, and the stated capacity (128)                  (Khoper-INA Microarchitecture, section 7.6). A      (two grants accept 88.8%)
+        differs from body plus head (136).                        deeper, narrower staging of two columns saves 19%
+                                                                  but accepts too few beats, so none is built. The
+                                                                  room counter uses 128 beats, and the head only
+                                                                  holds beats already counted in it.
 ======  ==============================================  ========  ==================================================  ============================

@@ -4,7 +4,11 @@
 
 module kin_store
   import kin_pkg::*;
-(
+#(
+    parameter int STAGE_PUSHES  = 3,
+    parameter int STAGE_COLUMNS = 4,
+    parameter int STAGE_DEPTH   = 32
+) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
     // payload from the ports
@@ -53,7 +57,11 @@ module kin_store
   logic        [NUM_BANKS-1:0]      landed_ready;
   kin_landed_t [NUM_BANKS-1:0]      landed;
 
-  kin_xbar u_xbar (
+  kin_xbar #(
+      .PUSHES   (STAGE_PUSHES),
+      .COLUMNS  (STAGE_COLUMNS),
+      .COL_DEPTH(STAGE_DEPTH)
+  ) u_xbar (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_wr_valid    (i_wr_valid),

@@ -151,7 +151,8 @@ module kin_xbar
     always_comb begin
       for (int column = 0; column < COLUMNS; column++) begin
         for (int stream = 0; stream < STREAMS; stream++) begin
-          select[column][stream] = grant[stream] && (base + rank[stream] == COLUMN_W'(column));
+          select[column][stream] = grant[stream] &&
+              ((int'(base) + int'(rank[stream])) % COLUMNS == column);
         end
       end
     end

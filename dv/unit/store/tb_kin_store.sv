@@ -2,7 +2,11 @@
 // tb_kin_store.sv : store traffic test and staging measurement
 // =============================================================================
 
-module tb_kin_store;
+module tb_kin_store #(
+    parameter int STAGE_PUSHES  = 3,
+    parameter int STAGE_COLUMNS = 4,
+    parameter int STAGE_DEPTH   = 32
+);
 
   import kin_pkg::*;
   import kin_store_pkg::*;
@@ -77,7 +81,11 @@ module tb_kin_store;
   assign rread_valid = '0;
   assign rread_req   = '0;
 
-  kin_store u_dut (
+  kin_store #(
+      .STAGE_PUSHES (STAGE_PUSHES),
+      .STAGE_COLUMNS(STAGE_COLUMNS),
+      .STAGE_DEPTH  (STAGE_DEPTH)
+  ) u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_wr_valid       (wr_valid),

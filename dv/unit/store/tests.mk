@@ -12,3 +12,5 @@ $(eval $(call kin_test,store_traffic,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_k
 $(eval $(call kin_test,store_traffic_port_banks,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=64 +port_banks +accept_floor=0.95,64))
 # Every packet to one of two banks, so staging runs full and grants hit the room limit
 $(eval $(call kin_test,store_traffic_hot_banks,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=65 +hot_banks=2 +window=8000,65))
+# Staging of two columns of 64 beats with two grants per bank, for the macro count
+$(eval $(call kin_test,store_traffic_two_columns,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=63,63,-GSTAGE_PUSHES=2 -GSTAGE_COLUMNS=2 -GSTAGE_DEPTH=64))

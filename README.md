@@ -157,8 +157,9 @@ so that they stay in the suite without failing `make test`.
   operators of 2,393 cells, `make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`). The cells after
   that change, and the timing of the three-stage operator, pack and unpack, have not been measured. Layout at
   a reduced size has not been tried.
-* The staging of the store uses 96 register-file macros per bank (768 in all), which no area budget holds yet
-  (RV-7).
+* The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
+  which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
+  but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
   but no test interleaves them (RV-4).
 * The mutant table holds 27 rows. Rows m08, m23 and m25 left it because the store and datapath changes
