@@ -477,6 +477,10 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--list", action="store_true", help="print the candidates only")
+    parser.add_argument("--files", nargs="+", metavar="FILE[:FIRST-LAST][=TEST]",
+                        help="draw --per-file lines from each file, or from its lines FIRST to "
+                             "LAST, instead of the class quotas, run by TEST where given")
+    parser.add_argument("--per-file", type=int, default=1)
     args = parser.parse_args()
 
     for count in (args.control, args.data):
@@ -512,7 +516,25 @@ def main():
         return 0
 
     new_rows = []
-    for kind, total in (("control", args.control), ("data", args.data)):
+    if args.files:
+        for item in args.files:
+            spec, _, test = item.partition("=")
+            relative, _, span = spec.partition(":")
+            first, _, last = span.partition("-")
+            low = int(first) if first else 1
+            high = int(last) if last else sys.maxsize
+            rows = [row for rows in candidates.values() for row in rows
+                    if row["file"] == relative and low <= int(row["line"]) <= high]
+            if not rows:
+                parser.error(f"{spec}: no candidate lines")
+            keys = [f"{row['file']}:{row['line']}" for row in rows]
+            index = dict(zip(keys, rows))
+            for key in shuf(keys, args.per_file, f"{args.seed}-{spec}"):
+                if test:
+                    index[key]["test"] = test
+                new_rows.append(index[key])
+            print(f"{spec}: {args.per_file} of {len(rows)}")
+    for kind, total in (() if args.files else (("control", args.control), ("data", args.data))):
         if total == 0:
             continue
         sizes = {unit: len(candidates.get((unit, kind), [])) for unit in UNITS}

@@ -100,6 +100,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
+| Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
 | Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
@@ -162,8 +163,10 @@ so that they stay in the suite without failing `make test`.
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
 * Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
   but no test interleaves them (RV-4).
-* The mutant table holds 27 rows. Rows m08, m23 and m25 left it because the store and datapath changes
-  removed their lines, and no new draw has yet brought the table back to 30.
+* The mutant table holds 31 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+  removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
+  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). The
+  whole table has not been run since, only the store and egress rows.
 * The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
   leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
