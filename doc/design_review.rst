@@ -140,9 +140,9 @@ RV-2    A prepared job that absorbed the tracker's      serious   None yet. Any 
 RV-3    An ingress bypass beat takes the output entry   serious   None yet. The bypass must also wait for reads in    Not yet
         that a read-ahead already in flight will fill,            flight. Listed in the known issues against the
         so one beat is lost or reordered.                         unlanded path.
-RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (one landing only);
-        beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    two interleaved landings not
-        landing cursor writes one into the other's                interleaved beats follow their own chains. The      yet tested
+RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (three landings
+        beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    at once, interleaved beat by
+        landing cursor writes one into the other's                interleaved beats follow their own chains. The      beat)
         chain.                                                    microarchitecture now states it.
 RV-5    A late error in the middle of a parent's        serious   Holds by the chunk protocol: a parent's result is   top_late_errors (written, not
         result leaves the retained chain half                     final only after its tlast checks, and a late       yet run)

@@ -173,6 +173,8 @@ module tb_kin_bank;
   kin_wbeat_t stage_q               [      $];
   kin_wbeat_t land_q                [      $];
   int         land_pops;
+  int         land_last_stream = -1;
+  int         land_switches;
   int         payload_pops;
   int         payload_offered;
   int         payload_wait_reserved;
@@ -275,12 +277,26 @@ module tb_kin_bank;
         void'(land_q.pop_front());
         land_pops++;
       end
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (land_q.size() < LAND_DEPTH && stream_q[stream].size() != 0 &&
-            stream_q[stream][0].overwrite) begin
+      // Results of several streams interleave beat by beat, as the
+      // round-robin of the result staging passes them
+      if (land_q.size() < LAND_DEPTH) begin
+        int waiting[$];
+        int stream;
+        waiting = {};
+        for (int candidate = 0; candidate < STREAMS; candidate++) begin
+          if (stream_q[candidate].size() != 0 && stream_q[candidate][0].overwrite) begin
+            waiting.push_back(candidate);
+          end
+        end
+        if (waiting.size() != 0) begin
+          stream = (waiting.size() > 1) ? waiting[$urandom_range(waiting.size() - 1)] : waiting[0];
+          if (land_last_stream >= 0 && stream != land_last_stream &&
+              stream_pos[land_last_stream] != 0) begin
+            land_switches++;
+          end
           land_q.push_back(beat_of(stream_q[stream][0], stream_pos[stream]));
           advance(stream);
-          break;
+          land_last_stream = stream;
         end
       end
       pushed = 0;
@@ -932,6 +948,58 @@ module tb_kin_bank;
     if (held_beats == 0) fail("no direct beat was written while a combined result was held");
   endtask
 
+  // Parents' results of three entries land at once from three streams, so
+  // their beats interleave in the result staging
+  task automatic interleaved_landings(input int count);
+    int start_switches;
+    start_switches = land_switches;
+    for (int round = 0; round < count; round++) begin
+      chunk_t  chunks [$];
+      packet_c parents[$];
+      int      ports  [$];
+      for (int index = 0; index < 3; index++) begin
+        chunk_t chunk;
+        chunk = kept_chunk(2, MAX_BEATS);
+        free_entry(chunk.entry, FREE_CLEAR);
+        send_chunk(chunk);
+        chunks.push_back(chunk);
+      end
+      wait_landed();
+      for (int port = 0; port < NUM_PORTS; port++) ports.push_back(port);
+      ports.shuffle();
+      foreach (chunks[index]) begin
+        logic [BEAT_W-1:0] data[$];
+        packet_c           parent;
+        read_rows(chunks[index].entry, 1, chunks[index].beats, 1'b1);
+        for (int beat = 0; beat < chunks[index].beats; beat++) data.push_back(random_beat());
+        write_result(chunks[index].entry, data);
+        parent           = new();
+        parent.entry     = chunks[index].entry;
+        parent.child     = 0;
+        parent.beats     = chunks[index].beats;
+        parent.stream    = ports[index] * NUM_VCS + 1;
+        parent.overwrite = 1'b1;
+        parent.stop_at   = -1;
+        for (int beat = 0; beat < parent.beats; beat++) parent.data.push_back(random_beat());
+        parents.push_back(parent);
+      end
+
+      // Queued in one cycle, so the feeder sees all three from the start
+      foreach (parents[index]) send_packet(parents[index]);
+      foreach (parents[index]) while (!parents[index].landed) @(posedge clk);
+
+      foreach (chunks[index]) begin
+        read_result(chunks[index].entry, chunks[index].beats, index % 2, parents[index].data);
+        free_entry(chunks[index].entry, FREE_RESULT);
+        model_allocated -= chunks[index].beats;
+        written_beats.delete(chunks[index].entry);
+      end
+    end
+    $display("interleaved landings: %0d rounds of three, %0d switches between streams mid-result",
+             count, land_switches - start_switches);
+    if (land_switches == start_switches) fail("no landing was interleaved with another");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -1001,6 +1069,10 @@ module tb_kin_bank;
     // Two results open at once in the bank
     interleaved_results(8);
     check_free_count("after interleaved results");
+
+    // Parents' results of three streams landing together
+    interleaved_landings(6);
+    check_free_count("after interleaved landings");
 
     // Random rounds: writes of one batch beside reads of the previous one
     for (int round = 0; round < rounds; round++) begin

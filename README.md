@@ -161,8 +161,6 @@ so that they stay in the suite without failing `make test`.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
-* Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
-  but no test interleaves them (RV-4).
 * The mutant table holds 31 rows. Rows m08, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
   staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). The
