@@ -50,7 +50,12 @@ if [ "$mode" = "build" ]; then
       [ -n "$held" ] || sleep 5
     done
   fi
-  if ! "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
+
+  # Verilator leaves out its own -j when MAKEFLAGS names a jobserver, and its
+  # compilers would then share the tokens of the calling make. The build is
+  # taken out of that jobserver, so that --build-jobs holds.
+  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+      "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
       > "$dir/build.log" 2>&1; then
     status "FAIL build error, see $dir/build.log"
   fi
