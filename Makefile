@@ -147,7 +147,11 @@ TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial uniq
 # optimizes even the full-size builds in parallel and in bounded memory. -O1
 # runs within a few percent of -O2 and compiles faster. The full-size builds
 # hold the 1,088 lane operators and take LARGE_BUILD_JOBS compilers each.
-TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 \
+# Verilator joins the pieces into as many compile units as it has compilers
+# unless told otherwise, which for a full-size build gives units of over
+# 60 MB, so the number of units is fixed here.
+TEST_OUTPUT_GROUPS ?= 24
+TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 --output-groups $(TEST_OUTPUT_GROUPS) \
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
 LARGE_BUILD_JOBS ?= 3
@@ -172,14 +176,17 @@ measure:
 test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint elab,$(MAKECMDGOALS))
 	@REGISTERED_TESTS='$(TEST_NAMES)' scripts/test_summary.sh $(BUILD)/test $(KNOWN_FAILURES) $(RUN_TESTS)
 
+# Top module and Verilator arguments of a test's build
+build_args = $($1_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($1_TOP)) \
+             $($1_VFLAGS) $(addprefix -f ,$($1_FILELISTS)) $($1_SOURCES)
+build_env  = VERILATOR=$(VERILATOR) KIN_LARGE=$(if $(filter $($1_TOP),$(LARGE_TOPS)),1,0) \
+             KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS)
+
 # One build rule per distinct build, taken from the first test that uses it
 define kin_build_rule
 $(BUILD)/test/build/$($(1)_KEY)/status: FORCE
-	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache \
-	  KIN_LARGE=$(if $(filter $($(1)_TOP),$(LARGE_TOPS)),1,0) KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS) \
-	  scripts/run_test.sh build $$(@D) \
-	  $($(1)_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($(1)_TOP)) \
-	  $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
+	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $$(@D) $(call build_args,$(1))
 endef
 
 $(foreach name,$(TEST_NAMES),$(if $(BUILT_$($(name)_KEY)),,\
@@ -198,6 +205,22 @@ $(BUILD)/test/%/status: FORCE
 
 .PHONY: FORCE
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Build and simulation speed
+# -----------------------------------------------------------------------------
+# A build of SPEED_TEST from scratch without ccache, then one run of it over
+# SPEED_CYCLES cycles, outside CI. The rate counts cycles of the top-level
+# testbench's clock.
+SPEED_TEST     ?= top_throughput
+SPEED_CYCLES   ?= 2000
+SPEED_CLOCK_NS := 2.084
+
+.PHONY: speed
+speed:
+	@[ -n '$($(SPEED_TEST)_TOP)' ] || { echo "speed: $(SPEED_TEST) is not a registered test"; exit 1; }
+	@$(call build_env,$(SPEED_TEST)) scripts/speed.sh $(BUILD)/speed $(SPEED_CLOCK_NS) $($(SPEED_TEST)_SEED) \
+	  '$($(SPEED_TEST)_PLUSARGS) +cycles=$(SPEED_CYCLES)' -- $(call build_args,$(SPEED_TEST))
 
 # -----------------------------------------------------------------------------
 # Protocol models
