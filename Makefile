@@ -88,6 +88,10 @@ $(addprefix lint-,$(BUILD_NAMES)): lint-%:
 # -----------------------------------------------------------------------------
 ELAB_LIBS := $(foreach macro,$(KIN_MACROS),$(ASAP7_LIB)/$(macro).lib)
 
+# The lane operator is checked once per kind rather than in each of its 1,088
+# instances, which keeps the elaboration of the engine near 5 GB
+ELAB_KEEP := kin_lane_op:FORMATS,WIDENED,CUTS
+
 elab: $(addprefix elab-,$(BUILD_NAMES)) elab-reject
 	@echo "elab: $(words $(BUILD_NAMES)) builds clean"
 
@@ -98,7 +102,7 @@ $(addprefix elab-,$(BUILD_NAMES)): elab-%:
 	 if ! TMPDIR=/tmp KIN_FILELIST=$(call build_field,$(call build_entry,$*),1) \
 	      KIN_TOP=$(call build_field,$(call build_entry,$*),2) \
 	      KIN_FLAGS='$(call build_flags,$(call build_entry,$*))' \
-	      KIN_LIBS='$(ELAB_LIBS)' KIN_RTLIL=$(BUILD)/elab/$*.il \
+	      KIN_LIBS='$(ELAB_LIBS)' KIN_KEEP='$(ELAB_KEEP)' KIN_RTLIL=$(BUILD)/elab/$*.il \
 	      $(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null 2>&1; then \
 	   tail -n 30 $(BUILD)/elab/$*.log; echo "elab: yosys checks failed on $*"; exit 1; \
 	 fi; \

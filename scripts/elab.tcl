@@ -4,8 +4,9 @@
 #
 # Run as: yosys -c scripts/elab.tcl, with KIN_FILELIST, KIN_TOP, KIN_FLAGS,
 # KIN_LIBS and KIN_RTLIL set in the environment. KIN_KEEP may name modules
-# that stay out of the flattened top. None is kept by default, because the
-# lane operator is built in several kinds whose parameters differ.
+# that stay out of the flattened top and are checked once for each set of
+# parameter values, each as MODULE:PARAMETER,... with the module's own
+# parameters (its local parameters are derived from them).
 
 set top $::env(KIN_TOP)
 set keep [expr {[info exists ::env(KIN_KEEP)] ? $::env(KIN_KEEP) : ""}]
@@ -33,16 +34,29 @@ foreach flag $::env(KIN_FLAGS) {
 }
 
 set top_args [list --top $top]
-foreach module $keep {
+set keep_parameters {}
+foreach entry $keep {
+  lassign [split $entry :] module names
+  dict set keep_parameters $module [split $names ,]
   lappend top_args --blackboxed-module $module
 }
 yosys read_slang {*}$slang_args {*}$top_args
 
-# The black-box cells carry the kept module's local parameters, which the
-# module read on its own does not have. Every cell must hold the same values,
-# so that one elaboration stands for all of them.
+# The black-box cells carry the kept module's parameters. Cells with the same
+# values share one elaboration of the module under a name of its own, so that
+# every kind of a repeated module is read once.
+proc rtlil_value {value} {
+  if {[regexp {^(\d+)'([01]+)$} $value -> width bits]} {
+    return "${width}'b$bits"
+  }
+  if {[regexp {^-?\d+$} $value]} {
+    return $value
+  }
+  error "parameter value $value cannot be passed to the frontend"
+}
+
 set kept {}
-foreach module $keep {
+dict for {module own_parameters} $keep_parameters {
   set dump [file rootname $::env(KIN_RTLIL)].$module.cells
   yosys tee -q -o $dump dump t:$module
   set handle [open $dump r]
@@ -54,7 +68,7 @@ foreach module $keep {
       dict set values $cell {}
       dict set connected $cell {}
     } elseif {[regexp {^\s*parameter\s+\\(\S+)\s+(.*)$} $line -> name value]} {
-      dict lappend values $cell "$name=$value"
+      dict lappend values $cell [list $name $value]
     } elseif {[regexp {^\s*connect\s+\\(\S+)\s} $line -> port]} {
       dict lappend connected $cell $port
     }
@@ -64,39 +78,80 @@ foreach module $keep {
   if {[dict size $values] == 0} {
     continue
   }
-  set sets [lsort -unique [dict values $values]]
-  if {[llength $sets] > 1} {
-    error "instances of $module differ in their parameters, so it cannot be kept"
-  }
-  foreach pair [lindex $sets 0] {
-    yosys setparam -unset [lindex [split $pair =] 0] t:$module
-  }
   yosys delete =$module
-  yosys read_slang {*}$define_args --top $module
+
+  # Each kind is read apart from the top, whose size would slow the frontend's
+  # own passes, and then copied in
+  set kinds [lsort -unique [dict values $values]]
+  yosys design -stash kin_elab_top
+  set kind 0
+  foreach parameters $kinds {
+    set overrides {}
+    foreach pair $parameters {
+      if {[lindex $pair 0] in $own_parameters} {
+        lappend overrides -G "[lindex $pair 0]=[rtlil_value [lindex $pair 1]]"
+      }
+    }
+    if {[llength $overrides] != 2 * [llength $own_parameters]} {
+      error "cells of $module do not carry every parameter of $own_parameters"
+    }
+    yosys design -reset
+    yosys read_slang {*}$define_args --top $module {*}$overrides
+    yosys rename $module ${module}__kind$kind
+    yosys design -stash ${module}__kind$kind
+    incr kind
+  }
+  yosys design -load kin_elab_top
+
+  # Cells of each kind are selected by their parameter values
+  set kind 0
+  foreach parameters $kinds {
+    set name ${module}__kind$kind
+    yosys design -copy-from $name $name
+    set count 0
+    dict for {cell cell_parameters} $values {
+      if {$cell_parameters eq $parameters} {
+        incr count
+      }
+    }
+    set selection [list t:$module]
+    set unset {}
+    foreach pair $parameters {
+      lappend unset -unset [lindex $pair 0]
+      if {[lindex $pair 0] in $own_parameters} {
+        lappend selection r:[lindex $pair 0]=[rtlil_value [lindex $pair 1]] %i
+      }
+    }
+    yosys select -assert-count $count {*}$selection
+    yosys setparam -type $name {*}$unset {*}$selection
+    yosys log "kept $module as $name, $count instances checked once"
+    lappend kept $name
+    incr kind
+  }
 
   # An open input of a black-box cell would be missed by check
-  yosys tee -q -o $dump select -list $module/i:*
-  set handle [open $dump r]
-  set inputs {}
-  while {[gets $handle line] >= 0} {
-    if {[regexp {^[^/]+/(\S+)$} $line -> port]} {
-      lappend inputs $port
+  foreach name [lrange $kept end-[expr {$kind - 1}] end] {
+    yosys tee -q -o $dump select -list $name/i:*
+    set handle [open $dump r]
+    set inputs {}
+    while {[gets $handle line] >= 0} {
+      if {[regexp {^[^/]+/(\S+)$} $line -> port]} {
+        lappend inputs $port
+      }
     }
-  }
-  close $handle
-  file delete $dump
-  if {[llength $inputs] == 0} {
-    error "no inputs of $module found"
-  }
-  dict for {cell ports} $connected {
-    foreach port $inputs {
-      if {[lsearch -exact $ports $port] < 0} {
-        error "input $port of $cell ($module) is not connected"
+    close $handle
+    file delete $dump
+    if {[llength $inputs] == 0} {
+      error "no inputs of $name found"
+    }
+    dict for {cell ports} $connected {
+      foreach port $inputs {
+        if {[lsearch -exact $ports $port] < 0} {
+          error "input $port of $cell ($module) is not connected"
+        }
       }
     }
   }
-  yosys log "kept $module, [dict size $values] instances checked once"
-  lappend kept $module
 }
 
 yosys hierarchy -check -top $top

@@ -48,7 +48,9 @@ make lint elab && make test mutants MUTANT_UNITS="common ingress track store egr
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
-finish first, because the elaboration of the flattened engine peaks near 9 GB. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
+finish first, because the elaboration of the engine peaks near 6 GB. `make elab` reads each of the six kinds
+of lane operator once and the rest of the engine flattened, which took 3.5 minutes and 5.7 GB on a loaded
+8-core machine (`make elab-kin_top`), against 11 minutes and 9 GB fully flattened. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
 read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
 three compilers for each full-size build and at most two full-size builds at once, mutant copies
 included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
@@ -145,10 +147,6 @@ so that they stay in the suite without failing `make test`.
   block can still send after its hold, which is not asserted there.
 * The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
   model covers one chunk only, and the specification says what it leaves out.
-* The elaboration check can keep a module out of the flattened top and check it once (`KIN_KEEP`), which took
-  the whole engine from about 11 minutes and 9 GB to 7 minutes and 3.7 GB. It needs every instance to carry
-  the same parameters, and the lane operator now comes in several kinds, so `make elab` flattens the whole
-  engine again. Its time and memory with the smaller lane operators have not been measured.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
   (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
