@@ -88,6 +88,10 @@ $(addprefix lint-,$(BUILD_NAMES)): lint-%:
 # -----------------------------------------------------------------------------
 ELAB_LIBS := $(foreach macro,$(KIN_MACROS),$(ASAP7_LIB)/$(macro).lib)
 
+# The lane operator is checked once per kind rather than in each of its 1,088
+# instances, which keeps the elaboration of the engine near 5 GB
+ELAB_KEEP := kin_lane_op:FORMATS,WIDENED,CUTS
+
 elab: $(addprefix elab-,$(BUILD_NAMES)) elab-reject
 	@echo "elab: $(words $(BUILD_NAMES)) builds clean"
 
@@ -98,7 +102,7 @@ $(addprefix elab-,$(BUILD_NAMES)): elab-%:
 	 if ! TMPDIR=/tmp KIN_FILELIST=$(call build_field,$(call build_entry,$*),1) \
 	      KIN_TOP=$(call build_field,$(call build_entry,$*),2) \
 	      KIN_FLAGS='$(call build_flags,$(call build_entry,$*))' \
-	      KIN_LIBS='$(ELAB_LIBS)' KIN_RTLIL=$(BUILD)/elab/$*.il \
+	      KIN_LIBS='$(ELAB_LIBS)' KIN_KEEP='$(ELAB_KEEP)' KIN_RTLIL=$(BUILD)/elab/$*.il \
 	      $(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null 2>&1; then \
 	   tail -n 30 $(BUILD)/elab/$*.log; echo "elab: yosys checks failed on $*"; exit 1; \
 	 fi; \
@@ -147,7 +151,11 @@ TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial uniq
 # optimizes even the full-size builds in parallel and in bounded memory. -O1
 # runs within a few percent of -O2 and compiles faster. The full-size builds
 # hold the 1,088 lane operators and take LARGE_BUILD_JOBS compilers each.
-TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 \
+# Verilator joins the pieces into as many compile units as it has compilers
+# unless told otherwise, which for a full-size build gives units of over
+# 60 MB, so the number of units is fixed here.
+TEST_OUTPUT_GROUPS ?= 24
+TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 --output-groups $(TEST_OUTPUT_GROUPS) \
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
 LARGE_BUILD_JOBS ?= 3
@@ -172,14 +180,17 @@ measure:
 test: $(foreach name,$(RUN_TESTS),$(BUILD)/test/$(name)/status) | $(filter lint elab,$(MAKECMDGOALS))
 	@REGISTERED_TESTS='$(TEST_NAMES)' scripts/test_summary.sh $(BUILD)/test $(KNOWN_FAILURES) $(RUN_TESTS)
 
+# Top module and Verilator arguments of a test's build
+build_args = $($1_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($1_TOP)) \
+             $($1_VFLAGS) $(addprefix -f ,$($1_FILELISTS)) $($1_SOURCES)
+build_env  = VERILATOR=$(VERILATOR) KIN_LARGE=$(if $(filter $($1_TOP),$(LARGE_TOPS)),1,0) \
+             KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS)
+
 # One build rule per distinct build, taken from the first test that uses it
 define kin_build_rule
 $(BUILD)/test/build/$($(1)_KEY)/status: FORCE
-	@VERILATOR=$(VERILATOR) CCACHE_DIR=$(BUILD)/test/ccache \
-	  KIN_LARGE=$(if $(filter $($(1)_TOP),$(LARGE_TOPS)),1,0) KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS) \
-	  scripts/run_test.sh build $$(@D) \
-	  $($(1)_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($(1)_TOP)) \
-	  $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES)
+	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $$(@D) $(call build_args,$(1))
 endef
 
 $(foreach name,$(TEST_NAMES),$(if $(BUILT_$($(name)_KEY)),,\
@@ -198,6 +209,22 @@ $(BUILD)/test/%/status: FORCE
 
 .PHONY: FORCE
 FORCE:
+
+# -----------------------------------------------------------------------------
+# Build and simulation speed
+# -----------------------------------------------------------------------------
+# A build of SPEED_TEST from scratch without ccache, then one run of it over
+# SPEED_CYCLES cycles, outside CI. The rate counts cycles of the top-level
+# testbench's clock.
+SPEED_TEST     ?= top_throughput
+SPEED_CYCLES   ?= 2000
+SPEED_CLOCK_NS := 2.084
+
+.PHONY: speed
+speed:
+	@[ -n '$($(SPEED_TEST)_TOP)' ] || { echo "speed: $(SPEED_TEST) is not a registered test"; exit 1; }
+	@$(call build_env,$(SPEED_TEST)) scripts/speed.sh $(BUILD)/speed $(SPEED_CLOCK_NS) $($(SPEED_TEST)_SEED) \
+	  '$($(SPEED_TEST)_PLUSARGS) +cycles=$(SPEED_CYCLES)' -- $(call build_args,$(SPEED_TEST))
 
 # -----------------------------------------------------------------------------
 # Protocol models

@@ -199,10 +199,11 @@ and the port keeps one landing register per packet whatever the order in which b
 
 Each bank grants up to three payload streams per cycle. The requests are ranked by a saturating prefix count
 in a priority order that rotates by one stream every cycle, and a stream is granted when its rank is below
-both three and the free room. The room is counted before this cycle's pops, so the staging never overflows. A
-stream that waits holds its beat. It is ranked first once in every 16 cycles, so it is granted within 16
-cycles whenever the staging then has room. The granted beats are placed in their columns by one 16-input
-AND-OR multiplexer per column.
+both three and the free room. The streams at or above the priority pointer are counted first and those below
+it after them, each half in place under a registered mask, so no rotation lies on the path to the grant. The
+room is counted before this cycle's pops, so the staging never overflows. A stream that waits holds its beat.
+It is ranked first once in every 16 cycles, so it is granted within 16 cycles whenever the staging then has
+room. The granted beats are placed in their columns by one 16-input AND-OR multiplexer per column.
 
 The payload staging of a bank holds 128 beats: a body of four columns of 32 beats, each a one-read one-write
 RAM (24 fakeregfile_32x46 macros per column, 96 per bank), and a head of 8 beats in flops. The beat at FIFO
@@ -240,6 +241,11 @@ Each result read lane takes one request per cycle. Requests enter a queue of 4, 
 back to back, and the looked-up requests wait in a second queue of 4 until the chain reader can load them. The
 reader loads the next chain in the cycle of the last read of the current one, so back-to-back one-beat results
 are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
+
+A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
+being written. Two are kept, because a direct result can overtake the tail of a combined one in the write-back
+queue. Results of one path reach the queue in chunk order, so no more than one of each path is open at a time,
+and the bank asserts this bound (``a_result_order``).
 
 7.5 Measured figures
 --------------------
@@ -292,8 +298,9 @@ logic on each.
 =====================================================  =====================================================
 Path                                                   Logic on the path
 =====================================================  =====================================================
-Port beat to ``o_wr_ready`` in the crossbar            Bank compare, rotation, a four-level saturating prefix
-                                                       count and the grant, all between port registers
+Port beat to ``o_wr_ready`` in the crossbar            Bank compare, two four-level saturating prefix counts
+                                                       under a registered priority mask, one saturating add
+                                                       and the grant, all between port registers
 Grant to staging RAM or head                           One 16-input AND-OR multiplexer per column, ending at
                                                        the RAM input or the head flops
 Link RAM output to the next quarter access             Only the address and the enable of the reserved
@@ -301,6 +308,29 @@ Link RAM output to the next quarter access             Only the address and the 
 Head beats to the payload lanes                        The head is read by an 8-way multiplexer on a
                                                        registered position
 =====================================================  =====================================================
+
+7.6 Staging macros
+------------------
+
+The payload staging holds the most macros of the store. Their size below is taken from the macro LEFs of the
+ASAP7 platform. For comparison, the data and link macros of one bank take 46,092 um2.
+
+The shapes of staging that were considered are listed below, each with the acceptance measured on the random
+bank workload of section 7.5 (seed 63). The first is the staging as built.
+
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+Staging of one bank       Grants  Macro              Macro size (um)  Macros  Area (um2)  Accepted  Measured by
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       97.8%     ``make test TESTS=store_traffic``
+Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.8%     ``make test TESTS=store_traffic_two_columns``
+========================  ======  =================  ===============  ======  ==========  ========  ==============================================
+
+The eight banks hold 768 staging macros with an area of 78,447 um2. A staged beat is 1,065 bits wide, which
+takes 24 macros of 46 bits or 17 of 64 bits in each column. The deeper and narrower staging saves 19% of the
+area, but it accepts 88.8% of beats, below the 95% floor, and its staging never held more than 70 beats. The
+grants per cycle set the limit, not the capacity. Three grants need three columns written in one cycle, the
+column count is a power of two, and 32 beats is the shallowest register-file macro, so the staging keeps four
+columns of 32 beats. No area budget holds the staging yet.
 
 8. Reduction
 ============

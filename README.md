@@ -48,7 +48,9 @@ make lint elab && make test mutants MUTANT_UNITS="common ingress track store egr
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
-finish first, because the elaboration of the flattened engine peaks near 9 GB. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
+finish first, because the elaboration of the engine peaks near 6 GB. `make elab` reads each of the six kinds
+of lane operator once and the rest of the engine flattened, which took 3.5 minutes and 5.7 GB on a loaded
+8-core machine (`make elab-kin_top`), against 11 minutes and 9 GB fully flattened. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
 read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
 three compilers for each full-size build and at most two full-size builds at once, mutant copies
 included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
@@ -100,6 +102,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
+| Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
 | Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
@@ -129,7 +132,10 @@ so that they stay in the suite without failing `make test`.
   level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
   saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
 * The stress test stopped on the bank assertion `a_result_order` near cycle 6,000 on the design before the
-  store's changes (`top_stress_1` to `top_stress_3`). It has not been rerun.
+  store's changes (`top_stress_1` to `top_stress_3`). The cause was legal traffic: a direct result overtook the
+  tail of a combined result in the same bank, and the bank tracked the written beats of one result only, so a
+  read of the combined result could pass its write. The bank now keeps a count for each open result, and
+  `store_bank` drives that pattern. The stress tests have not been rerun.
 * The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
 * The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
@@ -141,10 +147,6 @@ so that they stay in the suite without failing `make test`.
   block can still send after its hold, which is not asserted there.
 * The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
   model covers one chunk only, and the specification says what it leaves out.
-* The elaboration check can keep a module out of the flattened top and check it once (`KIN_KEEP`), which took
-  the whole engine from about 11 minutes and 9 GB to 7 minutes and 3.7 GB. It needs every instance to carry
-  the same parameters, and the lane operator now comes in several kinds, so `make elab` flattens the whole
-  engine again. Its time and memory with the smaller lane operators have not been measured.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
   (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
@@ -154,12 +156,13 @@ so that they stay in the suite without failing `make test`.
   operators of 2,393 cells, `make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`). The cells after
   that change, and the timing of the three-stage operator, pack and unpack, have not been measured. Layout at
   a reduced size has not been tried.
-* The staging of the store uses 96 register-file macros per bank (768 in all), which no area budget holds yet
-  (RV-7).
-* Two parents' results landing in one bank at once are handled by a cursor per stream in the landing engine,
-  but no test interleaves them (RV-4).
-* The mutant table holds 27 rows. Rows m08, m23 and m25 left it because the store and datapath changes
-  removed their lines, and no new draw has yet brought the table back to 30.
+* The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
+  which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
+  but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
+* The mutant table holds 31 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+  removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
+  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). The
+  whole table has not been run since, only the store and egress rows.
 * The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
   leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
