@@ -69,9 +69,10 @@ bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of it
 RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
 written into its FIFO, its header is checked from that register at t+2, and the request to admission can
 leave at t+2 when no older request is queued (t+3 otherwise). The FIFO reads one beat ahead into a two-entry
-output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty and
-an output register free is written straight into that register instead of the RAM, so it is at the head at
-t+2 rather than t+4.
+output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty, no
+read in flight and an output register free is written straight into that register instead of the RAM, so it
+is at the head at t+2 rather than t+4. A read in flight returns into the free register in the same cycle, and
+the beat it carries is older, so a beat that arrives then is written into the RAM.
 
 The port counts the credits the switch core holds per virtual channel: the allotment when link-ready rises,
 less one per beat received, plus one per pulse returned. A beat that arrives while that count is zero is not
@@ -354,7 +355,9 @@ When a chunk is pushed to the issue queue, the scheduler also hands the replicat
 sequence, count, beats, opcode, type, root flag and result bank), described in section 9.
 
 The sequencer sends the row requests of a chunk to its banks, aligns the returned beats in FIFOs of 4 beats
-per bank, and passes one row of one beat per cycle to the datapath. For groups of 9 to 32 children the rows of
+per bank, and passes one row of one beat per cycle to the datapath. A row beat that finds its FIFO empty and
+the row complete goes to the datapath in the cycle it arrives. Only a beat that the FIFO takes is offered to
+it, because the bank holds a refused beat. For groups of 9 to 32 children the rows of
 a beat are passed in consecutive cycles, their binary32 partials are held in the partial buffer, and the
 combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
 
@@ -466,7 +469,7 @@ Each replicator lane holds a queue of 8 jobs, starts up to 6 ahead, and issues o
 a multicast. For a job accepted in cycle t the context lookup starts at t+1, the read request leaves at t+5 and
 the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of
 the round has room. Each egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per
-channel.
+channel. A beat pushed into an empty FIFO can be sent in the same cycle, and is then not written.
 
 9.1 Prepared jobs
 -----------------
@@ -483,9 +486,12 @@ changes only by an abort, and an abort writes the context as closing before it c
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
 goes to the read and emit stages ahead of the queue's started jobs, so the header is on the bus 4 cycles after
 result-start arrives (5 after beat 0 is written) when the port holds a credit, and never before beat 0 is
-written. The tracker handles the same result-start about ten cycles later and sends its own job, which is
-absorbed on arrival. It is accepted but never queued, and its done is given when the prepared job's last beat
-leaves, or at once if that has happened. A tracker job of another kind or entry is queued as before.
+written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
+slot already holds its context, the job is absorbed: it is accepted but never queued, and its done is given
+when the prepared job's last beat leaves, or at once if that has happened. When the slot still waits for its
+context (the lookup port is shared and can be busy), the slot is dropped and the tracker's job is queued as an
+ordinary job. A job is therefore never absorbed by a slot that its context lookup could still free without a
+done. A tracker job of another kind or entry is queued as before.
 
 A cancel that matches a slot acts by the slot's state, as listed below. A cancel always follows every job
 that the tracker produced for the entry before it, and the tracker produces no job for a result-start seen
@@ -494,16 +500,18 @@ while the group is aborting, so an armed job not yet absorbed at the cancel will
 ========================  ===============================================================================
 Slot state at the cancel  Action
 ========================  ===============================================================================
-Waiting for the context   Freed when the context arrives
+Waiting for the context   Freed when the context arrives, also when its lookup is taken in the cancel cycle
 Held, not armed           Freed, nothing is sent
 Armed, not started        Freed and nothing is sent, with a done when the tracker's job was absorbed
 Running or ended          Unaffected when absorbed. Otherwise its packets are finished, with the epoch
                           captured for the result, and the slot is freed without a done
 ========================  ===============================================================================
 
-A busy query matches every slot in use. The unit test ``egress_unit`` drives prepared jobs with the tracker's
-job arriving 0 to 25 cycles after the arm or after the packets ended, with an abort before the arm, with an
-abort after the header left, and with the arm before the context lookup returns.
+A busy query matches every slot in use. The unit tests ``egress_unit`` and ``egress_random`` drive prepared
+jobs with the tracker's job arriving 0 to 25 cycles after the arm or after the packets ended, with an abort
+before the arm, with an abort after the header left, with the arm before the context lookup returns, with the
+tracker's job before the lookup returns, and with the lookup returning the group closing. The slot asserts
+that any free of a slot holding an absorbed job gives its done (``a_free_owes_done``).
 
 10. Control and status
 ======================

@@ -122,24 +122,31 @@ The operand store was changed to take a random bank per packet at full rate (thr
 beats of RAM staging, a landing engine for parents' results, and result read lanes that take one request per
 cycle), and a shorter latency path was planned (express issue, prepared replicator jobs and FIFO bypasses).
 Both plans were given, with the requirements only, to a reviewer who had no part in them. The findings are
-listed below. The latency path and its plan were not taken into the engine or the microarchitecture,
-because its RTL had not passed its tests, so its three findings stand against that plan.
+listed below. The latency path was taken into the engine later, with the fixes of RV-2 and RV-3, and its
+column was replaced by the path measured at the top level (RV-1).
 
 ======  ==============================================  ========  ==================================================  ============================
 ID      Failing case                                    Severity  Fix or reason for none                              Covered by
 ======  ==============================================  ========  ==================================================  ============================
-RV-1    The planned latency column is worked from the   serious   None yet. The latency path is not in the engine,    top_latency, which fails
-        one-beat, two-child case, counts no cycle for             and the column must be reworked from the worst      above 48 cycles (listed in
-        the alignment FIFO and uses a shorter header              measured case before it is built.                   the known failures)
-        delay than the replicator section, so the
-        worst case reaches 48 to 49 cycles.
-RV-2    A prepared job that absorbed the tracker's      serious   None yet. Any free of a slot that absorbed a        Not yet
-        job is freed without its done when the                    tracker job must return the done, and a job is
-        group's context lookup returns closing, so                absorbed only after its lookup. Listed in the
-        the entry is never released.                              known issues against the unlanded path.
-RV-3    An ingress bypass beat takes the output entry   serious   None yet. The bypass must also wait for reads in    Not yet
-        that a read-ahead already in flight will fill,            flight. Listed in the known issues against the
-        so one beat is lost or reordered.                         unlanded path.
+RV-1    The planned latency column is worked from the   serious   The column is now measured. ``top_latency``         top_latency
+        one-beat, two-child case, counts no cycle for             prints the cycle of every step of the path for
+        the alignment FIFO and uses a shorter header              each of its 32 cases, and the microarchitecture
+        delay than the replicator section, so the                 gives the worst case step by step. The alignment
+        worst case reaches 48 to 49 cycles.                       queue now passes a row beat in the cycle it
+                                                                  arrives.
+RV-2    A prepared job that absorbed the tracker's      serious   A tracker job is absorbed only by a slot that       egress_unit and egress_random
+        job is freed without its done when the                    holds its context. A tracker job that arrives       (unit level, with the group
+        group's context lookup returns closing, so                earlier drops the slot and runs from the queue,     closing at the lookup and the
+        the entry is never released.                              and a slot whose lookup is in flight is freed       tracker's job before the
+                                                                  only after the answer. The RTL first built          lookup returns)
+                                                                  absorbed only after the lookup, but sent the
+                                                                  result twice when the tracker's job came first.
+                                                                  ``a_free_owes_done`` requires the done on every
+                                                                  free of a slot that absorbed a job.
+RV-3    An ingress bypass beat takes the output entry   serious   The bypass waits for reads in flight: a beat goes   ingress_buffer and
+        that a read-ahead already in flight will fill,            straight to an output register only when the RAM    ingress_buffer_16 (unit level,
+        so one beat is lost or reordered.                         is empty and no read is in flight. The RTL first    over 200 pushes into a read
+                                                                  built already had this condition.                   in flight per run)
 RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (three landings
         beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    at once, interleaved beat by
         landing cursor writes one into the other's                interleaved beats follow their own chains. The      beat)

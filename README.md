@@ -64,8 +64,9 @@ outside CI.
 
 Every unit of the engine is written and connected in `kin_top`:
 
-* eight ingress ports with per-VC credit FIFOs (32 and 16 beats), credit return, link-ready, header checks,
-  headers admitted ahead of the FIFO head, landing registers, stop and late-error handling;
+* eight ingress ports with per-VC credit FIFOs (32 and 16 beats) that a beat passes when they are empty,
+  credit return, link-ready, header checks, headers admitted ahead of the FIFO head, landing registers, stop
+  and late-error handling;
 * two-lane admission with group lookup, the chunk protocol of the specification (duplicate, stale, overrun,
   count, replay and resend under the half-free rule, acknowledgement, release and retention), slot charges
   and immediate drops, and backpressure that bounds every internal event queue;
@@ -76,12 +77,13 @@ Every unit of the engine is written and connected in `kin_top`:
   with a write crossbar that grants three streams per bank into 128 beats of RAM staging, chains, quarter
   rotation with fallback, head and descriptor tables, row reads, result read lanes that take one request
   per cycle, a landing engine that writes a parent's result at one beat per cycle, and a free walker;
-* a ready scheduler with a two-level round-robin and a sequencer for groups of 1 to 32 children;
+* a ready scheduler with a two-level round-robin and express issue when no other chunk is ready, and a
+  sequencer for groups of 1 to 32 children;
 * a reduction datapath of 128 lanes with the fixed tree order, three stages per tree level, binary32
   arithmetic with one final rounding, lane operators built for the types that reach their lane, and a
   partial combiner for groups of 9 to 32 children;
-* a replicator with one lane per virtual channel, multicast rounds, header rewrite and eight egress ports with
-  per-VC credits;
+* a replicator with one lane per virtual channel, jobs prepared at issue and started by result beat 0,
+  multicast rounds, header rewrite and eight egress ports with per-VC credits;
 * AXI4-Lite registers, counters per port and reason, a 16-entry error log that holds every lookup drop, and a
   level interrupt.
 
