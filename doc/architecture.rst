@@ -417,7 +417,8 @@ Cycle  Step
 c      Landing register seen clear and removed from the pending masks
 c+1    Pending slot done and drained
 c+2    Express pick and descriptor read
-c+3    Chunk at the sequencer, prepared job to the replicator, row requests
+c+3    Chunk at the sequencer, row requests at the banks
+c+4    Prepared job at the replicator
 =====  =====================================================================
 
 The write-back registers result-start, so it reaches the tracker and the replicator one cycle after beat 0 is
@@ -426,41 +427,43 @@ written.
 8.1 Latency path
 ----------------
 
-The unloaded latency is counted from the cycle the last beat of the last contribution is taken on its port to
-the cycle the first result beat is taken on an egress port. The path as first built, and the path after the
-changes of this section and sections 4 and 9, are listed below for the worst case of the latency test (a
-chunk of one beat, so the last beat follows its header by one cycle). Cycle L is the cycle the last beat is
-taken. The first-built column was recorded at full size by ``make test TESTS=top_latency`` with a probe of
-these events bound into the engine (two children, one beat). The planned column is counted from the RTL of
-the changes and has not yet been measured at the top level. Of it, only the replicator's part was measured:
-``make test TESTS=egress_unit`` takes 3 cycles from result-start to the prepared header on the bus.
+The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
+its port to the cycle in which the first result beat is taken on an egress port. ``make test
+TESTS=top_latency`` measures it for 1 to 8 children and chunks of 1, 2, 8 and 32 beats (FP32 sum at the root,
+the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Every one of the
+32 cases took 41 cycles, against the target of at most 48. Every chunk was issued by express issue.
 
-=========================================================  ===========  =========
-Step                                                       First built  Planned
-=========================================================  ===========  =========
-Header taken on the port                                   L-1          L-1
-Header request offered to admission                        L+2          L+1
-Decision to the port, candidate to the scheduler           L+9          L+8
-Landing register set                                       L+10         L+9
-Header leaves the FIFO head                                L+10         L+8
-Payload beat leaves the port for the store                 L+12         L+10
-Bank reports the last beat written                         L+17         L+15
-Landing register clear                                     L+18         L+16
-Pending slot drained                                       L+21         L+17
-Chunk picked, descriptor read                              L+23         L+18
-Chunk at the sequencer, row requests at the banks          L+24         L+19
-First row beat from the banks                              L+31         L+26
-Pass into the datapath                                     L+32         L+26
-Result beat 0 written (datapath 15 cycles)                 L+47         L+41
-Result-start at the tracker and the replicator             L+47         L+42
-Tracker's job at the replicator                            L+57         L+52
-Context lookup                                             L+58         at issue
-Result read request                                        L+62         L+42
-Header pushed to the egress port                           L+63         L+44
-First result beat taken on the egress port                 L+65         L+45
-=========================================================  ===========  =========
+The steps are listed below for a chunk of one beat and a chunk of 32 beats, each as the cycle relative to L in
+which it was seen. A step named by its first beat refers to the earliest beat of the chunk. From the last
+beat written onward the path does not depend on the chunk size or the child count, because the beats that
+wait at the port's FIFO head for the landing decision stay queued until the packet ends.
 
-The path as first built measured 65 to 67 cycles over 1 to 8 children and 1 to 32 beats.
+=========================================================  ========  =========
+Step                                                       One beat  32 beats
+=========================================================  ========  =========
+Header request taken by admission                          L+1       L-30
+Decision at the port, candidate to the scheduler           L+8       L-23
+Landing register set                                       L+9       L-22
+First payload beat taken by the crossbar                   L+10      L-21
+Bank reports the last beat written                         L+15      L+15
+Landing register clear (c)                                 L+16      L+16
+Pending slot drained, express pick                         L+18      L+18
+Descriptor read, chunk at the sequencer, row requests      L+19      L+19
+First row beat from the banks, pass into the datapath      L+25      L+25
+Result beat 0 written into the bank                        L+37      L+37
+Result-start at the tracker and the replicator             L+38      L+38
+Prepared job started, result read request                  L+38      L+38
+Result read request taken by the bank                      L+39      L+39
+Header pushed to the egress port                           L+40      L+40
+First result beat taken on the egress port                 L+41      L+41
+Tracker's job at the replicator, absorbed                  L+48      L+48
+=========================================================  ========  =========
+
+The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
+result beat followed result beat 0 written by 18 cycles, because the replicator waited for the tracker's job
+and then looked up the context. The prepared job brings this to 4 cycles, and the three-stage tree levels
+save 3 more. The rest comes from the ingress, scheduler and alignment shortcuts of this section and
+section 4.
 
 9. Egress
 =========
@@ -484,9 +487,9 @@ job with the context's epoch, which is the epoch that the tracker captured for t
 changes only by an abort, and an abort writes the context as closing before it cancels jobs.
 
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
-goes to the read and emit stages ahead of the queue's started jobs, so the header is on the bus 4 cycles after
-result-start arrives (5 after beat 0 is written) when the port holds a credit, and never before beat 0 is
-written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
+goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 3
+cycles after result-start arrives (4 after beat 0 is written) when the port holds a credit, and never before
+beat 0 is written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
 slot already holds its context, the job is absorbed: it is accepted but never queued, and its done is given
 when the prepared job's last beat leaves, or at once if that has happened. When the slot still waits for its
 context (the lookup port is shared and can be busy), the slot is dropped and the tracker's job is queued as an
