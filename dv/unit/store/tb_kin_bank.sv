@@ -1000,6 +1000,81 @@ module tb_kin_bank;
     if (land_switches == start_switches) fail("no landing was interleaved with another");
   endtask
 
+  // Random rounds cut by a reset while packets are in flight. The model starts
+  // again empty, and the bank must come back with every slot free.
+  task automatic reset_mid_traffic();
+    int cut;
+    int dropped_packets;
+    int dropped_beats;
+    cut = $urandom_range(300, 3000);
+    fork
+      begin
+        chunk_t batch   [$];
+        chunk_t previous[$];
+        forever begin
+          int budget;
+          batch  = {};
+          budget = 0;
+          while (budget < 400) begin
+            chunk_t chunk;
+            chunk = new_chunk(CHAINS_MAX, MAX_BEATS);
+            budget += chunk.rows * chunk.beats;
+            free_entry(chunk.entry, FREE_CLEAR);
+            batch.push_back(chunk);
+          end
+          fork
+            begin
+              foreach (batch[index]) send_chunk(batch[index]);
+              wait_landed();
+            end
+            finish_chunks(previous);
+          join
+          previous = batch;
+        end
+      end
+      begin
+        repeat (cut) @(posedge clk);
+        while (packets_out == 0 || stage_q.size() == 0) @(posedge clk);
+      end
+    join_any
+    disable fork;
+
+    @(negedge clk);
+    rst_n           = 1'b0;
+    dropped_packets = packets_out;
+    dropped_beats   = stage_q.size() + land_q.size();
+    row_req_valid   = 1'b0;
+    rwrite_valid    = 1'b0;
+    rread_valid     = '0;
+    free_valid      = 1'b0;
+    full_ready      = 1'b0;
+    foreach (stream_q[stream]) begin
+      stream_q[stream]   = {};
+      stream_pos[stream] = 0;
+      foreach (tag_busy[stream][tag]) tag_busy[stream][tag] = 1'b0;
+    end
+    stage_q          = {};
+    land_q           = {};
+    land_last_stream = -1;
+    packets_out      = 0;
+    model_allocated  = 0;
+    entry_allocated.delete();
+    chain_data.delete();
+    result_data.delete();
+    kept_slots.delete();
+    written_beats.delete();
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      charged[group]  = 0;
+      returned[group] = 0;
+    end
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("reset after %0d cycles of traffic: %0d packets in flight, %0d staged beats dropped",
+             cut, dropped_packets, dropped_beats);
+    check_free_count("after reset in mid-traffic");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -1099,6 +1174,9 @@ module tb_kin_bank;
     end
     finish_chunks(previous);
     check_free_count("after random rounds");
+
+    // Reset in mid-traffic, then the fill below on the reset bank
+    reset_mid_traffic();
 
     // Fill every slot, so quarters run dry and allocation falls back
     batch = {};

@@ -170,6 +170,7 @@ so that they stay in the suite without failing `make test`.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
   the entry is not released.
 * A late error on a parent's result, several discards at once and reset in mid-traffic of the chunk control
-  block, the store and the datapath are not tested at unit level.
+  block, the crossbar and the datapath are not tested at unit level. A bank is reset with packets in flight
+  by `store_bank`.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
