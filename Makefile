@@ -267,11 +267,15 @@ model:
 # -----------------------------------------------------------------------------
 # Runs the flow's synthesis step and times its netlist at the slow corner with
 # syn/time.tcl, which buffers high-fanout nets as placement would and leaves
-# reset untimed. It fails on negative setup slack. SYN_FLAGS takes -D and -G
-# options, and SYN_NAME keeps a reduced build apart from the full one.
+# reset untimed. syn/summary.sh reads the Yosys area and the timing report, and
+# the target fails when either lacks a section or the setup slack is negative.
+# SYN_FLAGS takes -D and -G options, SYN_NAME keeps a reduced build apart from
+# the full one, and SYN_STAGES lists register groups whose worst path is
+# reported apart, each as comma-separated name patterns (a*,b* c*).
 SYN_TOP      ?= kin_top
 SYN_FILELIST ?= rtl/kin_top.f
 SYN_FLAGS    ?=
+SYN_STAGES   ?=
 SYN_NAME     ?= $(SYN_TOP)
 SYN_CORES    ?= $(shell nproc)
 SYN_WORK     := $(BUILD)/syn/$(SYN_NAME)
@@ -297,22 +301,18 @@ synth:
 	 fi; \
 	 report=$(SYN_REPORTS)/timing.rpt; rm -f $$report; \
 	 if ! KIN_LIBS='$(SYN_WC_LIBS)' KIN_ODB=$(SYN_RESULTS)/1_synth.odb KIN_SDC=$(SYN_RESULTS)/1_synth.sdc \
-	      KIN_REPORT=$$report PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	      KIN_REPORT=$$report KIN_STAGES='$(SYN_STAGES)' PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	      openroad -no_init -exit syn/time.tcl > $(SYN_WORK)/time.log 2>&1; then \
 	   tail -n 30 $(SYN_WORK)/time.log; echo "synth: timing failed, see $(SYN_WORK)/time.log"; exit 1; \
 	 fi; \
-	 summary=$$(grep -m1 '^summary ' $$report 2> /dev/null); \
-	 set -- $$summary; \
-	 if [ "$$2" != cells ] || [ "$$4" != macros ] || [ "$$6" != area ] || [ "$$8" != wns ] || \
-	    [ "$${10}" != tns ] || [ "$${12}" != failing_endpoints ] || [ -z "$${13}" ]; then \
-	   echo "synth: no timing summary in $$report"; exit 1; \
-	 fi; \
-	 echo "synth $(SYN_NAME): $$3 cells, $$5 macros, area $$7 um2, worst setup slack $$9 ps," \
-	      "tns $${11} ps, $${13} failing endpoints (slow corner, before placement," \
-	      "$$(( $$(date +%s) - start )) s, paths in $$report)"; \
-	 if awk -v slack="$$9" 'BEGIN { exit !(slack + 0 < 0) }'; then \
-	   echo "synth: negative setup slack"; exit 1; \
-	 fi
+	 syn/summary.sh $(SYN_TOP) $(SYN_REPORTS)/synth_stat.txt $$report; status=$$?; \
+	 echo "synth $(SYN_NAME): slow corner, before placement, $$(( $$(date +%s) - start )) s," \
+	      "paths in $$report"; \
+	 case $$status in \
+	   0) ;; \
+	   2) echo "synth: negative setup slack"; exit 1 ;; \
+	   *) echo "synth: report of $(SYN_NAME) incomplete"; exit 1 ;; \
+	 esac
 
 # Gate-level reset check: the netlist of make synth starts from X in Icarus,
 # is held in reset with idle requests and unknown data, and every control

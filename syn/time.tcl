@@ -3,7 +3,9 @@
 # =============================================================================
 #
 # Run by openroad on the flow's 1_synth.odb. KIN_LIBS, KIN_ODB, KIN_SDC and
-# KIN_REPORT come from the Makefile.
+# KIN_REPORT come from the Makefile. KIN_STAGES optionally names register
+# groups whose worst path is listed apart, each group as comma-separated
+# patterns of instance names.
 
 foreach lib $::env(KIN_LIBS) {
   read_liberty $lib
@@ -45,7 +47,34 @@ set failing [sta::endpoint_violation_count max]
 puts $report "summary cells [llength [[ord::get_db_block] getInsts]] macros $macros\
  area [format %.0f $area] wns [format %.0f $wns] tns [format %.0f $tns]\
  failing_endpoints $failing"
+
+# Worst path into each register group
+if { [info exists ::env(KIN_STAGES)] } {
+  foreach stage $::env(KIN_STAGES) {
+    set pins {}
+    foreach pattern [split $stage ,] {
+      set pins [concat $pins [get_pins -quiet "${pattern}/D"]]
+    }
+    if { [llength $pins] == 0 } {
+      puts stderr "time.tcl: no register matches $stage"
+      exit 1
+    }
+    set ends [find_timing_paths -to $pins -path_delay max -group_path_count 1]
+    if { [llength $ends] == 0 } {
+      puts stderr "time.tcl: no timed path to $stage"
+      exit 1
+    }
+    set worst [lindex $ends 0]
+    puts $report "stage $stage arrival [format %.0f [expr {[$worst data_arrival_time] * 1e12}]]\
+ slack [format %.0f [expr {[$worst slack] * 1e12}]]"
+  }
+}
 close $report
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 >> $::env(KIN_REPORT)
+
+# Register endpoints alone, since output ports often hold the worst paths above
+report_checks -path_delay max -to [all_registers -data_pins] -group_path_count 10 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 \
+  >> $::env(KIN_REPORT)
