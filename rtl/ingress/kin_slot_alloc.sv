@@ -307,15 +307,14 @@ module kin_slot_alloc
     ev2_resv_r  <= ev2_resv_nxt;
   end
 
-  // Stage 2: exact account, first in the cycle's order
+  // Stage 2 rows. The DC row feeds the credit write, and the account from the
+  // rows is the reference that the stage 1 variants are checked against.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       // verilator lint_off UNUSEDSIGNAL
       // The reservation word is padded to the macro width, and only its low bits hold r
-      logic   [RESV_W-1:0] reserve_word;
+      logic [RESV_W-1:0] reserve_word;
       // verilator lint_on UNUSEDSIGNAL
-      delta_t              below;
-      delta_t              above;
       for (int counter = 0; counter < COUNTERS; counter++) begin
         ev_row[bank][counter] = ev2_row_r[bank][counter];
         if (hist_we_r[counter][bank] &&
@@ -331,31 +330,6 @@ module kin_slot_alloc
       ev_account[bank] = field(ev_row[bank][C0], ev2_group_r[bank][PACK_W-1:0]) +
           field(ev_row[bank][C1], ev2_group_r[bank][PACK_W-1:0]) -
           field(ev_row[bank][DC], ev2_group_r[bank][PACK_W-1:0]);
-
-      // Signs of the account less the reservation before and after the credit
-      below = widen(ev_account[bank]) - widen(ev_reserve[bank]);
-      above = below - beats_d(ev2_count_r[bank]);
-      ev_charged[bank] = '0;
-      ev_unfilled[bank] = '0;
-      ev_free[bank] = '0;
-      if (ev2_valid_r[bank]) begin
-        case (ev2_type_r[bank])
-          EVENT_CREDIT: begin
-            ev_charged[bank] = -beats_d(ev2_count_r[bank]);
-            ev_unfilled[bank] = below[DELTA_W-1] ? beats_d(ev2_count_r[bank]) :
-                above[DELTA_W-1] ? -above : '0;
-            ev_free[bank] = below[DELTA_W-1] ? '0 :
-                above[DELTA_W-1] ? below : beats_d(ev2_count_r[bank]);
-          end
-          EVENT_RELEASE: begin
-            ev_unfilled[bank] = below[DELTA_W-1] ? below : '0;
-            ev_free[bank]     = below[DELTA_W-1] ? -below : '0;
-          end
-          default: ;
-        endcase
-      end
-      bank_done[bank] = ev2_valid_r[bank] && (ev2_type_r[bank] != EVENT_CREDIT);
-      bank_zero[bank] = (ev_account[bank] == '0);
     end
   end
 
@@ -414,7 +388,6 @@ module kin_slot_alloc
   logic      [LANES-1:0][NUM_BANKS-1:0] ch2_bank_hot_r;
   logic                                 same_group_nxt;
   logic                                 same_group_r;
-  logic      [LANES-1:0]                lane_ok_r;
   delta_t    [LANES-1:0]                lane_below;
   delta_t    [LANES-1:0]                lane_above;
   delta_t                               taken_below;
@@ -502,6 +475,112 @@ module kin_slot_alloc
     end
   end
 
+  // Stage 1 credit account. The writes of this cycle to the event's row are
+  // folded in here instead of being forwarded in stage 2. The credit and
+  // reservation writes are known from registers, and the lane charges are
+  // added for each outcome of their decisions, selected in stage 2.
+  variants_t [NUM_BANKS-1:0]               ev_below_nxt;
+  variants_t [NUM_BANKS-1:0]               ev_above_nxt;
+  logic      [NUM_BANKS-1:0][VARIANTS-1:0] ev_zero_nxt;
+  variants_t [NUM_BANKS-1:0]               ev_below_r;
+  variants_t [NUM_BANKS-1:0]               ev_above_r;
+  logic      [NUM_BANKS-1:0][VARIANTS-1:0] ev_zero_r;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      logic   [   RESV_W-1:0]                reserve_word;
+      // verilator lint_on UNUSEDSIGNAL
+      logic   [   PACK_W-1:0]                slot;
+      logic   [ACCOUNT_W-1:0]                credit;
+      logic   [    LANES-1:0][ACCOUNT_W-1:0] writes;
+      logic   [ACCOUNT_W-1:0]                rows;
+      delta_t                                below_offset;
+      delta_t                                above_offset;
+      slot   = ev1_group_r[bank][PACK_W-1:0];
+      credit = '0;
+      if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT &&
+          ev2_group_r[bank] == ev1_group_r[bank]) begin
+        credit = ACCOUNT_W'(ev2_count_r[bank]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        writes[lane] = '0;
+        if (ch2_bank_hot_r[lane][bank] && ch2_group_r[lane] == ev1_group_r[bank]) begin
+          writes[lane] = ACCOUNT_W'(ch2_beats_r[lane]);
+        end
+      end
+      reserve_word = ev2_resv_nxt[bank];
+      if (resv_we[bank] && resv_waddr[bank] == ev1_group_r[bank]) begin
+        reserve_word = resv_wdata[bank];
+      end
+      below_offset = -widen(reserve_word[ACCOUNT_W-1:0]);
+      above_offset = below_offset - beats_d(ev1_count_r[bank]);
+      rows = field(ev2_row_nxt[bank][C0], slot) + field(ev2_row_nxt[bank][C1], slot) -
+          field(ev2_row_nxt[bank][DC], slot);
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        logic [ACCOUNT_W-1:0] adjust;
+        logic [ACCOUNT_W-1:0] account;
+        adjust = (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0) - credit;
+        account = rows + adjust;
+        ev_below_nxt[bank][variant] = widen(account) + below_offset;
+        ev_above_nxt[bank][variant] = widen(account) + above_offset;
+        ev_zero_nxt[bank][variant]  = (account == '0);
+      end
+    end
+  end
+
+  // Each bank selects its variant with its own copy of the lane decisions, to
+  // keep their fanout small. A copy is cleared without an event in stage 1,
+  // which also keeps synthesis from merging the copies.
+  logic [NUM_BANKS-1:0][LANES-1:0] ev_lane_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_lane_ok_r <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        ev_lane_ok_r[bank] <= ev1_valid_r[bank] ? lane_ok : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ev_below_r <= ev_below_nxt;
+    ev_above_r <= ev_above_nxt;
+    ev_zero_r  <= ev_zero_nxt;
+  end
+
+  // Stage 2 credit deltas, from the account variant of the lane writes made
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      delta_t below;
+      delta_t above;
+      below = ev_below_r[bank][ev_lane_ok_r[bank]];
+      above = ev_above_r[bank][ev_lane_ok_r[bank]];
+      ev_charged[bank] = '0;
+      ev_unfilled[bank] = '0;
+      ev_free[bank] = '0;
+      if (ev2_valid_r[bank]) begin
+        case (ev2_type_r[bank])
+          EVENT_CREDIT: begin
+            ev_charged[bank] = -beats_d(ev2_count_r[bank]);
+            ev_unfilled[bank] = below[DELTA_W-1] ? beats_d(ev2_count_r[bank]) :
+                above[DELTA_W-1] ? -above : '0;
+            ev_free[bank] = below[DELTA_W-1] ? '0 :
+                above[DELTA_W-1] ? below : beats_d(ev2_count_r[bank]);
+          end
+          EVENT_RELEASE: begin
+            ev_unfilled[bank] = below[DELTA_W-1] ? below : '0;
+            ev_free[bank]     = below[DELTA_W-1] ? -below : '0;
+          end
+          default: ;
+        endcase
+      end
+      bank_done[bank] = ev2_valid_r[bank] && (ev2_type_r[bank] != EVENT_CREDIT);
+      bank_zero[bank] = ev_zero_r[bank][ev_lane_ok_r[bank]];
+    end
+  end
+
   assign same_group_nxt = ch1_valid_r[0] && (ch1_bank_r[0] == ch1_bank_r[1]) &&
       (ch1_group_r[0] == ch1_group_r[1]);
 
@@ -509,11 +588,9 @@ module kin_slot_alloc
     if (!i_rst_n) begin
       ch1_valid_r <= '0;
       ch2_valid_r <= '0;
-      lane_ok_r   <= '0;
     end else begin
       ch1_valid_r <= i_charge_valid;
       ch2_valid_r <= ch1_valid_r;
-      lane_ok_r   <= lane_ok;
     end
   end
 
@@ -568,43 +645,82 @@ module kin_slot_alloc
   assign lane_same_bank  = ch2_valid_r[0] && (ch2_bank_r[0] == ch2_bank_r[1]);
   assign lane_same_group = same_group_r;
 
+  // Each lane selects its variant with its own copy of the decisions, cleared
+  // while the lane is idle so that synthesis keeps the copies apart
+  logic [LANES-1:0][LANES-1:0] select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        select_r[lane] <= ch1_valid_r[lane] ? lane_ok : '0;
+      end
+    end
+  end
+
+  // Free count and fairness limit of each lane's bank, picked by a one-hot
+  // bank that is clear while the lane is idle. ch2_bank_r drives the row
+  // forwarding as well, and its fanout would sit at the head of the decision.
+  logic      [LANES-1:0][NUM_BANKS-1:0] pick_hot_r;
+  delta_t    [LANES-1:0]                pick_free;
+  logic      [LANES-1:0][FAIR_PROD_W-1:0] pick_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_hot_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          pick_hot_r[lane][bank] <= ch1_valid_r[lane] && (ch1_bank_r[lane] == BANK_W'(bank));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      pick_free[lane]  = '0;
+      pick_limit[lane] = '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (pick_hot_r[lane][bank]) begin
+          pick_free[lane]  = pick_free[lane] | free_now[bank];
+          pick_limit[lane] = pick_limit[lane] | fair_limit_r[bank];
+        end
+      end
+    end
+  end
+
   // Stage 2: the credit of this cycle comes first, then lane 0, then lane 1
   always_comb begin
     delta_t free1;
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_below[lane] = below_r[lane][lane_ok_r];
-      lane_above[lane] = above_r[lane][lane_ok_r];
+      lane_below[lane] = below_r[lane][select_r[lane]];
+      lane_above[lane] = above_r[lane][select_r[lane]];
     end
-    taken_below = taken_below_r[lane_ok_r];
-    taken_above = taken_above_r[lane_ok_r];
+    taken_below = taken_below_r[select_r[1]];
+    taken_above = taken_above_r[select_r[1]];
 
-    lane0 = decide(
-      lane_below[0],
-      lane_above[0],
-      beats_d(
-        ch2_beats_r[0]
-      ),
-      free_now[ch2_bank_r[0]],
-      fair_limit_r[ch2_bank_r[0]]
-    );
+    lane0 = decide(lane_below[0], lane_above[0], beats_d(ch2_beats_r[0]), pick_free[0],
+                   pick_limit[0]);
     lane_ok[0] = ch2_valid_r[0] && lane0.ok;
 
-    free1 = free_now[ch2_bank_r[1]] - (lane_same_bank ? lane0.inc : '0);
+    free1 = pick_free[1] - (lane_same_bank ? lane0.inc : '0);
     lane1_after_taken = decide(taken_below, taken_above, beats_d(ch2_beats_r[1]), free1,
-                               fair_limit_r[ch2_bank_r[1]]);
-    lane1_after_refused = decide(
-      lane_below[1],
-      lane_above[1],
-      beats_d(
-        ch2_beats_r[1]
-      ),
-      free_now[ch2_bank_r[1]],
-      fair_limit_r[ch2_bank_r[1]]
-    );
+                               pick_limit[1]);
+    lane1_after_refused = decide(lane_below[1], lane_above[1], beats_d(ch2_beats_r[1]),
+                                 pick_free[1], pick_limit[1]);
     lane_ok[1] = ch2_valid_r[1] && (lane_ok[0] ? lane1_after_taken.ok : lane1_after_refused.ok);
   end
 
-  assign o_charge_ok = lane_ok;
+  // The answers leave through their own copies, ahead of the buffering of
+  // lane_ok. Each copy differs from lane_ok outside the reachable states, so
+  // that synthesis does not merge the two. Lane 0 takes its one-hot bank for
+  // its valid, and lane 1 leaves out the lane 0 valid because both lane 1
+  // decisions are equal without a lane 0 charge.
+  assign o_charge_ok[0] = (pick_hot_r[0] != '0) && lane0.ok;
+  assign o_charge_ok[1] = ch2_valid_r[1] &&
+      (lane0.ok ? lane1_after_taken.ok : lane1_after_refused.ok);
 
   // ---------------------------------------------------------------------------
   // Counter writes
@@ -881,6 +997,11 @@ module kin_slot_alloc
   a_latency :
   assert property (@(posedge i_clk) ALLOC_LATENCY == 2);
 
+  // The stage 1 credit account leaves the sweep writes out
+  a_no_event_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_r |-> ev1_valid_r == '0 && ev2_valid_r == '0);
+
   a_no_charge_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> i_charge_valid == '0);
 
@@ -892,6 +1013,12 @@ module kin_slot_alloc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT |->
         ACCOUNT_W'(ev2_count_r[bank]) <= ev_account[bank]);
+
+    a_credit_account :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ev2_valid_r[bank] |-> ev_below_r[bank][ev_lane_ok_r[bank]] ==
+        widen(ev_account[bank]) - widen(ev_reserve[bank]) &&
+        bank_zero[bank] == (ev_account[bank] == '0));
 
     a_charged_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -929,6 +1056,9 @@ module kin_slot_alloc
   ) - widen(
       ch2_reserve_r[1]
   ));
+
+  a_charge_ok_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_charge_ok == lane_ok);
 
   a_one_acct_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acct_valid |-> !acct_pending_r);
