@@ -37,6 +37,11 @@ export SYNTH_HIERARCHICAL = 1
 # Empty, so adders are not mapped onto the platform's full-adder cells
 export ADDER_MAP_FILE    :=
 
+# The flow stops on an inferred memory above this size, which would be a RAM
+# left out of the wrappers. The bank's beat FIFOs are flops of up to four
+# 1,042-bit beats, above the flow's 4,096-bit default.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # ------------------------------------------------------------------------------
 # Macros
 # ------------------------------------------------------------------------------
