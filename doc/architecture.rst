@@ -423,65 +423,157 @@ shift register filled in lane order.
 11. Synthesis
 =============
 
-Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<block>``, which runs the
-synthesis step of the OpenROAD flow with ``syn/config.mk`` (slang front end, hierarchy kept for the RAM
-wrappers and tiles) and then times the netlist with ``syn/time.tcl`` at the ASAP7 slow corner, at 480 MHz
-(2,083 ps) with 50 ps of setup uncertainty. Before the timing, OpenROAD buffers the nets whose fanout breaks
-the slew and capacitance limits, as placement would. Without this step a register driving a few hundred pins
-reads as 1.7 ns, and the flow's floorplan step does not insert buffers. Reset is not timed, because it is
-buffered as a tree at placement.
+11.1 Flow
+---------
+
+Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<name>
+SYN_FILELIST=rtl/kin_top.f``, which runs the synthesis step of the OpenROAD flow with ``syn/config.mk``
+(slang front end, hierarchy kept) and then times the netlist with ``syn/time.tcl`` at the ASAP7 slow corner,
+at 480 MHz (2,083 ps) with 50 ps of setup uncertainty. Before the timing, OpenROAD buffers the nets whose
+fanout breaks the slew and capacitance limits, as placement would. Without this step a register driving a few
+hundred pins reads as 1.7 ns, and the flow's floorplan step does not insert buffers. The buffering is done
+without placement and often builds a chain of buffers where placement would build a tree, so high-fanout
+nets read slower here than they will after placement. Reset is not timed, because it is buffered as a tree at
+placement.
+
+``syn/summary.sh`` reads the Yosys cell count and area (from the top module of a hierarchical report or the
+single module of a leaf) and the timing report, and prints the cells after buffering, the macros, the area,
+the worst slack and the worst path with its logic levels. The target fails when either report lacks its area,
+summary or worst path, when a value does not parse and when the setup slack is negative. ``SYN_STAGES`` lists
+register groups by name pattern, and the worst path into each group is printed as well. The report holds the
+ten worst paths and the ten worst paths to registers.
 
 The port budgets are set in ``syn/constraint.sdc``. An input arrives 30 percent into the cycle and an output
 is needed 30 percent before its end, which covers clock-to-output, a few gates and the wire between blocks
 whose outputs leave from registers. A path with more logic than that on both sides of a block boundary is
-checked only when the two blocks are timed together, which no run here has done.
+checked only when the two blocks are timed together, which no run here has done. The flow's limit on an
+inferred memory is raised to 8,192 bits, because the bank keeps beat FIFOs of four 1,042-bit beats in flops.
 
-The whole engine was not synthesized in one run. It is estimated at well over a million cells, of which about
-two million are in the datapath alone (1,088 lane operators of about 1,800 cells), and Yosys and OpenROAD on
-that netlist do not fit the 24 GB shared by the machine's synthesis and simulation jobs. The blocks were run
-one at a time from the same configuration and constraints.
+The whole engine was not synthesized in one run. The datapath alone is about 2.54 million Yosys cells at full
+size (section 11.4). Yosys and OpenROAD on the quarter-width datapath took 30 minutes and 4.3 GB, and the
+full width would take about four times that, above the 8 GB that one synthesis run may take on the shared
+machine. The blocks were run one at a time from the same configuration and constraints.
 
-The results are listed below. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<block>`` with
-the block name of the row. Cells are counted after buffering, and the area includes the macros.
+11.2 Results
+------------
 
-==================  =======  ======  ==========  ==========  ===================
-Block               Cells    Macros  Area (um2)  Slack (ps)  Failing endpoints
-==================  =======  ======  ==========  ==========  ===================
-kin_gct             43,419   160     50,242      +855        0
-kin_slot_alloc      69,957   208     67,033      -444        238
-kin_csr             51,830   0       6,816       +877        0
-kin_egress          258,838  0       39,319      +380        0
-==================  =======  ======  ==========  ==========  ===================
+The results are listed below. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<name>
+SYN_FILELIST=rtl/kin_top.f`` with the block of the row and the flags given in the notes. Cells are counted
+after buffering, and the area includes the macros.
 
-The worst path of each block is listed below.
+======================  =======  ======  ==========  ==========  =========  =====================================
+Block                   Cells    Macros  Area (um2)  Slack (ps)  Failing    Notes
+======================  =======  ======  ==========  ==========  =========  =====================================
+kin_slot_alloc          75,515   208     67,705      +2          0
+kin_chunk_control       121,882  128     52,014      -269        44
+kin_ingress_port        59,434   52      14,208      +592        0
+kin_lane_op (all)       2,828    0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
+kin_lane_op (narrow)    2,695    0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
+kin_datapath            598,573  0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
+kin_gct                 43,419   160     50,242      +855        0          Not rerun on this revision
+kin_csr                 51,830   0       6,816       +877        0          Not rerun on this revision
+kin_egress              258,838  0       39,319      +380        0          Not rerun on this revision
+======================  =======  ======  ==========  ==========  =========  =====================================
 
-==================  ==========================================================================================
-Block               Worst path
-==================  ==========================================================================================
-kin_gct             Input ``i_grp_status`` through the command sequencer to a context RAM write enable
-kin_slot_alloc      Write history of the account RAMs through the credit account to ``step_free_r``   
-kin_csr             Input ``i_error`` to an error log entry register
-kin_egress          Input ``i_rbeat_valid`` to output ``o_rbeat_ready`` through a replicator lane, with no
-                    register between them
-==================  ==========================================================================================
+The worst path of each block is listed below, with its cell levels after buffering and the buffers among
+them.
 
-Before its decision path was restructured, the slot allocator failed by 645 ps at 2,290 endpoints, in the
-credit pipeline's account and the per-bank totals after it, the account sums ahead of the decision registers
-and the RAM writes behind the reservation check. The account is now registered in stage 1 for each outcome
-of the two decisions still being written, the totals are formed for each outcome and selected last, the
-credit deltas follow from signs, and a claimed reservation is written a cycle after its check. The remaining
-failures are in the credit pipeline, from the forwarded account row through the credit account to the totals.
+======================  =============================================  ==================================  ==========  ==========
+Block                   Start                                          End                                 Slack (ps)  Levels
+======================  =============================================  ==================================  ==========  ==========
+kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +2          45 (15)
+kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
+kin_ingress_port        Input ``i_landed_tag``                         Output ``o_final_entry``            +592        7 (4)
+kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
+kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
+kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
+kin_gct                 Input ``i_grp_status``                         Context RAM write enable            +855
+kin_csr                 Input ``i_error``                              Error log entry register            +877
+kin_egress              Input ``i_rbeat_valid``                        Output ``o_rbeat_ready``            +380
+======================  =============================================  ==================================  ==========  ==========
 
-The egress worst path passes through the block without a register, so with the driving and receiving
-blocks it is longer than the table shows.
+The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and about
+1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port has a path from
+``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from ``i_rbeat_valid`` to
+``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with the driving and
+receiving blocks they are longer than the table shows.
 
-The following blocks were not synthesized, because the machine's synthesis slots, shared with the other
-synthesis and simulation jobs, did not become free for them: ``kin_ingress``, ``kin_chunk_control``,
-``kin_store`` (``kin_bank`` and ``kin_xbar``), ``kin_reduce`` (``kin_scheduler``, ``kin_sequencer`` and
-``kin_datapath`` with its lane operator and tree), and the whole engine ``kin_top``. Nothing here shows that the engine closes at 480 MHz.
+11.3 Slot allocator
+-------------------
+
+The slot allocator failed by 444 ps at 238 endpoints, in the credit pipeline. Its stage 2 compared the write
+history with the event's row, forwarded the row, formed the account and only then the deltas and the totals.
+The account of a credit event is now formed in stage 1 for each of the four outcomes of the two lane writes of
+that cycle. The credit and reservation writes of the cycle are known from registers there, and stage 2 only
+selects a variant with the registered decisions, as the lanes already did. The stage 2 account from the
+forwarded rows is kept as the reference of the assertion ``a_credit_account``.
+
+Three changes keep fanout off the decision. Each bank selects its credit variant with its own copy of the
+decisions, each lane selects its account variant with its own copy, and each lane reads the free count and
+fairness limit of its bank through a one-hot bank register instead of ``ch2_bank_r``. Each charge answer
+leaves through its own copy of the final gate. The copies differ from the internal decision only outside the
+reachable states, so that synthesis does not merge them, and ``a_charge_ok_copy`` checks that they are equal.
+
+The block now meets 480 MHz before placement with 2 ps to spare, on the path from a lane charge through both
+decisions to the free count delta. The margin is smaller than placement will take. The charge answer
+``o_charge_ok`` leaves the block after the decisions, about 1.4 ns into the cycle, and the chunk control block
+takes it into its write stage. That path across the two blocks was not timed. An earlier run of the chunk
+control block alone found about 1.4 ns of logic behind ``i_charge_ok``, so the two together are expected to
+fail by several hundred picoseconds until the answer is registered.
+
+11.4 Lane operators and datapath
+--------------------------------
+
+The lane operator has three stages: classify and compare, then align, add and count leading zeros, then
+normalise and round. The worst path into each stage register of the operator synthesized alone is listed
+below. The classify stage includes the input delay of 625 ps, which an operator fed from registers does not
+see. Every stage has more than 500 ps of slack, so three stages per tree level fit at 480 MHz. Two stages do
+not fit, because classify with align and add would take about 2,100 ps after the clock.
+
+======================  ===================  ====================  =====================
+Operator                Classify (ps)        Align and add (ps)    Normalise, round (ps)
+======================  ===================  ====================  =====================
+Every type              1,441                1,355                 1,307
+BF16, FP16, FP8         1,492                1,279                 1,263
+======================  ===================  ====================  =====================
+
+The figures are arrival times at the stage register, measured by ``make synth SYN_TOP=kin_lane_op
+SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f SYN_FLAGS=-GFORMATS=<formats> SYN_STAGES="align_in*,add_in*,carry*
+*summed_r* o_y*"``. The required time is 2,014 ps.
+
+The datapath was synthesized at a quarter of its width (32 lanes) and not at full width, because of the
+memory limit above. The Yosys cells of each operator kind are taken from that run, where every kind appears,
+and scaled to the 1,088 operators of the full engine as listed below. The rest of the quarter-width datapath
+(unpack, pack and their registers, 56,220 cells) is scaled by four.
+
+=========================================  =========  =============  ============
+Operator kind                              Operators  Cells each     Cells
+=========================================  =========  =============  ============
+Every type (tree and combiner)             320        2,506          801,920
+BF16, FP16, FP8 (levels 2, 3, combiner)    192        2,355          452,160
+BF16, FP16, FP8, widened (tree level 1)    128        1,899          243,072
+FP8 (tree levels 2 and 3)                  192        2,206          423,552
+FP8, widened (tree level 1)                256        1,548          396,288
+Unpack, pack and registers                            4 x 56,220     224,880
+Total                                      1,088                     2,541,872
+=========================================  =========  =============  ============
+
+Before the operators were built for their types, every one of the 1,088 operators was the four-stage operator
+of 2,393 cells in section 8, about 2.6 million in all. The operators now come to 2,316,992 Yosys cells, 11
+percent fewer, and with unpack and pack the datapath is about 2.54 million cells. Section 8 does not say
+whether its count was taken before or after buffering. The three-stage operator of every type synthesized
+alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack and control are not included.
+
+11.5 Not synthesized
+--------------------
+
+The following blocks have not been synthesized on this revision: ``kin_ingress`` (the eight ports),
+``kin_store`` with ``kin_bank``, ``kin_xbar_stage`` and ``kin_bank_land``, ``kin_scheduler``,
+``kin_sequencer``, ``kin_combiner``, the full-width ``kin_datapath`` and the whole engine ``kin_top``.
+Nothing here shows that the engine closes at 480 MHz.
 
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
 synthesized netlist from X with the platform's cell models and the project's macro models, holds it in reset
 with idle requests and unknown data, and requires every control output to be known in each of the cycles
-after reset. ``kin_gct`` passes. ``kin_slot_alloc`` passes on the netlist of the revision before the
-restructure and was not rerun. The check was not run on the other blocks.
+after reset. ``kin_slot_alloc`` passes on the netlist of section 11.3, and ``kin_gct`` passed on an earlier
+revision. The check was not run on the other blocks.

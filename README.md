@@ -108,9 +108,11 @@ Each figure below names the make target that measured it. Figures from unit test
 | Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
-SYN_TOP=<block> SYN_NAME=<block>`), is in the Synthesis section of the microarchitecture. The context table,
-the register block and egress have positive slack. The slot allocator fails by 444 ps and the chunk control
-block by 41 ps. The other blocks and the whole engine were not synthesized.
+SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
+microarchitecture. The slot allocator (by 2 ps), the ingress port, the lane operators, the datapath at a
+quarter of its width, the context table, the register block and egress have positive slack. The chunk
+control block fails by 269 ps at its ingress ready outputs. The other blocks and the whole engine were not
+synthesized.
 
 ## Known issues
 
@@ -148,14 +150,17 @@ so that they stay in the suite without failing `make test`.
 * The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
   model covers one chunk only, and the specification says what it leaves out.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
-* Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
-  (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
-  the datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown. The
-  egress block has a path from `i_rbeat_valid` to `o_rbeat_ready` with no register.
-* The datapath was about 2.6 million cells at full size before each lane was built for its types (1,088
-  operators of 2,393 cells, `make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`). The cells after
-  that change, and the timing of the three-stage operator, pack and unpack, have not been measured. Layout at
-  a reduced size has not been tried.
+* Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
+  slot allocator meets 480 MHz by 2 ps before placement. The slot allocator's charge answer leaves after its
+  decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
+  and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
+  port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
+  register. The eight ingress ports, the store, the scheduler, the sequencer, the combiner, the full-width
+  datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown.
+* The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
+  quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
+  SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
+  each before every lane was built for its types. Layout at a reduced size has not been tried.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
