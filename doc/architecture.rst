@@ -131,32 +131,46 @@ upward job of its entry can read the partial.
 
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
-discard slot when one of the four is free. When none is free it still times the chunk out: the entry goes to
-a timed-out state that refuses contributions as ``DISCARD``, the timeout is counted, and the next sweep that
-reaches the entry with a free slot starts the discard. An idle sweep runs only while two discard slots are
-free (three in lane 1) and takes one, so it leaves one for a forced sweep.
+discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
+chunk out: the entry goes to a timed-out state that refuses contributions as ``DISCARD``, the timeout is
+counted, and the next sweep that reaches the entry with a free slot starts the discard. Late errors come
+first because the forced sweeps of both lanes arrive every 8 cycles and hold their slot for 8, so with two
+slots free they would keep a late error waiting for ever. An idle sweep runs only while two discard slots are
+free (three in lane 1) and takes one, so it leaves one for a forced sweep. Lane 1 needs two free slots for
+any discard, because lane 0 may take one in the same cycle, except when lane 0 has no late error waiting, no
+forced sweep and no idle sweep, in which case it takes the last slot.
 
-The internal event queues of admission and their bounds are listed below. No event is dropped and each queue
-keeps its overflow assertion.
+The internal event queues of admission and their bounds are listed below. No event is dropped. Each queue
+keeps its overflow assertion and an assertion on its bound, and the test named in the table drives the
+queue to that bound.
 
-===================  =====  ====================================================================
-Queue                Depth  Bound
-===================  =====  ====================================================================
-Release, per lane    16     Headers wait while releases queued plus headers in the lane reach 14
-Result start, per    64     Issue is held while either queue holds 16, leaving 48 places for
-lane                        chunks that the reduction holds between issue and result beat 0
-Parent's result      16     A port's headers wait while its final or late queue holds 2, so at
-final, per port             most its 8 granted packets and one more can still add an event
-Late error, per      16     As above
+===================  =====  =====  =========================  ================================================
+Queue                Depth  Bound  Assertion                  Test
+===================  =====  =====  =========================  ================================================
+Release, per lane    16     16     ``a_release_bound``        ``track_queues`` (result frees blocked)
+Result start, per    64     64     ``a_res_start_after_hold`` ``track_start_bound`` (job queues blocked)
+lane
+Parent's result      16     6      ``a_final_bound``          ``track_event_bound`` (multicast queue full)
+final, per port
+Late error, per      16     10     ``a_late_bound``           ``track_event_bound`` (discard slots taken)
 port
-===================  =====  ====================================================================
+===================  =====  =====  =========================  ================================================
 
-The release bound is exact: a release comes only from a header, in the cycle of its decision, so the sum of
-queued releases and headers in the lane never exceeds 16 (assertion ``a_release_bound``). The final and late
-bounds rest on the ports raising at most one event per granted packet, and the result start bound on the
-reduction holding fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
-20 with a write-back place, plus the sequencer's setup stages). ``track_queues`` fills the result start queue
-to the hold level with the job queues blocked, and the release queue to its limit with result frees blocked.
+The release bound counts queued releases plus headers in the lane. A release comes only from a header, in
+the cycle of its decision, and headers wait while the sum reaches 14, so the sum never exceeds 16.
+
+The result start queue raises the hold at 16. The reduction sends at most 48 result starts once the hold is
+up, because it holds fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
+20 with a write-back place, plus the sequencer's setup stages). The assertion counts the starts after the
+hold rises and checks this promise at the block's input.
+
+The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
+the packet keeps its landing register until the event is raised. A port's headers wait while its final or
+late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
+more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
+result channel (final bound 2 + 4) and 8 on both channels (late bound 2 + 8). The unit testbench acts as the
+ports under the same rule and releases a landing register as soon as its event is raised, which is the
+earliest that the rule allows.
 
 The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
 the full size, at the slow corner before placement (1,331 s), with the results below.

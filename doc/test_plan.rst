@@ -198,3 +198,30 @@ top_pool_share         One group draining the shared pool beside a reserved grou
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
 discarded or aborted, because it decides each outcome when the packet ends. Those tests give the
 outcome that the specification states (``DISCARD`` or ``DUPLICATE``) to the packet beforehand.
+
+3. Chunk control unit cases
+===========================
+
+The unit tests below drive the recovery and event queue limits of the chunk control block to their bounds
+(microarchitecture, section 6). They run in ``tb_chunk_control``, which acts as the ports, the sequencer, the
+replicator and the banks, and checks every decision against its reference tracker.
+
+========================  ======================================================================================
+Test                      Case
+========================  ======================================================================================
+track_timeout_full        Four late errors in one cycle on ports 0 to 3 take every discard slot within 2,000
+                          cycles while their packets keep landing. A chunk admitted just after a time tick, on
+                          an entry that the sweep visits just before the chunk becomes late, is then timed out
+                          between T x 1,024 and (T + 1) x 1,024 + 32,768 + 16 cycles after admission, and must
+                          be within 64 cycles of the upper bound. Its slots are freed only after a discard ends.
+track_timeout_full_odd    The same on lane 1, where the fourth late error needs the last slot
+track_event_bound         Port 4 fills its late queue to 10 with every discard slot taken, and its final queue
+                          to 6 with the multicast queue full
+track_start_bound         Every chunk on lane 0 with the job queues blocked, and the sequencer holding 48 chunks
+                          past issue, fills the result start queue to 64
+track_replay_half         Retransmissions of a retained result queue no replay while 12 of 16 multicast places
+                          are taken, and one replay once the queue has drained
+========================  ======================================================================================
+
+Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue
+are taken.

@@ -163,13 +163,18 @@ module kin_admission
   logic [  1:0][RELEASE_W-1:0] lane_headers_r;
   logic [  1:0]                release_room_r;
 
-  // A port raises at most one late or final event per packet it was granted.
-  // Its headers wait while either of its queues holds EVENT_HOLD events, so at
-  // most the packets already granted can still add to it.
+  // A port raises at most one late or final event per packet it was granted,
+  // and a packet keeps its landing register until its event is raised. Headers
+  // of a port wait while either of its queues holds EVENT_HOLD events. The
+  // last header is taken with at most one event queued and one more on its
+  // way, so a queue holds at most EVENT_HOLD plus the port's landing registers
+  // (LATE_BOUND and FINAL_BOUND).
   logic [P-1:0]                port_open_r;
 
   // The sequencer gets a hold while a start queue is filling, and the queue
-  // keeps room for the chunks that the reduction holds past issue.
+  // keeps room for the chunks that the reduction holds past issue. The
+  // reduction sends at most RES_START_AFTER_HOLD result starts once the hold
+  // is up, so a queue that held RES_START_HOLD is then exactly full.
   logic                        res_start_hold_r;
 
 
@@ -191,6 +196,8 @@ module kin_admission
   logic [        1:0][NUM_RES-1:0] res_ok;
   logic [        1:0][NUM_RES-1:0] take_resv;
   logic [        1:0]              idle_sweep_ok;
+  logic [        1:0]              late_wait;
+  logic                            lane0_disc_want;
 
   always_comb begin
     depth[RES_JOB0] = AVAIL_W'(JOB_QUEUE_DEPTH);
@@ -209,6 +216,18 @@ module kin_admission
     for (int lane = 0; lane < 2; lane++) begin
       idle_sweep_ok[lane] = (avail[RES_DISC] >= AVAIL_W'(IDLE_SWEEP_FREE + lane)) &&
           !avail[RES_DISC][AVAIL_W-1];
+    end
+
+    // Late errors before due sweeps on the discard slots
+    late_wait = '0;
+    for (int port = 0; port < P; port++) begin
+      late_wait[late_entry[port][0]] |= late_valid[port];
+    end
+
+    // Lane 1 may take the last discard slot when lane 0 cannot take one
+    lane0_disc_want = late_wait[0] || (i_sweep_due[0] && late_wait == '0) || idle_sweep_ok[0];
+    if (!lane0_disc_want) begin
+      res_ok[1][RES_DISC] = res_ok[0][RES_DISC];
     end
 
     // Replays and resends only while half the queue is free
@@ -347,8 +366,12 @@ module kin_admission
       o_op[lane].req = stream_req[port_index[lane]];
       o_op[lane].resv = int_op_needs(chosen.op);
       o_op[lane].due = pick_sweep[lane] && i_sweep_due[lane];
-      // A due sweep takes a discard slot when one is free and times out without one
-      if (pick_sweep[lane] && (i_sweep_due[lane] ? res_ok[lane][RES_DISC] : idle_sweep_ok[lane])) begin
+      // A due sweep takes a discard slot when one is free and no late error
+      // waits for it, and otherwise times out without one. Due sweeps come
+      // every eight cycles and hold their slot for eight, so two of them
+      // could keep the last free slots from a late error for ever.
+      if (pick_sweep[lane] && (i_sweep_due[lane] ? res_ok[lane][RES_DISC] && late_wait == '0 :
+                                                   idle_sweep_ok[lane])) begin
         o_op[lane].resv = NUM_RES'(1 << RES_DISC);
       end
       if (pick_port[lane]) begin
@@ -446,6 +469,34 @@ module kin_admission
     a_release_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_release_valid[lane] |-> release_ready[lane]);
+  end
+
+  for (genvar port = 0; port < P; port++) begin : g_event_bound
+    a_late_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(late_count[port]) <= LATE_BOUND);
+
+    a_final_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(final_count[port]) <= FINAL_BOUND);
+  end
+
+  // Result starts since the hold rose
+  logic [6:0] starts_in_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !res_start_hold_r) begin
+      starts_in_hold_r <= '0;
+    end else if (i_res_start_valid && starts_in_hold_r != '1) begin
+      starts_in_hold_r <= starts_in_hold_r + 7'd1;
+    end
+  end
+
+  a_res_start_after_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(starts_in_hold_r) <= RES_START_AFTER_HOLD);
+
+  if (LATE_BOUND > EVENT_FIFO_DEPTH || FINAL_BOUND > EVENT_FIFO_DEPTH ||
+      RES_START_AFTER_HOLD + RES_START_HOLD > RES_START_DEPTH) begin : g_bound_check
+    $error("kin_admission: an event queue bound exceeds its depth");
   end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_release_bound

@@ -23,6 +23,9 @@ package kin_track_pkg;
   localparam int RES_START_HOLD = 16;
   localparam int EVENT_FIFO_DEPTH = 16;
   localparam int EVENT_HOLD = 2;
+  localparam int LATE_BOUND = EVENT_HOLD + NUM_VCS * LAND_SLOTS;
+  localparam int FINAL_BOUND = EVENT_HOLD + LAND_SLOTS;
+  localparam int RES_START_AFTER_HOLD = RES_START_DEPTH - RES_START_HOLD;
   localparam int DRAIN_CYCLES = 12;
 
   // Resources reserved at selection, one bit each

@@ -18,6 +18,10 @@ module tb_chunk_control;
   import kin_track_pkg::RELEASE_DEPTH;
   import kin_track_pkg::RES_START_DEPTH;
   import kin_track_pkg::RES_START_HOLD;
+  import kin_track_pkg::RES_START_AFTER_HOLD;
+  import kin_track_pkg::LATE_BOUND;
+  import kin_track_pkg::FINAL_BOUND;
+  import kin_track_pkg::JOB_QUEUE_DEPTH;
   import tb_track_model::*;
 
   localparam int P = NUM_PORTS;
@@ -199,6 +203,7 @@ module tb_chunk_control;
   int unsigned  n_model_finals = 0;
   int unsigned  max_release_level = 0;
   int unsigned  max_res_start = 0;
+  int unsigned  n_replay_jobs = 0;
   bit           abort_window = 0;
   bit           command_running = 0;
   int unsigned  n_releases = 0;
@@ -275,8 +280,10 @@ module tb_chunk_control;
     bit          started;
   } seq_job_t;
   seq_job_t seq_q[$];
-  // The scheduler issues one chunk a cycle while the hold is low
+  // The scheduler issues one chunk a cycle while the hold is low, and the
+  // reduction holds at most RES_START_AFTER_HOLD chunks past issue
   bit hold_last = 0;
+  int issue_lane = -1;
   // Replicator: accepted jobs finish updated a delay
   typedef struct {
     int unsigned lane;
@@ -293,9 +300,26 @@ module tb_chunk_control;
   } free_job_t;
   free_job_t free_q[$];
   kin_free_req_t frees_seen[$];
-  // Events to the ports
+  // Events to the ports, each with the stream whose landing register it frees
+  // (-1 for none). A port takes a header only into a free landing register.
   int unsigned late_q[P][$];
+  int          late_slot_q[P][$];
   int unsigned final_q[P][$];
+  int          final_slot_q[P][$];
+  int unsigned outstanding[S];
+  int          late_every_port = -1;
+  int unsigned max_late_level = 0;
+  int unsigned max_final_level = 0;
+
+  task automatic raise_late(input int unsigned port, input int unsigned entry, input int slot);
+    late_q[port].push_back(entry);
+    late_slot_q[port].push_back(slot);
+  endtask
+
+  task automatic raise_final(input int unsigned port, input int unsigned entry, input int slot);
+    final_q[port].push_back(entry);
+    final_slot_q[port].push_back(slot);
+  endtask
   int unsigned busy_query_at = 0;
   int unsigned acct_at = 0;
 
@@ -608,6 +632,7 @@ module tb_chunk_control;
   kin_adm_req_t result_q        [         $];
   int unsigned  n_multicast = 0;
   bit           early_result = 0;
+  bit           hold_results = 0;
   int unsigned  n_result_refused = 0;
   int unsigned  n_up = 0;
 
@@ -719,8 +744,9 @@ module tb_chunk_control;
 
   task automatic drive();
     for (int stream = 0; stream < S; stream++) begin
-      adm_valid[stream/V][stream%V] = (send_q[stream].size() != 0);
-      adm_req[stream/V][stream%V]   = (send_q[stream].size() != 0) ? send_q[stream][0] : '0;
+      adm_valid[stream/V][stream%V] = (send_q[stream].size() != 0) &&
+          (outstanding[stream] < LAND_SLOTS);
+      adm_req[stream/V][stream%V] = adm_valid[stream/V][stream%V] ? send_q[stream][0] : '0;
     end
     for (int lane = 0; lane < 2; lane++) begin
       lookup_ctx[lane] = ctx_table[lookup_d2[lane]];
@@ -729,9 +755,12 @@ module tb_chunk_control;
 
     res_start_valid = 1'b0;
     res_done_valid  = 1'b0;
-    if (!hold_last) begin
+    if (!reduce_hold) begin
+      int unsigned inflight = 0;
+      foreach (seq_q[index]) inflight += (seq_q[index].issued && !seq_q[index].started);
       foreach (seq_q[index]) begin
-        if (!seq_q[index].issued) begin
+        if (!seq_q[index].issued && inflight < RES_START_AFTER_HOLD &&
+            (issue_lane < 0 || seq_q[index].entry % 2 == issue_lane)) begin
           seq_q[index].issued   = 1;
           seq_q[index].start_at = cycle + start_delay_min + $urandom_range(0, 20);
           seq_q[index].done_at  = seq_q[index].start_at + 22 + $urandom_range(0, 20);
@@ -793,16 +822,26 @@ module tb_chunk_control;
 
     for (int port = 0; port < P; port++) begin
       late_valid[port]  = (late_q[port].size() != 0);
-      late_entry[port]  = (late_q[port].size() != 0) ? ENTRY_W'(late_q[port].pop_front()) : '0;
+      late_entry[port]  = '0;
       final_valid[port] = (final_q[port].size() != 0);
-      final_entry[port] = (final_q[port].size() != 0) ? ENTRY_W'(final_q[port].pop_front()) : '0;
+      final_entry[port] = '0;
+      if (late_valid[port]) begin
+        int slot = late_slot_q[port].pop_front();
+        late_entry[port] = ENTRY_W'(late_q[port].pop_front());
+        if (slot >= 0) outstanding[slot]--;
+      end
+      if (final_valid[port]) begin
+        int slot = final_slot_q[port].pop_front();
+        final_entry[port] = ENTRY_W'(final_q[port].pop_front());
+        if (slot >= 0) outstanding[slot]--;
+      end
     end
 
     grp_valid = (grp_pending.size() != 0);
     grp_op    = (grp_pending.size() != 0) ? grp_pending[0] : '0;
 
     for (int index = 0; index < result_q.size(); index++) begin
-      if (result_q_at[index] <= cycle) begin
+      if (!hold_results && result_q_at[index] <= cycle) begin
         send(result_q[index]);
         result_q.delete(index);
         result_q_at.delete(index);
@@ -816,6 +855,7 @@ module tb_chunk_control;
     for (int stream = 0; stream < S; stream++) begin
       if (adm_valid[stream/V][stream%V] && adm_ready[stream/V][stream%V]) begin
         void'(send_q[stream].pop_front());
+        outstanding[stream]++;
       end
     end
 
@@ -886,7 +926,27 @@ module tb_chunk_control;
         fail($sformatf("lane %0d: parent's result not refused under a running send-up", lane));
     end
 
+    // A replay or resend is queued only with half its job queue free
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [1:0] extra;
+      extra = (lane == 0) ? u_dut.u_tracker.g_lane[0].u_lane.o_extra_take :
+          u_dut.u_tracker.g_lane[1].u_lane.o_extra_take;
+      for (int job = 0; job < 2; job++) begin
+        if (extra[job] && u_dut.job_count[job] > JOB_QUEUE_DEPTH / 2)
+          fail($sformatf("replay or resend queued with %0d of %0d job places taken",
+                         u_dut.job_count[job], JOB_QUEUE_DEPTH));
+      end
+      if (u_dut.u_tracker.lane_job_valid[lane][1] && u_dut.u_tracker.lane_job[lane][1].kind == JOB_REPLAY)
+        n_replay_jobs++;
+    end
+
     // Event queue levels
+    for (int port = 0; port < P; port++) begin
+      if (u_dut.u_admission.late_count[port] > max_late_level)
+        max_late_level = u_dut.u_admission.late_count[port];
+      if (u_dut.u_admission.final_count[port] > max_final_level)
+        max_final_level = u_dut.u_admission.final_count[port];
+    end
     for (int lane = 0; lane < 2; lane++) begin
       int unsigned level;
       level = u_dut.u_admission.lane_headers_r[lane] + u_dut.u_admission.release_count[lane];
@@ -946,8 +1006,13 @@ module tb_chunk_control;
               got.reason.name(),
               got.write
           );
-        if (got.write && got.overwrite) begin
-          final_q[stream/V].push_back(got.entry);
+        // The landing register is held until the packet's event is raised
+        if (late_every_port == int'(stream / V)) begin
+          raise_late(stream / V, got.entry, stream);
+        end else if (got.write && got.overwrite) begin
+          raise_final(stream / V, got.entry, stream);
+        end else begin
+          outstanding[stream]--;
         end
       end
     end
@@ -1308,52 +1373,110 @@ module tb_chunk_control;
 
   // Four late errors hold every discard slot while their packets still land.
   // A chunk that times out meanwhile is timed out within the sweep bound and
-  // discarded once a slot is free.
-  task automatic test_timeout_full();
+  // discarded once a slot is free. The lane argument puts every entry on one
+  // tracker lane.
+  localparam int SWEEP_PERIOD = 32768;
+  localparam int SWEEP_SLACK = 16;
+  localparam int TICK = 1024;
+
+  int unsigned lane_timeout_at = 0;
+  int unsigned admit_at = 0;
+  int unsigned admit_stream = 0;
+  bit          watch_admit = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.lane_timeout != '0) lane_timeout_at = cycle;
+    if (watch_admit && rsp_valid[admit_stream/V][admit_stream%V] &&
+        rsp[admit_stream/V][admit_stream%V].write) begin
+      admit_at    = cycle;
+      watch_admit = 0;
+    end
+  end
+
+  task automatic test_timeout_full(input int unsigned lane);
+    localparam int unsigned UNITS = 1;
     int unsigned frees_before;
     int unsigned waited;
+    int unsigned boundary;
+    int unsigned visit_index;
+    int unsigned entry;
+    int unsigned group;
+    int unsigned interval;
+    int unsigned stream;
+
+    // Every discard slot held by a late error
     for (int index = 0; index < 4; index++) begin
       install(150 + index, 2, 1, 0, 1, 0, 0);
-      send(make_req(150 + index, 0, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+      send(make_req(150 + index, lane, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
     end
-    install(160, 4, 1, 0, 1, 1, 0);
     step(40);
     for (int index = 0; index < 4; index++) begin
-      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8)};
-      late_q[index].push_back((150 + index) * 8);
+      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8 + lane)};
+      raise_late(index, (150 + index) * 8 + lane, -1);
     end
     waited = 0;
     while (u_dut.u_recovery.o_discard_count != 4) begin
       step();
       if (++waited > 2000) begin
         for (int index = 0; index < 4; index++)
-          $display("entry %0d state %s", (150 + index) * 8, resolved[(150+index)*8].state.name());
+          $display("entry %0d state %s", (150 + index) * 8 + lane,
+                   resolved[(150+index)*8+lane].state.name());
         fail($sformatf("discard slots not all taken: %0d", u_dut.u_recovery.o_discard_count));
       end
     end
+    $display("every discard slot taken %0d cycles after the late errors", waited);
+
+    // Aim for the worst case: admitted just after a tick, and the sweep
+    // visiting the entry just before the chunk becomes late. With every slot
+    // taken only due sweeps run, one per lane every eight cycles.
+    boundary = ((cycle - reset_cycle + 1) / TICK + 4) * TICK + reset_cycle - 1;
+    for (int back = 2; ; back++) begin
+      visit_index = (u_dut.u_recovery.sweep_index_r[lane] +
+                     (boundary + (UNITS + 1) * TICK - cycle) / 8 - back) % (NUM_ENTRIES / 2);
+      entry = visit_index * 2 + lane;
+      group = entry / 8;
+      if (!(group inside {[150 : 153], 3}) && !groups[group].active) break;
+    end
+    install(group, 4, 1, 0, 1, UNITS, 0);
+    if (cycle + 8 > boundary) fail("install ran past the aimed tick");
+    step(boundary - cycle - 4);
     frees_before = n_free_mode[FREE_ENTRY];
-    send(make_req(160, 0, 0, KIND_CONTRIB, 100, stream_of(0, KIND_CONTRIB)));
-    // Timed out after more than one unit and within two units plus one sweep period
+    stream       = stream_of(0, KIND_CONTRIB);
+    admit_stream = stream;
+    watch_admit  = 1;
+    lane_timeout_at = 0;
+    send(make_req(group, entry % 8, 0, KIND_CONTRIB, 100, stream));
+
+    // Timed out after more than T units and within the sweep bound
     waited = 0;
     while (n_timeouts == 0) begin
       step();
-      if (++waited > 2 * 1024 + 32768 + 64) fail("timeout bound missed with every discard slot taken");
+      if (u_dut.u_recovery.o_discard_count != 4) fail("a discard slot was freed while its packet lands");
+      if (++waited > (UNITS + 1) * TICK + SWEEP_PERIOD + 200) fail("chunk never timed out");
     end
-    $display("timed out %0d cycles after admission with every discard slot taken", waited);
-    if (waited < 1024) fail("timed out before its timeout");
+    if (admit_at == 0 || lane_timeout_at <= admit_at) fail("admission or timeout not seen");
+    interval = lane_timeout_at - admit_at;
+    $display("entry %0d timed out %0d cycles after admission with every discard slot taken (bound %0d to %0d)",
+             entry, interval, UNITS * TICK, (UNITS + 1) * TICK + SWEEP_PERIOD + SWEEP_SLACK);
+    if (interval <= UNITS * TICK) fail("timed out before its timeout");
+    if (interval > (UNITS + 1) * TICK + SWEEP_PERIOD + SWEEP_SLACK)
+      fail("timeout bound missed with every discard slot taken");
+    if (interval < (UNITS + 1) * TICK + SWEEP_PERIOD - 64)
+      fail("stimulus missed the worst case of the sweep bound");
+
     step(20);
-    if (resolved[160*8].state != M_TIMED_OUT) fail("timed-out chunk not waiting for a slot");
-    send(make_req(160, 0, 1, KIND_CONTRIB, 100, stream_of(1, KIND_CONTRIB)));
+    if (resolved[entry].state != M_TIMED_OUT) fail("timed-out chunk not waiting for a slot");
+    send(make_req(group, entry % 8, 1, KIND_CONTRIB, 100, stream_of(1, KIND_CONTRIB)));
     step(40);
     if (n_free_mode[FREE_ENTRY] != frees_before) fail("freed while every slot was taken");
     for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
     waited = 0;
-    while (resolved[160*8].state != M_COLLECT) begin
+    while (resolved[entry].state != M_COLLECT) begin
       step();
       if (++waited > 40000) fail("timed-out chunk never discarded");
     end
     step(100);
-    if (resolved[160*8].stored != 0 || resolved[160*8].seen != 32'h3) fail("discard end state");
+    if (resolved[entry].stored != 0 || resolved[entry].seen != 32'h3) fail("discard end state");
     drain(5000);
   endtask
 
@@ -1364,7 +1487,7 @@ module tb_chunk_control;
     send(make_req(60, 0, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
     step(20);
     landing[0][0][1] = '{valid: 1'b1, entry: ENTRY_W'(60 * 8)};
-    late_q[0].push_back(60 * 8);
+    raise_late(0, 60 * 8, -1);
     step(100);
     if (n_stops - stops_before != 1) fail("late error not stopped");
     if (n_free_mode[FREE_ENTRY] != frees_before) fail("freed while landing");
@@ -1469,6 +1592,156 @@ module tb_chunk_control;
     run_until_delivered(200000);
   endtask
 
+
+  // Late errors that find every discard slot taken, and parents' results
+  // that find a job queue full, stay queued. One port then takes headers
+  // until its queue reaches the bound.
+  task automatic test_event_bound();
+    int unsigned waited;
+
+    // Late errors: every discard slot held, a late error for every packet of port 4
+    for (int index = 0; index < 4; index++) begin
+      install(150 + index, 2, 1, 0, 1, 0, 0);
+      send(make_req(150 + index, 0, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+    end
+    step(40);
+    for (int index = 0; index < 4; index++) begin
+      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8)};
+      raise_late(index, (150 + index) * 8, -1);
+    end
+    waited = 0;
+    while (u_dut.u_recovery.o_discard_count != 4) begin
+      step();
+      if (++waited > 2000) fail("discard slots not all taken");
+    end
+    install(170, 2, 1, 0, 1, 0, 0);
+    late_every_port = 4;
+    for (int index = 0; index < 12; index++) begin
+      send(make_req(170, 0, 0, KIND_CONTRIB, 50, 4 * V));
+      send(make_req(170, 1, 1, KIND_CONTRIB, 50, 4 * V + 1));
+    end
+    step(400);
+    $display("late queue of port 4 reached %0d of bound %0d", max_late_level, LATE_BOUND);
+    if (max_late_level != LATE_BOUND) fail("late queue not driven to its bound");
+    if (send_q[4*V].size() + send_q[4*V+1].size() == 0) fail("port 4 took every header");
+    late_every_port = -1;
+    for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
+    drain(20000);
+
+    // Parents' results held while their partials are sent up
+    hold_results = 1;
+    for (int index = 0; index < 8; index++) begin
+      install(180 + index, 1, 0, 0, 1, 0, 1);
+      send_chunk(180 + index, 0);
+      groups[180+index].next_seq = 1;
+    end
+    waited = 0;
+    while (result_q.size() != 8) begin
+      step();
+      if (++waited > 5000) fail("partials not sent up");
+    end
+
+    // A full multicast queue holds every final event
+    job_ready_pct = 0;
+    for (int index = 0; index < 8; index++) install(190 + index, 1, 1, 0, 1, 0, 4);
+    waited = 0;
+    while (u_dut.job_count[1] != 16) begin
+      pump_groups();
+      step();
+      if (++waited > 5000) begin
+        $display("job queues %0d %0d, start queue %0d %0d", u_dut.job_count[0], u_dut.job_count[1],
+                 u_dut.u_admission.res_start_count[0], u_dut.u_admission.res_start_count[1]);
+        fail("multicast queue never filled");
+      end
+    end
+
+    // Every result arrives on port 4
+    foreach (result_q[index]) begin
+      kin_adm_req_t req = result_q[index];
+      req.port = PORT_W'(4);
+      req.vc   = 1'b1;
+      send(req);
+    end
+    result_q    = {};
+    result_q_at = {};
+    hold_results = 0;
+    step(400);
+    $display("final queue of port 4 reached %0d of bound %0d", max_final_level, FINAL_BOUND);
+    if (max_final_level != FINAL_BOUND) fail("final queue not driven to its bound");
+    if (send_q[4*V+1].size() == 0) fail("port 4 took every result");
+    job_ready_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
+  // With the job queues blocked and every chunk on lane 0, the reduction holds
+  // as many chunks past issue as it may, and the start queue fills exactly.
+  task automatic test_start_bound();
+    int unsigned waited;
+    ack_pct = 0;
+    for (int index = 0; index < 48; index++) begin
+      install(200 + index, 1 + index % 3, 1, index * 8, 1, 0, 8);
+    end
+    job_ready_pct   = 0;
+    issue_lane      = 0;
+    start_delay_min = 300;
+    waited = 0;
+    while (max_res_start < RES_START_DEPTH) begin
+      pump_groups();
+      step();
+      if (++waited > 6000) break;
+    end
+    $display("start queue reached %0d of %0d", max_res_start, RES_START_DEPTH);
+    if (max_res_start != RES_START_DEPTH) fail("start queue not driven to its bound");
+    job_ready_pct   = 100;
+    issue_lane      = -1;
+    start_delay_min = 8;
+    ack_pct         = 100;
+    run_until_delivered(200000);
+  endtask
+
+  // Retransmissions of a retained result are replayed only while half the
+  // multicast queue is free
+  task automatic test_replay_half();
+    int unsigned waited;
+    int unsigned replays_before;
+    ack_pct = 0;
+    install(210, 2, 1, 0, 1, 0, 1);
+    run_until_delivered(20000);
+    if (resolved[210*8].state != M_FINAL) fail("result not retained");
+
+    // More than half of the multicast queue taken
+    job_ready_pct = 0;
+    for (int index = 0; index < 4; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
+    waited = 0;
+    while (u_dut.job_count[1] < 12) begin
+      pump_groups();
+      step();
+      if (++waited > 5000) fail("multicast queue never reached 12");
+    end
+    replays_before = n_replay_jobs;
+    for (int index = 0; index < 4; index++) begin
+      for (int child = 0; child < 2; child++) begin
+        send(make_req(210, 0, child, KIND_CONTRIB, groups[210].count[0], stream_of(child, KIND_CONTRIB)));
+      end
+      step(20);
+    end
+    step(40);
+    if (n_replay_jobs != replays_before) fail("replay queued with less than half the queue free");
+
+    // With the queue drained the same retransmission is replayed
+    job_ready_pct = 100;
+    waited = 0;
+    while (u_dut.job_count[1] != 0) begin
+      step();
+      if (++waited > 5000) fail("multicast queue never drained");
+    end
+    send(make_req(210, 0, 1, KIND_CONTRIB, groups[210].count[0], stream_of(1, KIND_CONTRIB)));
+    step(40);
+    if (n_replay_jobs == replays_before) fail("replay not queued with the queue empty");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
   // Results from the parent land a little later and pass their checks
   always @(posedge clk) begin
   end
@@ -1531,11 +1804,15 @@ module tb_chunk_control;
       "space":   test_no_space();
       "timeout": test_timeout();
       "late":    test_late();
-      "timeout_full": test_timeout_full();
+      "timeout_full": test_timeout_full(0);
+      "timeout_full_odd": test_timeout_full(1);
       "abort":   test_abort();
       "retire":  test_retire();
       "random":  test_random(24);
       "queues":  test_queues();
+      "event_bound": test_event_bound();
+      "start_bound": test_start_bound();
+      "replay_half": test_replay_half();
       "all": begin
         test_classes();
         test_basic();

@@ -16,3 +16,7 @@ $(eval $(call kin_test,track_retire,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+te
 $(eval $(call kin_test,track_random,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=random,29))
 $(eval $(call kin_test,track_queues,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=queues,30))
 $(eval $(call kin_test,track_timeout_full,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_full,31))
+$(eval $(call kin_test,track_timeout_full_odd,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_full_odd,32))
+$(eval $(call kin_test,track_event_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=event_bound,33))
+$(eval $(call kin_test,track_start_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_bound,34))
+$(eval $(call kin_test,track_replay_half,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=replay_half,35))
