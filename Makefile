@@ -229,9 +229,11 @@ speed:
 # -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
-# Every model/*.m is checked by rumur. A model that runs past MODEL_TIMEOUT
-# seconds fails.
-MODEL_TIMEOUT ?= 300
+# Every model/*.m is checked by rumur on one thread with its memory capped at
+# MODEL_MEMORY_KB. A model that runs past MODEL_TIMEOUT seconds fails.
+MODEL_TIMEOUT   ?= 300
+MODEL_THREADS   ?= 1
+MODEL_MEMORY_KB ?= 3145728
 MODELS := $(wildcard model/*.m)
 
 model:
@@ -242,7 +244,8 @@ model:
 	 for source in $(MODELS); do \
 	   name=$$(basename $$source .m); \
 	   start=$$(date +%s); \
-	   if ! rumur --threads 3 --deadlock-detection off --output $(BUILD)/model/$$name.c $$source \
+	   if ! rumur --threads $(MODEL_THREADS) --deadlock-detection off --pack-state off \
+	        --output $(BUILD)/model/$$name.c $$source \
 	        > $(BUILD)/model/$$name.log 2>&1; then \
 	     echo "model $$name: FAILED, rumur error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
 	   fi; \
@@ -250,14 +253,16 @@ model:
 	        >> $(BUILD)/model/$$name.log 2>&1; then \
 	     echo "model $$name: FAILED, compile error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
 	   fi; \
-	   timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name >> $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
+	   ( ulimit -v $(MODEL_MEMORY_KB); TIMEFORMAT='verifier cpu %U s'; \
+	     time timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name ) \
+	     >> $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
 	   seconds=$$(( $$(date +%s) - start )); \
 	   if [ $$rc -eq 124 ]; then \
 	     echo "model $$name: FAILED, time-out after $(MODEL_TIMEOUT) s"; failed=1; \
 	   elif [ $$rc -ne 0 ] || ! grep -q "No error found" $(BUILD)/model/$$name.log; then \
 	     echo "model $$name: FAILED in $$seconds s, see $(BUILD)/model/$$name.log"; failed=1; \
 	   else \
-	     echo "model $$name: passed in $$seconds s, $$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \
+	     echo "model $$name: passed in $$seconds s ($$(grep -m1 -o 'verifier cpu.*' $(BUILD)/model/$$name.log)),$$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \
 	   fi; \
 	 done; \
 	 exit $$failed

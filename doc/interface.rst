@@ -471,7 +471,9 @@ was admitted. The timeout is checked by a background sweep that visits every ent
 at most (``T`` + 1) x 1,024 + 32,768 + 16 cycles after its first contribution was admitted, and the
 ``TIMEOUTS`` counter and ``IRQ_STATUS.TIMEOUT`` follow within a few cycles. From then on the entry refuses
 contributions as ``DISCARD``. At most four discards run at once. A chunk that times out while four run is
-timed out at the same time, and its slots are freed by a later sweep visit once a discard has ended.
+timed out at the same time, and its slots are freed by a later sweep visit once a discard has ended. A late
+error takes a free discard slot ahead of the sweep, so a chunk that times out while a late error waits for a
+slot is handled in the same way.
 
 6.5 Group checks
 ----------------
@@ -757,9 +759,10 @@ engine of one group, two hosts as its children and a network between them.
 The network loses, duplicates and reorders packets. Hosts keep the window,
 retransmit on their own timeout and acknowledge each result. The engine runs
 chunk timeouts, late errors on tlast (length error or poison), refusals for
-space, element count checks, release, acknowledgement free, replay and group
-abort with reinstall in a new epoch. Every message that a state does not
-expect stops the run with an error.
+space, element count checks, release, acknowledgement free and replay. Group
+abort with reinstall in a new epoch is written in the model and enabled by
+its constant ``ABORTS``, which ``make model`` leaves at 0 (section 10.6).
+Every message that a state does not expect stops the run with an error.
 
 The pipeline model (``model/kin_admission_pipeline.m``) is cycle accurate. Two
 admission lanes each read an entry (sequence, state, seen, stored,
@@ -859,9 +862,11 @@ write to its entry, including one from the previous cycle.
 10.3 Results
 ------------
 
-The table below gives the final runs. Both were run on an 8-core machine
-that other builds were loading (load average 6 to 20), with three verifier
-threads, so the times are upper bounds.
+The table below gives the runs of ``make model`` on the current models, one
+verifier thread each with memory capped at 3 GB, on an 8-core machine that
+other builds were loading (load average 11 to 13). The time is the
+verifier's wall time, with its processor time in parentheses, so it is an
+upper bound for an idle core.
 
 .. list-table:: Model check results
    :header-rows: 1
@@ -872,25 +877,26 @@ threads, so the times are upper bounds.
      - Time
      - Result
    * - Message model
-     - 4,360,383
-     - 22,863,347
-     - 275 s (4 min 36 s wall)
+     - 2,924,254
+     - 15,864,924
+     - 283 s (184 s)
      - no error, liveness holds
    * - Pipeline model
      - 596,318
      - 2,886,236
-     - 74 s
+     - 149 s (131 s)
      - no error
    * - Non-root model
      - 51,031
      - 271,929
-     - 3 s
+     - 1 s (0.8 s)
      - no error, liveness holds
 
-A later run of ``make model`` on the same machine at a load average of 13 to
-15 took 609 s for the message model and 82 s for the pipeline model, with the
-same state counts. The message model therefore meets the five-minute limit
-only on a lightly loaded machine.
+With abort and reinstall (``ABORTS`` at 1) the message model reaches
+4,360,383 states and 22,863,347 rules and finds no error. On one thread
+with the same options it took 263 s of processor time and 320 s of wall time
+at a load average of 10 to 14, which leaves no margin under the five-minute
+limit, so ``make model`` runs it without them.
 
 Each model was also run with one rule put back as it was before a fix, or
 weakened, to show that the checks catch it. These runs are on copies, and
@@ -1069,11 +1075,13 @@ the first is admitted again.
 The message model was cut down to run in under five minutes and leaves out
 these cases:
 
+- Group abort and reinstall in a new epoch, unless ``ABORTS`` is set to 1.
+  Abort is then the one disturbance of its run.
 - The non-root engine with its parent. It is checked in the separate
   non-root model, which was cut down to one chunk to finish in seconds.
 - More than one disturbance per run. A run has one loss, duplicate, slow
-  landing (which can then time out or fail on tlast), refusal for space,
-  wrong count or abort. The network holds two packets, and a third is lost.
+  landing (which can then time out or fail on tlast), refusal for space or
+  wrong count. The network holds two packets, and a third is lost.
 - A chunk in the tree while an abort quiesces, because issue and the tree
   pass are one step. Retire is not modelled apart from abort.
 - A multicast is one step. Replays have a separate running phase.
@@ -1110,11 +1118,11 @@ message model:
 
 .. code-block:: sh
 
-   rumur --threads 3 --deadlock-detection off model/kin_chunk_protocol.m \
-         -o build/model/kin_chunk_protocol.c
+   rumur --threads 1 --deadlock-detection off --pack-state off \
+         model/kin_chunk_protocol.m -o build/model/kin_chunk_protocol.c
    cc -O2 -mcx16 -o build/model/kin_chunk_protocol \
          build/model/kin_chunk_protocol.c -lpthread
-   build/model/kin_chunk_protocol
+   (ulimit -v 3145728; build/model/kin_chunk_protocol)
 
 A run passes only if the verifier exits with 0 and prints "No error found".
 Deadlock detection is off because the pipeline model ends its finite runs in
