@@ -492,7 +492,10 @@ below, and the first that fails gives the drop reason.
 ----------------
 
 Every dropped packet is counted once in the drop counter of its receive port and the reason below. A beat
-without credit is counted per beat.
+without credit is counted per beat. A packet that is not dropped is counted once as accepted (``r = 0`` of
+``PORT_COUNT``), when its last payload beat has landed or, for an acknowledgement, at its decision. A packet
+that is admitted and then fails on tlast or is stopped by a discard or abort is counted under that drop
+reason only.
 
 ====  =============  ===================================================================
 Code  Name           Cause

@@ -408,9 +408,12 @@ module kin_ingress_vc
             wr_beat_nxt.last = expect_last;
             head_pop         = 1'b1;
             beat_nxt         = beat_r + BEAT_IDX_W'(1);
+            // A written packet is counted as accepted once its last beat lands
             if (expect_last) begin
-              head_tag_nxt   = head_tag_r + LAND_TAG_W'(1);
-              head_state_nxt = HEAD_IDLE;
+              event_load       = 1'b1;
+              event_reason_nxt = DROP_NONE;
+              head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
+              head_state_nxt   = HEAD_IDLE;
             end
           end
         end

@@ -492,7 +492,8 @@ module kin_tracker_lane
       o_resv_return   <= '0;
     end else begin
       o_rsp_valid <= is_port6;
-      o_event.valid <= is_port6;
+      // A packet that writes is counted by its port when it lands or fails
+      o_event.valid <= is_port6 && !granted && !write_r[LAST];
       o_error.valid   <= (is_port6 && logged6) || (valid_r[LAST] && op6.op == LOP_RELEASE &&
                                                    anomaly_r[LAST]);
       o_cand_valid <= valid_r[LAST] && complete;

@@ -114,6 +114,8 @@ module tb_kin_ingress;
   int land_tag[P][2][$];
   int beats_taken[P];
   int credits_back[P];
+  int accepted[P];
+  int accepted_total;
   int beats_stored[P];
   int packets_done;
 
@@ -203,8 +205,9 @@ module tb_kin_ingress;
         link_seen[port] = link_ready[port];
         if (final_valid[port] != (landed_valid[port][1])) fail("final event missing or extra");
         for (int side = 0; side < 2; side++) begin
-          if (drop[port][side].valid)
+          if (drop[port][side].valid && drop[port][side].reason != DROP_NONE)
             fail($sformatf("port %0d dropped a well-formed packet", port));
+          if (drop[port][side].valid && drop[port][side].reason == DROP_NONE) accepted[port]++;
         end
         if (late_valid[port]) fail("late error on clean traffic");
         for (int vc = 0; vc < 2; vc++) begin
@@ -293,6 +296,7 @@ module tb_kin_ingress;
       link_seen[port]    = 1'b0;
       beats_taken[port]  = 0;
       credits_back[port] = 0;
+      accepted[port]     = 0;
       beats_stored[port] = 0;
       for (int vc = 0; vc < 2; vc++) begin
         credit[port][vc]     = 0;
@@ -344,6 +348,10 @@ module tb_kin_ingress;
     end
     $display("eight ports: %0d packets stored in %0d cycles", packets_done, cycle);
     if (packets_done != P * PACKETS) fail("packets missing");
+    accepted_total = 0;
+    foreach (accepted[port]) accepted_total += accepted[port];
+    if (accepted_total != packets_done)
+      fail($sformatf("%0d packets counted as accepted of %0d", accepted_total, packets_done));
     $display("TEST PASSED");
     $finish;
   end

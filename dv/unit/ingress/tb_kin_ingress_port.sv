@@ -601,6 +601,8 @@ module tb_kin_ingress_port;
             stored_beats++;
             last_store_cycle = cycle;
             closes = beat.last;
+            // A packet that lands whole is counted as accepted by its port
+            if (beat.last) exp_drop[DROP_NONE]++;
           end
           store_expect[vc][0] = pkt;
           if (closes) begin

@@ -204,6 +204,8 @@ module tb_chunk_control;
   int unsigned  max_release_level = 0;
   int unsigned  max_res_start = 0;
   int unsigned  n_replay_jobs = 0;
+  int unsigned  n_counted = 0;
+  int unsigned  n_expect_counted = 0;
   bit           abort_window = 0;
   bit           command_running = 0;
   int unsigned  n_releases = 0;
@@ -940,6 +942,9 @@ module tb_chunk_control;
         n_replay_jobs++;
     end
 
+    // Port counters: a decision that writes is counted later by its port
+    for (int lane = 0; lane < 2; lane++) n_counted += adm_event[lane].valid;
+
     // Event queue levels
     for (int port = 0; port < P; port++) begin
       if (u_dut.u_admission.late_count[port] > max_late_level)
@@ -997,6 +1002,7 @@ module tb_chunk_control;
                ));
         n_rsp++;
         n_reason[got.reason]++;
+        if (!got.write) n_expect_counted++;
         if (debug)
           $display(
               "%0d stream %0d entry %0d %s write %0d",
@@ -1828,6 +1834,9 @@ module tb_chunk_control;
     $display("responses %0d candidates %0d jobs %0d releases %0d result frees %0d/%0d timeouts %0d",
              n_rsp, n_cand, n_jobs, n_releases, n_frees_result, n_expect_free_result, n_timeouts);
     if (n_frees_result != n_expect_free_result) fail("result frees differ from the model");
+    if (n_counted != n_expect_counted)
+      fail($sformatf("%0d decisions counted, expected %0d without a payload write", n_counted,
+                     n_expect_counted));
     $display("timeout pulses %0d/%0d final pulses %0d/%0d release level %0d/%0d start queue %0d/%0d",
              n_timeouts, n_model_timeouts, n_finals, n_model_finals, max_release_level,
              RELEASE_DEPTH, max_res_start, RES_START_DEPTH);
