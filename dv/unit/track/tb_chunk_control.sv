@@ -1410,27 +1410,40 @@ module tb_chunk_control;
     int unsigned interval;
     int unsigned stream;
 
-    // Every discard slot held by a late error
+    // Every discard slot held by a late error. The late errors arrive at each
+    // of the eight phases of the forced sweeps, and the last set stays.
     for (int index = 0; index < 4; index++) begin
       install(150 + index, 2, 1, 0, 1, 0, 0);
       send(make_req(150 + index, lane, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
     end
     step(40);
-    for (int index = 0; index < 4; index++) begin
-      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8 + lane)};
-      raise_late(index, (150 + index) * 8 + lane, -1);
-    end
-    waited = 0;
-    while (u_dut.u_recovery.o_discard_count != 4) begin
-      step();
-      if (++waited > 2000) begin
-        for (int index = 0; index < 4; index++)
-          $display("entry %0d state %s", (150 + index) * 8 + lane,
-                   resolved[(150+index)*8+lane].state.name());
-        fail($sformatf("discard slots not all taken: %0d", u_dut.u_recovery.o_discard_count));
+    for (int phase = 0; phase < 8; phase++) begin
+      while (u_dut.u_recovery.interval_r != 3'(phase)) step();
+      for (int index = 0; index < 4; index++) begin
+        landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8 + lane)};
+        raise_late(index, (150 + index) * 8 + lane, -1);
       end
+      waited = 0;
+      while (u_dut.u_recovery.o_discard_count != 4) begin
+        step();
+        if (++waited > 2000) begin
+          for (int index = 0; index < 4; index++)
+            $display("entry %0d state %s", (150 + index) * 8 + lane,
+                     resolved[(150+index)*8+lane].state.name());
+          fail($sformatf("phase %0d: discard slots not all taken: %0d", phase,
+                         u_dut.u_recovery.o_discard_count));
+        end
+      end
+      $display("phase %0d: every discard slot taken %0d cycles after the late errors", phase, waited);
+      if (phase == 7) break;
+      for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
+      waited = 0;
+      while (u_dut.u_recovery.o_discard_count != 0) begin
+        step();
+        if (++waited > 2000) fail("discards never ended");
+      end
+      step(20);
     end
-    $display("every discard slot taken %0d cycles after the late errors", waited);
 
     // Aim for the worst case: admitted just after a tick, and the sweep
     // visiting the entry just before the chunk becomes late. With every slot
