@@ -48,7 +48,9 @@ before the header reaches the FIFO head. Admission looks up the group context, c
 against the tracker entry, and charges all of its payload slots to the group's account in the child's bank.
 The decision returns to the port, which steers the payload beats through the write crossbar into the bank or
 discards them. Each admitted packet holds a landing register in its port from the decision until the bank
-reports its last beat written.
+reports its last beat written. A decision that writes nothing is counted in ``PORT_COUNT`` by admission. A
+packet that writes is counted by its port when it ends: as accepted when its last beat is written, or under
+``LENGTH``, ``POISON`` or ``DISCARD`` when it fails or is stopped.
 
 When the last child of a chunk is admitted, the tracker sends the chunk to the scheduler as a candidate. The
 scheduler holds it until no landing register names the entry, and then marks it ready. Ready chunks are issued

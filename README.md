@@ -103,9 +103,11 @@ Each figure below names the make target that measured it. Figures from unit test
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
-| Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
-| Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
-| Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
+| Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 1,016 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
+| Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
+| Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
 SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
@@ -142,13 +144,22 @@ so that they stay in the suite without failing `make test`.
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
 * The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
   lane operators each carry their own assertions, which makes the simulator generate code per instance.
-* `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
-  cycles.
-* The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
-  drives to its bound. The result-start queue's spare places rest on how many result starts the reduction
-  block can still send after its hold, which is not asserted there.
-* The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
-  model covers one chunk only, and the specification says what it leaves out.
+* The message-level protocol model runs without group abort and reinstall, which take it from 2.9 to 4.4
+  million states and to 320 s at a load of 10 to 14. With abort enabled it finds no error. The non-root
+  model covers one chunk only, and the specification says what both leave out.
+* A chunk that times out while a late error waits for a discard slot is timed out at once, but its slots
+  are freed only at a later sweep visit with a free slot. With the lanes busy that visit can come 32,768
+  cycles later.
+* The chunk control block now gives late errors precedence over forced sweeps for discard slots, which adds
+  logic to its selection stage. Its timing has not been measured since.
+* The bounds of the parent's-result-final and late-error queues rest on the ports keeping a packet's landing
+  register until its event is raised, and the result start bound on the reduction holding at most 48 chunks
+  past issue. Both are asserted at the chunk control block's inputs, and neither has run at the top level.
+  A discard's stop broadcast can free a late packet's landing register while its late event is still in the
+  port's event path (up to three registers), so in that case up to three events more than the bound of 10
+  could reach the late queue. The queue holds 16, but `a_late_bound` would fire.
+* Packets with a payload are now counted as accepted when their last beat lands, so that a packet admitted
+  and then dropped is counted once. The top-level tests that found the double count have not been rerun.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
   slot allocator meets 480 MHz by 2 ps before placement. The slot allocator's charge answer leaves after its
@@ -164,18 +175,19 @@ so that they stay in the suite without failing `make test`.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
-* The mutant table holds 31 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+* The mutant table holds 36 rows. Rows m08, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
-  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). The
-  whole table has not been run since, only the store and egress rows.
+  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows
+  m35 to m39 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
+  of a parent's result under an upward job and discard slot sharing. The whole table has not been run since,
+  only the store and egress rows and the chunk control, ingress and register rows.
 * The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
   leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
   the entry is not released.
-* A late error on a parent's result, several discards at once and reset in mid-traffic of the chunk control
-  block, the crossbar and the datapath are not tested at unit level. A bank is reset with packets in flight
-  by `store_bank`.
+* A late error on a parent's result and reset in mid-traffic of the chunk control block, the crossbar and
+  the datapath are not tested at unit level. A bank is reset with packets in flight by `store_bank`.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
