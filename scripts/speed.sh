@@ -82,5 +82,5 @@ awk -v at="$end_time" -v wall="$wall" -v cpu="$user + $sys" -v clock="$clock_ns"
   seconds = part[1] + part[2]
   if (wall < 0.01) wall = 0.01
   if (seconds < 0.01) seconds = 0.01
-  printf "speed run%s: %.0f cycles in %.1f s (%.1f s CPU), %.0f cycles per second (%.0f per CPU second)," \
+  printf "speed run %s: %.0f cycles in %.1f s (%.1f s CPU), %.0f cycles per second (%.0f per CPU second)," \
          " load %s, %s\n", plusargs, cycles, wall, seconds, cycles / wall, cycles / seconds, load, outcome }'

@@ -51,14 +51,22 @@ make lint elab && make test mutants MUTANT_UNITS="common ingress track store egr
 finish first, because the elaboration of the engine peaks near 6 GB. `make elab` reads each of the six kinds
 of lane operator once and the rest of the engine flattened, which took 3.5 minutes and 5.7 GB on a loaded
 8-core machine (`make elab-kin_top`), against 11 minutes and 9 GB fully flattened. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
-read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
-three compilers for each full-size build and at most two full-size builds at once, mutant copies
-included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
-and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
+read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions and
+joined into 24 compile units. Each build runs its own compilers outside the jobserver of the calling make,
+two for a unit testbench and three for a full-size one (`TEST_BUILD_JOBS`, `LARGE_BUILD_JOBS`), and at most
+two full-size builds run at once, mutant copies included. `make test TESTS="name ..."` runs a subset.
+`make test` runs the throughput, one-beat rate and skew workloads over 20,000 cycles, and `make measure`
+runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
 outside CI.
+
+`make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
+over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
+times with their CPU seconds, the largest process and the simulation rate in cycles of the 480 MHz
+testbench clock, each with the load average of the machine at the time. A failing run still gives its rate,
+and the line says that the test failed.
 
 ## Features
 
@@ -101,6 +109,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
+| Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
+| Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
 | Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 1,016 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
@@ -142,8 +152,26 @@ so that they stay in the suite without failing `make test`.
   `store_bank` drives that pattern. The stress tests have not been rerun.
 * The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
-* The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
-  lane operators each carry their own assertions, which makes the simulator generate code per instance.
+* The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
+  profile of the throughput workload, taken by hand on the test binary, puts about 80% of the time in the
+  engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carry
+  their own assertions, 15% in the store banks, 8% each in the ingress ports and the sequencer, and 5% in the
+  write crossbar. The testbench takes about 7%, and assertion control with the sampled values of concurrent
+  assertions about 8%.
+* Multithreaded models do not help on a loaded machine. On the store testbench (`store_traffic`, built by
+  hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
+  `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
+  build has not been measured.
+* Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
+  Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
+  instance, as for any hier block with parameters, so test builds stay flat.
+* `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
+  cycles.
+* The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
+  drives to its bound. The result-start queue's spare places rest on how many result starts the reduction
+  block can still send after its hold, which is not asserted there.
+* The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
+  model covers one chunk only, and the specification says what it leaves out.
 * The message-level protocol model runs without group abort and reinstall, which take it from 2.9 to 4.4
   million states and to 320 s at a load of 10 to 14. With abort enabled it finds no error. The non-root
   model covers one chunk only, and the specification says what both leave out.
