@@ -162,6 +162,10 @@ so that they stay in the suite without failing `make test`.
   hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
   `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
   build has not been measured.
+* The time of `.ci/run` has not been measured. A failing `top_throughput_ci` runs on to the drain limit of
+  400,000 cycles after its window (cycle 427,891 for seed 122), which took 16 minutes on the loaded machine,
+  half of the 30 minutes that `.ci/run` is allowed. The one-beat rate and skew workloads of `make test` use
+  the same limit.
 * Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
   Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
   instance, as for any hier block with parameters, so test builds stay flat.
