@@ -367,8 +367,6 @@ module kin_slot_alloc
   delta_t    [NUM_BANKS-1:0]                  free_r;
   delta_t    [NUM_BANKS-1:0]                  free_now;
   logic      [NUM_BANKS-1:0][FAIR_PROD_W-1:0] fair_limit_r;
-  delta_t    [NUM_BANKS-1:0]                  step_charged_r;
-  delta_t    [NUM_BANKS-1:0]                  step_unfilled_r;
   delta_t    [NUM_BANKS-1:0]                  step_free_r;
   logic      [     FAIR_W:0]                  fair_share;
 
@@ -825,46 +823,85 @@ module kin_slot_alloc
   // ---------------------------------------------------------------------------
   // Totals
   // ---------------------------------------------------------------------------
-  // Stage 3 holds this cycle's deltas, and the totals take them a cycle later
+  // Stage 3 holds this cycle's deltas, and the totals take them a cycle later.
+  // The free count feeds the next decisions, so its delta is selected in stage
+  // 2. The charged and unfilled deltas are summed in stage 3 from registered
+  // parts, which keeps them off the fanout of the decisions.
+  delta_t [NUM_BANKS-1:0] step_free;
   delta_t [NUM_BANKS-1:0] step_charged;
   delta_t [NUM_BANKS-1:0] step_unfilled;
-  delta_t [NUM_BANKS-1:0] step_free;
+  delta_t [NUM_BANKS-1:0] base_unfilled;
 
-  // The sums are formed for each outcome of the two lane decisions, which
-  // arrive last and only select one.
+  logic   [    LANES-1:0]                lane_ok_r;
+  logic   [    LANES-1:0][NUM_BANKS-1:0] charge_hot_r;
+  logic   [    LANES-1:0][  BEATS_W-1:0] charge_beats_r;
+  delta_t [NUM_BANKS-1:0]                ev_charged_r;
+  delta_t [NUM_BANKS-1:0]                base_unfilled_r;
+  delta_t                                lane0_unfilled_r;
+  delta_t                                taken_unfilled_r;
+  delta_t                                refused_unfilled_r;
+
+  // The free deltas are formed for each outcome of the two lane decisions,
+  // which arrive last and only select one.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      delta_t [VARIANTS-1:0] charged;
-      delta_t [VARIANTS-1:0] unfilled;
       delta_t [VARIANTS-1:0] free;
-      delta_t                base_unfilled;
       delta_t                base_free;
-      base_unfilled = ev_unfilled[bank];
-      base_free     = ev_free[bank];
+      base_unfilled[bank] = ev_unfilled[bank];
+      base_free           = ev_free[bank];
       if (claim_go && claim_ok && maint_banks_r[bank]) begin
-        base_unfilled = base_unfilled + widen(maint_amount_r);
-        base_free     = base_free - widen(maint_amount_r);
+        base_unfilled[bank] = base_unfilled[bank] + widen(maint_amount_r);
+        base_free           = base_free - widen(maint_amount_r);
       end
       for (int variant = 0; variant < VARIANTS; variant++) begin
-        charged[variant] = ev_charged[bank];
-        unfilled[variant] = base_unfilled;
         free[variant] = base_free;
         if (variant[0] && ch2_bank_hot_r[0][bank]) begin
-          charged[variant]  = charged[variant] + beats_d(ch2_beats_r[0]);
-          unfilled[variant] = unfilled[variant] + lane0.unfilled;
-          free[variant]     = free[variant] - lane0.inc;
+          free[variant] = free[variant] - lane0.inc;
         end
         if (variant[1] && ch2_bank_hot_r[1][bank]) begin
-          charged[variant] = charged[variant] + beats_d(ch2_beats_r[1]);
-          unfilled[variant] = unfilled[variant] +
-              (variant[0] ? lane1_after_taken.unfilled : lane1_after_refused.unfilled);
           free[variant] = free[variant] -
               (variant[0] ? lane1_after_taken.inc : lane1_after_refused.inc);
         end
       end
-      step_charged[bank]  = charged[lane_ok];
-      step_unfilled[bank] = unfilled[lane_ok];
-      step_free[bank]     = free[lane_ok];
+      step_free[bank] = free[lane_ok];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_ok_r          <= '0;
+      charge_hot_r       <= '0;
+      charge_beats_r     <= '0;
+      ev_charged_r       <= '0;
+      base_unfilled_r    <= '0;
+      lane0_unfilled_r   <= '0;
+      taken_unfilled_r   <= '0;
+      refused_unfilled_r <= '0;
+    end else begin
+      lane_ok_r          <= lane_ok;
+      charge_hot_r       <= ch2_bank_hot_r;
+      charge_beats_r     <= ch2_beats_r;
+      ev_charged_r       <= ev_charged;
+      base_unfilled_r    <= base_unfilled;
+      lane0_unfilled_r   <= lane0.unfilled;
+      taken_unfilled_r   <= lane1_after_taken.unfilled;
+      refused_unfilled_r <= lane1_after_refused.unfilled;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      step_charged[bank]  = ev_charged_r[bank];
+      step_unfilled[bank] = base_unfilled_r[bank];
+      if (lane_ok_r[0] && charge_hot_r[0][bank]) begin
+        step_charged[bank]  = step_charged[bank] + beats_d(charge_beats_r[0]);
+        step_unfilled[bank] = step_unfilled[bank] + lane0_unfilled_r;
+      end
+      if (lane_ok_r[1] && charge_hot_r[1][bank]) begin
+        step_charged[bank]  = step_charged[bank] + beats_d(charge_beats_r[1]);
+        step_unfilled[bank] = step_unfilled[bank] +
+            (lane_ok_r[0] ? taken_unfilled_r : refused_unfilled_r);
+      end
     end
   end
 
@@ -872,8 +909,6 @@ module kin_slot_alloc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_charged_r  <= '0;
-      step_unfilled_r <= '0;
       step_free_r     <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         charged_r[bank]    <= '0;
@@ -882,12 +917,10 @@ module kin_slot_alloc
         fair_limit_r[bank] <= '0;
       end
     end else begin
-      step_charged_r  <= step_charged;
-      step_unfilled_r <= step_unfilled;
       step_free_r     <= step_free;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        charged_r[bank]    <= charged_r[bank] + step_charged_r[bank];
-        unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled_r[bank];
+        charged_r[bank]    <= charged_r[bank] + step_charged[bank];
+        unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled[bank];
         free_r[bank]       <= free_r[bank] + step_free_r[bank];
         fair_limit_r[bank] <= FAIR_PROD_W'(fair_share) * FAIR_PROD_W'(free_r[bank]);
       end
