@@ -480,15 +480,16 @@ after buffering, and the area includes the macros.
 ======================  =======  ======  ==========  ==========  =========  =====================================
 Block                   Cells    Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =======  ======  ==========  ==========  =========  =====================================
-kin_slot_alloc          75,515   208     67,705      +2          0
+kin_slot_alloc          72,582   208     67,401      +22         0
 kin_chunk_control       121,882  128     52,014      -269        44
 kin_ingress_port        59,434   52      14,208      +592        0
 kin_lane_op (all)       2,828    0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695    0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
+kin_lane_op (FP8)       2,567    0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
 kin_datapath            598,573  0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 43,419   160     50,242      +855        0          Not rerun on this revision
 kin_csr                 51,830   0       6,816       +877        0          Not rerun on this revision
-kin_egress              258,838  0       39,319      +380        0          Not rerun on this revision
+kin_egress              258,838  0       39,319      +380        0
 ======================  =======  ======  ==========  ==========  =========  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and the buffers among
@@ -497,15 +498,16 @@ them.
 ======================  =============================================  ==================================  ==========  ==========
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
-kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +2          45 (15)
+kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +22         46 (15)
 kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
 kin_ingress_port        Input ``i_landed_tag``                         Output ``o_final_entry``            +592        7 (4)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
+kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Input ``i_grp_status``                         Context RAM write enable            +855
 kin_csr                 Input ``i_error``                              Error log entry register            +877
-kin_egress              Input ``i_rbeat_valid``                        Output ``o_rbeat_ready``            +380
+kin_egress              Input ``i_rbeat_valid``                        Output ``o_rbeat_ready``            +380        11 (5)
 ======================  =============================================  ==================================  ==========  ==========
 
 The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and about
@@ -524,14 +526,16 @@ that cycle. The credit and reservation writes of the cycle are known from regist
 selects a variant with the registered decisions, as the lanes already did. The stage 2 account from the
 forwarded rows is kept as the reference of the assertion ``a_credit_account``.
 
-Three changes keep fanout off the decision. Each bank selects its credit variant with its own copy of the
+Four changes keep fanout off the decision. Each bank selects its credit variant with its own copy of the
 decisions, each lane selects its account variant with its own copy, and each lane reads the free count and
-fairness limit of its bank through a one-hot bank register instead of ``ch2_bank_r``. Each charge answer
-leaves through its own copy of the final gate. The copies differ from the internal decision only outside the
-reachable states, so that synthesis does not merge them, and ``a_charge_ok_copy`` checks that they are equal.
+fairness limit of its bank through a one-hot bank register instead of ``ch2_bank_r``. The charged and unfilled
+deltas are summed in stage 3 from registered parts, so that the decisions select only the free count delta,
+which the next decisions need. Each charge answer leaves through its own copy of the final gate. The copies
+differ from the internal decision only outside the reachable states, so that synthesis does not merge them,
+and ``a_charge_ok_copy`` checks that they are equal.
 
-The block now meets 480 MHz before placement with 2 ps to spare, on the path from a lane charge through both
-decisions to the free count delta. The margin is smaller than placement will take. The charge answer
+The block now meets 480 MHz before placement with 22 ps to spare, on the path from a lane charge through both
+decisions to the free count delta. Placement is likely to take more than that margin. The charge answer
 ``o_charge_ok`` leaves the block after the decisions, about 1.4 ns into the cycle, and the chunk control block
 takes it into its write stage. That path across the two blocks was not timed. An earlier run of the chunk
 control block alone found about 1.4 ns of logic behind ``i_charge_ok``, so the two together are expected to
@@ -543,14 +547,16 @@ fail by several hundred picoseconds until the answer is registered.
 The lane operator has three stages: classify and compare, then align, add and count leading zeros, then
 normalise and round. The worst path into each stage register of the operator synthesized alone is listed
 below. The classify stage includes the input delay of 625 ps, which an operator fed from registers does not
-see. Every stage has more than 500 ps of slack, so three stages per tree level fit at 480 MHz. Two stages do
-not fit, because classify with align and add would take about 2,100 ps after the clock.
+see. Every stage has more than 500 ps of slack, so three stages per tree level fit at 480 MHz. Two stages
+were not synthesized. Classify joined with align and add is estimated from the two stage paths at about
+2,100 ps after the clock, which does not fit.
 
 ======================  ===================  ====================  =====================
 Operator                Classify (ps)        Align and add (ps)    Normalise, round (ps)
 ======================  ===================  ====================  =====================
 Every type              1,441                1,355                 1,307
 BF16, FP16, FP8         1,492                1,279                 1,263
+FP8                     1,474                1,189                 1,219
 ======================  ===================  ====================  =====================
 
 The figures are arrival times at the stage register, measured by ``make synth SYN_TOP=kin_lane_op

@@ -121,7 +121,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
 SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
-microarchitecture. The slot allocator (by 2 ps), the ingress port, the lane operators, the datapath at a
+microarchitecture. The slot allocator (by 22 ps), the ingress port, the lane operators, the datapath at a
 quarter of its width, the context table, the register block and egress have positive slack. The chunk
 control block fails by 269 ps at its ingress ready outputs. The other blocks and the whole engine were not
 synthesized.
@@ -194,7 +194,7 @@ so that they stay in the suite without failing `make test`.
   and then dropped is counted once. The top-level tests that found the double count have not been rerun.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
-  slot allocator meets 480 MHz by 2 ps before placement. The slot allocator's charge answer leaves after its
+  slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
   decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
   and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
   port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
