@@ -108,6 +108,7 @@ module kin_top
   kin_grp_op_t                            grp_op;
   logic                                   grp_done;
   kin_cmd_status_e                        grp_status;
+  logic                                   grp_refused;
 
   // slot accounts
   logic                                   resv_valid;
@@ -243,6 +244,7 @@ module kin_top
     .o_grp_op       (grp_op),
     .i_grp_done     (grp_done),
     .i_grp_status   (grp_status),
+    .i_grp_refused  (grp_refused),
     .o_resv_valid   (resv_valid),
     .i_resv_ready   (resv_ready),
     .o_resv         (resv),
@@ -306,6 +308,7 @@ module kin_top
     .i_grp_op           (grp_op),
     .o_grp_done         (grp_done),
     .o_grp_status       (grp_status),
+    .o_grp_refused      (grp_refused),
     .i_landing          (landing),
     .o_stop_valid       (stop_valid),
     .o_stop_group       (stop_group),

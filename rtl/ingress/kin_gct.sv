@@ -28,6 +28,7 @@ module kin_gct
     output kin_grp_op_t                                o_grp_op,
     input  logic                                       i_grp_done,
     input  kin_cmd_status_e                            i_grp_status,
+    input  logic                                       i_grp_refused,
     // reservation claim and release
     output logic                                       o_resv_valid,
     input  logic                                       i_resv_ready,
@@ -234,8 +235,11 @@ module kin_gct
             end else if (cmd_op_r == CMD_RETIRE && cmd_arg_r.epoch != stored_ctx.epoch) begin
               cmd_status_nxt = CST_EPOCH;
             end else begin
-              // Epoch bump first, so packets of the old epoch are refused at once
-              cmd_ctx_nxt.epoch = stored_ctx.epoch + EPOCH_W'(1);
+              // Closed first, so packets of the group are refused at once. An
+              // abort also bumps the epoch, and a retire keeps it.
+              if (cmd_op_r == CMD_ABORT) begin
+                cmd_ctx_nxt.epoch = stored_ctx.epoch + EPOCH_W'(1);
+              end
               cmd_ctx_nxt.state = GS_CLOSING;
               ctx_we            = 1'b1;
               ctx_wdata         = cmd_ctx_nxt;
@@ -280,6 +284,12 @@ module kin_gct
           if (cmd_op_r == CMD_INSTALL && i_grp_status == CST_OK) begin
             ctx_we        = 1'b1;
             cmd_state_nxt = CS_DONE;
+          end else if (i_grp_refused) begin
+            // A retire refused as busy leaves the group as it was
+            cmd_ctx_nxt.state = GS_ACTIVE;
+            ctx_we            = 1'b1;
+            ctx_wdata         = cmd_ctx_nxt;
+            cmd_state_nxt     = CS_DONE;
           end else begin
             cmd_state_nxt = CS_RELEASE;
           end

@@ -40,6 +40,7 @@ module kin_chunk_control
     input  kin_grp_op_t                                                  i_grp_op,
     output logic                                                         o_grp_done,
     output kin_cmd_status_e                                              o_grp_status,
+    output logic                                                         o_grp_refused,
     // ports: landing registers, stop broadcast, late errors, parent's results
     input  kin_landing_t    [      P-1:0][        V-1:0][LAND_SLOTS-1:0] i_landing,
     output logic                                                         o_stop_valid,
@@ -271,6 +272,7 @@ module kin_chunk_control
       .i_grp_op           (i_grp_op),
       .o_grp_done         (o_grp_done),
       .o_grp_status       (o_grp_status),
+      .o_grp_refused      (o_grp_refused),
       .i_landing          (i_landing),
       .o_stop_valid       (o_stop_valid),
       .o_stop_group       (o_stop_group),

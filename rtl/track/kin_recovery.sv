@@ -36,6 +36,7 @@ module kin_recovery
     input  kin_grp_op_t                                                     i_grp_op,
     output logic                                                            o_grp_done,
     output kin_cmd_status_e                                                 o_grp_status,
+    output logic                                                            o_grp_refused,
     // landing registers and stop broadcast
     input  kin_landing_t     [          P-1:0][      V-1:0][LAND_SLOTS-1:0] i_landing,
     output logic                                                            o_stop_valid,
@@ -255,6 +256,7 @@ module kin_recovery
   logic            [  1:0][2:0] issued_r;
   logic            [  3:0]      probed_r;
   logic                         probe_busy_r;
+  logic                         refused_r;
   logic            [K-1:0][3:0] bank_sent_r;
   logic            [K-1:0][3:0] bank_done_r;
   logic                         abort_active_r;
@@ -340,6 +342,7 @@ module kin_recovery
       issued_r       <= '0;
       probed_r       <= '0;
       probe_busy_r   <= 1'b0;
+      refused_r      <= 1'b0;
       abort_active_r <= 1'b0;
       status_r       <= CST_OK;
       group_r        <= '0;
@@ -353,6 +356,7 @@ module kin_recovery
         issued_r       <= '0;
         probed_r       <= '0;
         probe_busy_r   <= 1'b0;
+        refused_r      <= 1'b0;
         status_r       <= CST_OK;
         abort_active_r <= (i_grp_op.op == GOP_ABORT);
       end
@@ -370,7 +374,8 @@ module kin_recovery
         if (probed_r == 4'd8) begin
           issued_r <= '0;
           if (probe_busy_r) begin
-            status_r <= CST_BUSY;
+            status_r  <= CST_BUSY;
+            refused_r <= 1'b1;
           end else begin
             abort_active_r <= 1'b1;
           end
@@ -390,6 +395,7 @@ module kin_recovery
   assign o_grp_ready        = (gstate_r == G_IDLE);
   assign o_grp_done         = (gstate_r == G_DONE);
   assign o_grp_status       = status_r;
+  assign o_grp_refused      = refused_r;
   assign o_abort_active     = abort_active_r;
   assign o_abort_group      = group_r;
   assign o_reduce_hold      = (gstate_r == G_HOLD);

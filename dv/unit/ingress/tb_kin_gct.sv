@@ -29,6 +29,7 @@ module tb_kin_gct;
   kin_grp_op_t                                grp_op;
   logic                                       grp_done;
   kin_cmd_status_e                            grp_status;
+  logic                                       grp_refused;
   logic                                       resv_valid;
   logic                                       resv_ready;
   kin_resv_t                                  resv;
@@ -55,6 +56,7 @@ module tb_kin_gct;
       .o_grp_op      (grp_op),
       .i_grp_done    (grp_done),
       .i_grp_status  (grp_status),
+      .i_grp_refused (grp_refused),
       .o_resv_valid  (resv_valid),
       .i_resv_ready  (resv_ready),
       .o_resv        (resv),
@@ -172,6 +174,7 @@ module tb_kin_gct;
   // Chunk control and slot allocator models
   // ---------------------------------------------------------------------------
   kin_cmd_status_e next_grp_status;
+  bit              next_grp_refused;
   bit              next_resv_ok;
   int              grp_seen;
   kin_grp_op_t     last_grp_op;
@@ -188,7 +191,8 @@ module tb_kin_gct;
     resv_ready = rst_n && ($urandom_range(0, 2) == 0);
     if (grp_delay == 0) begin
       grp_done   = 1'b1;
-      grp_status = next_grp_status;
+      grp_status  = next_grp_status;
+      grp_refused = next_grp_refused;
     end
     if (resv_delay == 0) begin
       resv_done = 1'b1;
@@ -287,49 +291,60 @@ module tb_kin_gct;
   endtask
 
   task automatic close(input kin_cmd_e op, input int group, input int epoch,
-                       input kin_cmd_status_e want);
+                       input kin_cmd_status_e want, input bit refused = 1'b0);
     kin_cmd_status_e status;
     kin_ctx_t        ctx_out;
     kin_ctx_t        arg;
     int              grp_before;
     int              resv_before;
-    arg             = model[group];
-    arg.epoch       = EPOCH_W'(epoch);
-    grp_before      = grp_seen;
-    resv_before     = resv_seen;
-    grp_first_cycle = -1;
+    logic [7:0]      epoch_after;
+    arg              = model[group];
+    arg.epoch        = EPOCH_W'(epoch);
+    epoch_after      = model[group].epoch + ((op == CMD_ABORT) ? 8'd1 : 8'd0);
+    grp_before       = grp_seen;
+    resv_before      = resv_seen;
+    grp_first_cycle  = -1;
+    next_grp_status  = refused ? CST_BUSY : CST_OK;
+    next_grp_refused = refused;
     fork
       run(op, group, arg, status, ctx_out);
       begin
-        // From the cycle the group operation is offered, lookups see the bump
-        if (want == CST_OK) begin
+        // From the cycle the group operation is offered, lookups see the group closed
+        if (want == CST_OK || refused) begin
           wait (grp_first_cycle >= 0);
           probe_group = group;
           probe_on    = 1'b1;
           @(negedge clk);
           repeat (2) @(posedge clk);
           @(negedge clk);
-          if (lookup_ctx[0].epoch != model[group].epoch + 8'd1 ||
-              lookup_ctx[0].state != GS_CLOSING) begin
-            fail("epoch not bumped before the group operation");
+          if (lookup_ctx[0].epoch != epoch_after || lookup_ctx[0].state != GS_CLOSING) begin
+            fail("group not closed before the group operation");
           end
         end
       end
     join
+    next_grp_status  = CST_OK;
+    next_grp_refused = 1'b0;
     if (status != want) fail($sformatf("close of %0d gave %0d, expected %0d", group, status, want));
-    if (want == CST_OK) begin
+    if (want == CST_OK || refused) begin
       if (grp_seen != grp_before + 1 || last_grp_op.group != GROUP_W'(group) ||
           last_grp_op.op != ((op == CMD_ABORT) ? GOP_ABORT : GOP_RETIRE) ||
-          last_grp_op.epoch != model[group].epoch + 8'd1) begin
+          last_grp_op.epoch != epoch_after) begin
         fail("close group operation fields wrong");
       end
+    end
+    if (refused) begin
+      // A retire refused as busy returns nothing and leaves the group active
+      if (resv_seen != resv_before) fail("refused retire released the reservation");
+      if (ctx_out != model[group]) fail("context after a refused retire differs");
+    end else if (want == CST_OK) begin
       if (resv_seen != resv_before + 1 || last_resv.claim || last_resv.group != GROUP_W'(group) ||
           last_resv.amount != model[group].reserve || last_resv.banks != banks_of(
               model[group]
           )) begin
         fail("reservation release fields wrong");
       end
-      model[group].epoch = model[group].epoch + 8'd1;
+      model[group].epoch = epoch_after;
       model[group].state = GS_INVALID;
       if (ctx_out != model[group]) fail("context after close differs");
     end else if (grp_seen != grp_before || resv_seen != resv_before) begin
@@ -344,7 +359,7 @@ module tb_kin_gct;
     // A group that is not installed reads back with INVALID and its last context
     if (status != ((model[group].state == GS_INVALID) ? CST_INVALID : CST_OK)) fail("read status");
     if (ctx_out.state != model[group].state) fail($sformatf("read of %0d state differs", group));
-    // A closed group keeps its context with the bumped epoch
+    // A closed group keeps its context with its last epoch
     if (written[group] && ctx_out != model[group]) fail($sformatf("read of %0d differs", group));
   endtask
 
@@ -357,8 +372,10 @@ module tb_kin_gct;
     cmd_valid       = 1'b0;
     cmd             = '0;
     grp_status      = CST_OK;
+    grp_refused     = 1'b0;
     resv_ok         = 1'b1;
-    next_grp_status = CST_OK;
+    next_grp_status  = CST_OK;
+    next_grp_refused = 1'b0;
     next_resv_ok    = 1'b1;
     grp_seen        = 0;
     resv_seen       = 0;
@@ -436,6 +453,8 @@ module tb_kin_gct;
 
     // Retire by epoch, abort, and commands on invalid groups
     close(CMD_RETIRE, 4, int'(model[4].epoch) + 1, CST_EPOCH);
+    close(CMD_RETIRE, 4, int'(model[4].epoch), CST_BUSY, 1'b1);
+    read_back(4);
     close(CMD_RETIRE, 4, int'(model[4].epoch), CST_OK);
     close(CMD_RETIRE, 4, int'(model[4].epoch), CST_INVALID);
     close(CMD_ABORT, 5, 0, CST_OK);
@@ -452,8 +471,12 @@ module tb_kin_gct;
         0: install(group, random_ctx(), (model[group].state == GS_INVALID) ? CST_OK : CST_BUSY);
         1: close(CMD_ABORT, group, 0, (model[group].state == GS_ACTIVE) ? CST_OK : CST_INVALID);
         2:
-        close(CMD_RETIRE, group, int'(model[group].epoch),
-              (model[group].state == GS_ACTIVE) ? CST_OK : CST_INVALID);
+        if (model[group].state == GS_ACTIVE && $urandom_range(0, 3) == 0) begin
+          close(CMD_RETIRE, group, int'(model[group].epoch), CST_BUSY, 1'b1);
+        end else begin
+          close(CMD_RETIRE, group, int'(model[group].epoch),
+                (model[group].state == GS_ACTIVE) ? CST_OK : CST_INVALID);
+        end
         default: read_back(group);
       endcase
     end

@@ -61,6 +61,7 @@ module tb_chunk_control;
   kin_grp_op_t                                                  grp_op;
   logic                                                         grp_done;
   kin_cmd_status_e                                              grp_status;
+  logic                                                         grp_refused;
   kin_landing_t    [      P-1:0][        V-1:0][LAND_SLOTS-1:0] landing;
   logic                                                         stop_valid;
   logic                                                         stop_group;
@@ -126,6 +127,7 @@ module tb_chunk_control;
       .i_grp_op          (grp_op),
       .o_grp_done        (grp_done),
       .o_grp_status      (grp_status),
+      .o_grp_refused     (grp_refused),
       .i_landing         (landing),
       .o_stop_valid      (stop_valid),
       .o_stop_group      (stop_group),
@@ -734,6 +736,7 @@ module tb_chunk_control;
   kin_grp_op_t     grp_pending        [$];
   int unsigned     grp_done_count = 0;
   kin_cmd_status_e last_status;
+  logic            last_refused;
   int unsigned     n_cancel_group = 0;
   int unsigned     n_stop_group = 0;
   int unsigned     n_hold = 0;
@@ -1095,7 +1098,8 @@ module tb_chunk_control;
     if (grp_valid && grp_ready) void'(grp_pending.pop_front());
     if (grp_done) begin
       grp_done_count++;
-      last_status = grp_status;
+      last_status  = grp_status;
+      last_refused = grp_refused;
     end
 
     // Context lookups and charges answered two cycles later
@@ -1542,14 +1546,14 @@ module tb_chunk_control;
     install(80, 2, 1, 0, 1, 0, 4);
     run_until_delivered(20000);
     group_command(GOP_RETIRE, 80);
-    if (last_status != CST_OK) fail("retire of a drained group");
+    if (last_status != CST_OK || last_refused) fail("retire of a drained group");
     ctx_table[80].state = GS_INVALID;
     groups[80].active   = 0;
     install(81, 2, 1, 0, 1, 0, 0);
     send(make_req(81, 0, 0, KIND_CONTRIB, 10, stream_of(0, KIND_CONTRIB)));
     drain(2000);
     group_command(GOP_RETIRE, 81);
-    if (last_status != CST_BUSY) fail("retire of a collecting group");
+    if (last_status != CST_BUSY || !last_refused) fail("retire of a collecting group");
   endtask
 
   task automatic test_random(input int unsigned groups_count);
