@@ -142,6 +142,14 @@ free (three in lane 1) and takes one, so it leaves one for a forced sweep. Lane 
 any discard, because lane 0 may take one in the same cycle, except when lane 0 has no late error waiting, no
 forced sweep and no idle sweep, in which case it takes the last slot.
 
+A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
+result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its
+bank and not yet reported done. Its candidate waits in a hold of 16 places beside the result free queue,
+leaves on its lane's candidate port in a cycle with no new candidate, and is dropped by a withdraw of its
+entry or group. Every held candidate has its own entry with a free pending, and at most 8 frees are queued
+and 8 sent, so the hold never fills. ``track_free_reuse`` runs one-child groups with slow result frees and
+checks that no result starts while a free of its entry is pending.
+
 The internal event queues of admission and their bounds are listed below. No event is dropped. Each queue
 keeps its overflow assertion and an assertion on its bound, and the test named in the table drives the
 queue to that bound.

@@ -222,6 +222,9 @@ track_start_bound         Every chunk on lane 0 with the job queues blocked, and
                           past issue, fills the result start queue to 64
 track_replay_half         Retransmissions of a retained result queue no replay while 12 of 16 multicast places
                           are taken, and one replay once the queue has drained
+track_free_reuse          One-child groups whose child sends chunk s + 4 and the acknowledgement of s together,
+                          with result frees slowed to up to 200 cycles. No result of an entry may start while
+                          a free of its earlier result is pending.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

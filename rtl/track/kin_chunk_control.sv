@@ -215,6 +215,9 @@ module kin_chunk_control
       .o_timeout          (lane_timeout),
       .o_cand_valid       (o_cand_valid),
       .o_cand             (o_cand),
+      .i_withdraw_valid   (o_withdraw_valid),
+      .i_withdraw_group   (o_stop_group),
+      .i_withdraw_entry   (o_withdraw_entry),
       .o_discard_valid    (discard_valid),
       .o_discard          (discard),
       .o_release_valid    (release_valid),
@@ -237,6 +240,8 @@ module kin_chunk_control
       .o_result_free_valid(result_free_valid),
       .o_result_free      (result_free),
       .i_result_free_grant(result_free_grant),
+      .i_free_done_valid  (i_free_done_valid),
+      .i_free_done_entry  (i_free_done_entry),
       .i_query_group      (query_group),
       .o_jobs_group_busy  (jobs_group_busy),
       .o_frees_group_busy (frees_group_busy)

@@ -39,6 +39,9 @@ module kin_tracker
     // scheduler
     output logic [1:0] o_cand_valid,
     output kin_chunk_t [1:0] o_cand,
+    input logic i_withdraw_valid,
+    input logic i_withdraw_group,
+    input logic [ENTRY_W-1:0] i_withdraw_entry,
     // recovery
     output logic [1:0] o_discard_valid,
     output kin_discard_req_t [1:0] o_discard,
@@ -64,6 +67,8 @@ module kin_tracker
     output logic o_result_free_valid,
     output kin_free_pend_t o_result_free,
     input logic i_result_free_grant,
+    input logic [NUM_BANKS-1:0] i_free_done_valid,
+    input logic [NUM_BANKS-1:0][ENTRY_W-1:0] i_free_done_entry,
     // quiesce checks
     input logic [GROUP_W-1:0] i_query_group,
     output logic o_jobs_group_busy,
@@ -77,6 +82,8 @@ module kin_tracker
   kin_job_t       [1:0][        1:0] lane_job;
   logic           [1:0]              lane_free_valid;
   kin_free_pend_t [1:0]              lane_free;
+  logic           [1:0]              lane_cand_valid;
+  kin_chunk_t     [1:0]              lane_cand;
   logic           [1:0][ENTRY_W-1:0] up_query_entry;
   // Only the upward queue is asked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -111,8 +118,8 @@ module kin_tracker
         .o_rsp           (o_rsp[lane]),
         .o_event         (o_event[lane]),
         .o_error         (o_error[lane]),
-        .o_cand_valid    (o_cand_valid[lane]),
-        .o_cand          (o_cand[lane]),
+        .o_cand_valid    (lane_cand_valid[lane]),
+        .o_cand          (lane_cand[lane]),
         .o_job_valid     (lane_job_valid[lane]),
         .o_job           (lane_job[lane]),
         .o_free_valid    (lane_free_valid[lane]),
@@ -165,6 +172,10 @@ module kin_tracker
   // ---------------------------------------------------------------------------
   // Result frees
   // ---------------------------------------------------------------------------
+  logic [FREE_DEPTH-1:0]              queue_pend_valid;
+  logic [FREE_DEPTH-1:0][ENTRY_W-1:0] queue_pend_entry;
+  logic                               free_out_valid;
+
   kin_tracker_free u_free (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -176,11 +187,203 @@ module kin_tracker
       .i_cancel_grant(i_free_cancel_grant),
       .o_query_entry (query_entry),
       .i_entry_busy  (|entry_busy),
-      .o_free_valid  (o_result_free_valid),
+      .o_free_valid  (free_out_valid),
       .o_free        (o_result_free),
       .i_free_grant  (i_result_free_grant),
+      .o_pend_valid  (queue_pend_valid),
+      .o_pend_entry  (queue_pend_entry),
       .i_query_group (i_query_group),
       .o_group_busy  (o_frees_group_busy)
   );
+
+  // ---------------------------------------------------------------------------
+  // Candidates held behind a result free of their entry
+  // ---------------------------------------------------------------------------
+  // The bank keeps a result's slots in the entry's head word from result beat
+  // 0, so a chunk may not be issued while the entry's earlier result is still
+  // being freed. Such a candidate waits here. Each held candidate has its own
+  // entry and a pending free of it, queued or sent, so HOLD_DEPTH places never
+  // fill.
+  localparam int HOLD_DEPTH = 2 * FREE_DEPTH;
+
+  logic       [ FREE_DEPTH-1:0]              sent_valid_r;
+  logic       [ FREE_DEPTH-1:0][ENTRY_W-1:0] sent_entry_r;
+  logic       [ FREE_DEPTH-1:0][ BANK_W-1:0] sent_bank_r;
+  logic       [ FREE_DEPTH-1:0]              sent_done;
+  logic                                      sent_found;
+  logic       [$clog2(FREE_DEPTH)-1:0]       sent_index;
+
+  // Result frees sent to a bank until the bank reports them done. A free
+  // waits for a place here, which keeps the candidates' check complete.
+  kin_ffs #(
+      .N(FREE_DEPTH)
+  ) u_sent_free (
+      .i_vec  (~sent_valid_r),
+      .o_found(sent_found),
+      .o_index(sent_index)
+  );
+
+  assign o_result_free_valid = free_out_valid && sent_found;
+
+  always_comb begin
+    for (int slot = 0; slot < FREE_DEPTH; slot++) begin
+      sent_done[slot] = sent_valid_r[slot] && i_free_done_valid[sent_bank_r[slot]] &&
+          (i_free_done_entry[sent_bank_r[slot]] == sent_entry_r[slot]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_valid_r <= '0;
+    end else begin
+      for (int slot = 0; slot < FREE_DEPTH; slot++) begin
+        if (sent_done[slot]) begin
+          sent_valid_r[slot] <= 1'b0;
+        end
+      end
+      if (o_result_free_valid && i_result_free_grant) begin
+        sent_valid_r[sent_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_result_free_valid && i_result_free_grant) begin
+      sent_entry_r[sent_index] <= o_result_free.entry;
+      sent_bank_r[sent_index]  <= o_result_free.bank;
+    end
+  end
+
+  // Held candidates
+  logic       [ HOLD_DEPTH-1:0]              hold_valid_r;
+  kin_chunk_t [ HOLD_DEPTH-1:0]              hold_r;
+  logic       [ HOLD_DEPTH-1:0]              hold_blocked;
+  logic       [ HOLD_DEPTH-1:0]              hold_withdrawn;
+  logic       [            1:0]              cand_blocked;
+  logic       [            1:0]              hold_out_found;
+  logic       [            1:0][$clog2(HOLD_DEPTH)-1:0] hold_out_index;
+  logic       [            1:0][ HOLD_DEPTH-1:0] hold_out_vec;
+  logic       [ HOLD_DEPTH-1:0]              hold_empty_vec;
+  logic       [ HOLD_DEPTH-1:0]              hold_empty_second_vec;
+  logic                                      hold_first_found;
+  logic       [$clog2(HOLD_DEPTH)-1:0]       hold_first_index;
+  logic                                      hold_second_found;
+  logic       [$clog2(HOLD_DEPTH)-1:0]       hold_second_index;
+
+  function automatic logic pending_for(input logic [ENTRY_W-1:0] entry,
+                                       input logic [FREE_DEPTH-1:0] valid,
+                                       input logic [FREE_DEPTH-1:0][ENTRY_W-1:0] entries);
+    logic hit;
+    hit = 1'b0;
+    for (int slot = 0; slot < FREE_DEPTH; slot++) begin
+      hit |= valid[slot] && (entries[slot] == entry);
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      cand_blocked[lane] = lane_cand_valid[lane] &&
+          (pending_for(lane_cand[lane].entry, queue_pend_valid, queue_pend_entry) ||
+           pending_for(lane_cand[lane].entry, sent_valid_r, sent_entry_r));
+    end
+    for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
+      hold_blocked[slot]   = pending_for(hold_r[slot].entry, queue_pend_valid, queue_pend_entry) ||
+          pending_for(hold_r[slot].entry, sent_valid_r, sent_entry_r);
+      hold_withdrawn[slot] = i_withdraw_valid && (i_withdraw_group ?
+          hold_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_withdraw_entry[ENTRY_W-1-:GROUP_W] :
+          hold_r[slot].entry == i_withdraw_entry);
+      hold_empty_vec[slot] = !hold_valid_r[slot];
+      for (int lane = 0; lane < 2; lane++) begin
+        hold_out_vec[lane][slot] = hold_valid_r[slot] && !hold_blocked[slot] &&
+            (hold_r[slot].entry[0] == 1'(lane));
+      end
+    end
+  end
+
+  always_comb begin
+    hold_empty_second_vec = hold_empty_vec;
+    hold_empty_second_vec[hold_first_index] = 1'b0;
+  end
+
+  kin_ffs #(
+      .N(HOLD_DEPTH)
+  ) u_hold_first (
+      .i_vec  (hold_empty_vec),
+      .o_found(hold_first_found),
+      .o_index(hold_first_index)
+  );
+
+  kin_ffs #(
+      .N(HOLD_DEPTH)
+  ) u_hold_second (
+      .i_vec  (hold_empty_second_vec),
+      .o_found(hold_second_found),
+      .o_index(hold_second_index)
+  );
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_hold_out
+    kin_ffs #(
+        .N(HOLD_DEPTH)
+    ) u_hold_out (
+        .i_vec  (hold_out_vec[lane]),
+        .o_found(hold_out_found[lane]),
+        .o_index(hold_out_index[lane])
+    );
+  end
+
+  // A lane's own candidate goes first, a released one takes an idle cycle
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_cand_valid[lane]) begin
+        o_cand_valid[lane] = !cand_blocked[lane];
+        o_cand[lane]       = lane_cand[lane];
+      end else begin
+        o_cand_valid[lane] = hold_out_found[lane];
+        o_cand[lane]       = hold_r[hold_out_index[lane]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_valid_r <= '0;
+    end else begin
+      for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
+        if (hold_withdrawn[slot]) begin
+          hold_valid_r[slot] <= 1'b0;
+        end
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (!lane_cand_valid[lane] && hold_out_found[lane]) begin
+          hold_valid_r[hold_out_index[lane]] <= 1'b0;
+        end
+      end
+      if (cand_blocked[0]) begin
+        hold_valid_r[hold_first_index] <= 1'b1;
+      end
+      if (cand_blocked[1]) begin
+        hold_valid_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_blocked[0]) begin
+      hold_r[hold_first_index] <= lane_cand[0];
+    end
+    if (cand_blocked[1]) begin
+      hold_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= lane_cand[1];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_hold_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_blocked[0] |-> hold_first_found);
+
+  a_hold_room_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cand_blocked[1] |-> (cand_blocked[0] ? hold_second_found : hold_first_found));
+`endif
 
 endmodule

@@ -25,6 +25,9 @@ module kin_tracker_free
     output logic                         o_free_valid,
     output kin_free_pend_t               o_free,
     input  logic                         i_free_grant,
+    // entries with a result free not yet sent to its bank
+    output logic           [DEPTH-1:0]   o_pend_valid,
+    output logic           [DEPTH-1:0][ENTRY_W-1:0] o_pend_entry,
     // abort waits for the group's slots
     input  logic           [GROUP_W-1:0] i_query_group,
     output logic                         o_group_busy
@@ -159,6 +162,13 @@ module kin_tracker_free
       if (i_alloc_valid[port]) begin
         slot_r[alloc_index[port]] <= i_alloc[port];
       end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      o_pend_valid[slot] = (state_r[slot] != SLOT_EMPTY);
+      o_pend_entry[slot] = slot_r[slot].entry;
     end
   end
 

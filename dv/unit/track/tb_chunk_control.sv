@@ -177,6 +177,7 @@ module tb_chunk_control;
   int unsigned  charge_ok_pct = 100;
   int unsigned  job_ready_pct = 100;
   int unsigned  free_ready_pct = 80;
+  int unsigned  free_delay_max = 8;
   int unsigned  start_delay_min = 8;
   bit           auto_sequencer = 1;
 
@@ -206,6 +207,7 @@ module tb_chunk_control;
   int unsigned  max_release_level = 0;
   int unsigned  max_res_start = 0;
   int unsigned  n_replay_jobs = 0;
+  int unsigned  result_frees[int];
   int unsigned  n_counted = 0;
   int unsigned  n_expect_counted = 0;
   bit           abort_window = 0;
@@ -301,6 +303,7 @@ module tb_chunk_control;
     int unsigned bank;
     int unsigned entry;
     int unsigned done_at;
+    bit          result;
   } free_job_t;
   free_job_t free_q[$];
   kin_free_req_t frees_seen[$];
@@ -779,6 +782,11 @@ module tb_chunk_control;
         res_start_valid = 1'b1;
         res_start_entry = ENTRY_W'(seq_q[index].entry);
         seq_q[index].started = 1;
+        // The bank keeps the new result's slots at beat 0, in place of any
+        // earlier result of the entry, which must be freed by then
+        if (result_frees.exists(seq_q[index].entry) && result_frees[seq_q[index].entry] != 0)
+          fail($sformatf("entry %0d: result started while the free of its earlier result is pending",
+                         seq_q[index].entry));
       end
     end
     foreach (seq_q[index]) begin
@@ -815,6 +823,7 @@ module tb_chunk_control;
         if (free_q[index].bank == bank && free_q[index].done_at <= cycle) begin
           free_done_valid[bank] = 1'b1;
           free_done_entry[bank] = ENTRY_W'(free_q[index].entry);
+          if (free_q[index].result) result_frees[free_q[index].entry]--;
           free_q.delete(index);
           break;
         end
@@ -945,6 +954,14 @@ module tb_chunk_control;
         n_replay_jobs++;
     end
 
+    // Result frees from the lanes until their bank reports them done
+    for (int lane = 0; lane < 2; lane++) begin
+      if (u_dut.u_tracker.lane_free_valid[lane]) begin
+        int unsigned entry = u_dut.u_tracker.lane_free[lane].entry;
+        result_frees[entry] = (result_frees.exists(entry) ? result_frees[entry] : 0) + 1;
+      end
+    end
+
     // Port counters: a decision that writes is counted later by its port
     for (int lane = 0; lane < 2; lane++) n_counted += adm_event[lane].valid;
 
@@ -1056,7 +1073,8 @@ module tb_chunk_control;
     for (int bank = 0; bank < K; bank++) begin
       if (free_valid[bank] && free_ready[bank]) begin
         free_q.push_back('{bank: bank, entry: free_req[bank].entry,
-                         done_at: cycle + 3 + $urandom_range(0, 8)});
+                         done_at: cycle + 3 + $urandom_range(0, free_delay_max),
+                         result: free_req[bank].mode == FREE_RESULT});
         frees_seen.push_back(free_req[bank]);
         n_free_mode[free_req[bank].mode]++;
         if (free_req[bank].mode == FREE_RESULT) begin
@@ -1230,6 +1248,14 @@ module tb_chunk_control;
             end
           end
         end
+        for (int slot = 0; slot < 8; slot++)
+          $display("result free %0d state %0d entry %0d bank %0d", slot,
+                   u_dut.u_tracker.u_free.state_r[slot], u_dut.u_tracker.u_free.slot_r[slot].entry,
+                   u_dut.u_tracker.u_free.slot_r[slot].bank);
+        $display("held candidates %b", u_dut.u_tracker.hold_valid_r);
+        $display("jobs %0d %0d free_q %0d seq_q %0d", u_dut.job_count[0], u_dut.job_count[1], free_q.size(), seq_q.size());
+        for (int stream = 0; stream < S; stream++) if (send_q[stream].size() != 0)
+          $display("stream %0d waiting %0d outstanding %0d kind %0d", stream, send_q[stream].size(), outstanding[stream], send_q[stream][0].kind);
         fail("chunks not delivered");
       end
     end
@@ -1765,6 +1791,17 @@ module tb_chunk_control;
     run_until_delivered(40000);
   endtask
 
+  // One-child groups whose child sends chunk s + 4 and the acknowledgement of
+  // s together, with slow result frees
+  task automatic test_free_reuse();
+    free_ready_pct = 10;
+    free_delay_max = 200;
+    for (int index = 0; index < 8; index++) install(220 + index, 1, 1, index, 1, 0, 40);
+    run_until_delivered(200000);
+    free_ready_pct = 80;
+    free_delay_max = 8;
+  endtask
+
   // Results from the parent land a little later and pass their checks
   always @(posedge clk) begin
   end
@@ -1836,6 +1873,7 @@ module tb_chunk_control;
       "event_bound": test_event_bound();
       "start_bound": test_start_bound();
       "replay_half": test_replay_half();
+      "free_reuse": test_free_reuse();
       "all": begin
         test_classes();
         test_basic();

@@ -20,3 +20,4 @@ $(eval $(call kin_test,track_timeout_full_odd,tb_chunk_control,$(TRACK_F),$(TRAC
 $(eval $(call kin_test,track_event_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=event_bound,33))
 $(eval $(call kin_test,track_start_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_bound,34))
 $(eval $(call kin_test,track_replay_half,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=replay_half,35))
+$(eval $(call kin_test,track_free_reuse,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_reuse,36))

@@ -192,6 +192,15 @@ so that they stay in the suite without failing `make test`.
   could reach the late queue. The queue holds 16, but `a_late_bound` would fire.
 * Packets with a payload are now counted as accepted when their last beat lands, so that a packet admitted
   and then dropped is counted once. The top-level tests that found the double count have not been rerun.
+* A result free of an entry could reach its bank after the entry's next result had started, which freed the
+  new result and leaked the old one (seen as a slot leak from the twelfth chunk of a one-child group). A chunk
+  is now held back while a result free of its entry is pending (`track_free_reuse`). The top-level stress
+  and throughput tests have not been rerun with it.
+* Chunk s is issued after the release of chunk s - 4 has entered the lane only because the release normally
+  waits less than the chunk takes to complete. A release needs a place in the result free queue, so while
+  that queue stays full the next chunk's contributions can arrive first and are dropped as `OVERRUN` until
+  their children retransmit. A unit run that kept result free places longer showed this. Nothing enforces
+  the order yet.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
   slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
