@@ -376,7 +376,9 @@ normalise and round.
 Each lane operator is built for the types that can reach its lane, as listed below. In the first tree level
 an operand is one widened element, so fraction bits below the widest type carried are not built. Sums of
 FP16 and FP8 elements are multiples of 2^-24 below 2^21 in magnitude, so an operator that carries FP8 alone
-has no subnormal clamp and no overflow check. Every operator asserts that its operands lie within its types.
+has no subnormal clamp and no overflow check. The operators are checked one level of the tree or combiner at a
+time by ``kin_lane_check``, which asserts that every operand lies within its lane's types and checks every
+result against its operands.
 
 =========================  ======================  ==============================================
 Lanes                      Types                   Left out

@@ -1,4 +1,5 @@
 rtl/reduce/kin_lane_op.sv
+rtl/reduce/kin_lane_check.sv
 rtl/reduce/kin_unpack.sv
 rtl/reduce/kin_tree.sv
 rtl/reduce/kin_pack.sv

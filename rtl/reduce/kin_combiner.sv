@@ -265,6 +265,41 @@ module kin_combiner #(
 
   a_tag_aligned :
   assert property (o_valid |-> o_tag == check_tag_r[COMB_LATENCY-1]);
+
+  // Operator checks, one level at a time
+  kin_lane_check #(
+      .NODES       (2),
+      .LANES       (COLUMNS),
+      .FORMAT_LANES(LANES)
+  ) u_check1 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_in),
+      .i_opcode     (ctrl_in.opcode),
+      .i_int        (ctrl_in.dtype == DT_INT32),
+      .i_present    (column_present),
+      .i_operand    (column_in),
+      .i_out_valid  (level1_valid),
+      .i_out_present(level1_present),
+      .i_y          (level1)
+  );
+
+  kin_lane_check #(
+      .NODES       (1),
+      .LANES       (COLUMNS),
+      .FORMAT_LANES(LANES)
+  ) u_check2 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[OP_LATENCY-1]),
+      .i_opcode     (ctrl_r[OP_LATENCY-1].opcode),
+      .i_int        (ctrl_r[OP_LATENCY-1].dtype == DT_INT32),
+      .i_present    ({level1_present[1][0], level1_present[0][0]}),
+      .i_operand    (level1),
+      .i_out_valid  (level2_valid),
+      .i_out_present(level2_present),
+      .i_y          (level2)
+  );
 `endif
 
 endmodule

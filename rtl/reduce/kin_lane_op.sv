@@ -17,14 +17,18 @@ module kin_lane_op #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_a_present,
     input  logic                    i_b_present,
+    // Low fraction bits are not read where the lane carries widened elements
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic             [31:0] i_a,
     input  logic             [31:0] i_b,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    o_valid,
     output logic                    o_present,
     output logic             [31:0] o_y
 );
 
-  // One compiled model serves every instance of a kind when simulated with --hierarchical
+  // One compiled model serves every instance of a kind when simulated with --hierarchical.
+  // The checks of every operator are made per level by kin_lane_check.
   /* verilator hier_block */
 
   import kin_pkg::*;
@@ -41,17 +45,12 @@ module kin_lane_op #(
 
   localparam bit CARRY_INT = FORMATS[DT_INT32];
 
-  // FP16 and FP8 values, and sums of up to 32 of them, are multiples of 2^-24
-  // below 2^21, so such a lane never sees a subnormal, an overflow or an
-  // exponent outside EXP_LOW to EXP_HIGH. Its clamp and overflow logic is left out.
-  localparam bit FULL_RANGE = FORMATS[DT_FP32] || FORMATS[DT_BF16] || FORMATS[DT_INT32];
-  localparam logic [EXP_W-1:0] EXP_LOW = 8'd103;
-  localparam logic [EXP_W-1:0] EXP_HIGH = 8'd148;
+  // A lane of FP16 and FP8 alone has no clamp and no overflow logic
+  localparam bit FULL_RANGE = lane_full_range(FORMATS);
 
   // Widened elements leave the low fraction bits clear
   localparam int MAN_W = WIDENED ? widened_man_w(FORMATS) : 23;
   localparam int DROP_W = 23 - MAN_W;
-  localparam logic [31:0] DROP_MASK = (32'd1 << DROP_W) - 32'd1;
 
   // Without INT32 the upper bits only carry results that bypass the adder
   localparam int ADD_W = CARRY_INT ? 32 : EXT_W + 1;
@@ -436,86 +435,5 @@ module kin_lane_op #(
 
   assign o_valid   = valid_r[LATENCY-1];
   assign o_present = present_r[LATENCY-1];
-
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
-`ifndef SYNTHESIS
-  default clocking @(posedge i_clk);
-  endclocking
-
-  default disable iff (!i_rst_n);
-
-  typedef struct packed {
-    logic        a_present;
-    logic        b_present;
-    logic        is_int;
-    kin_op_e     opcode;
-    logic [31:0] a;
-    logic [31:0] b;
-  } check_t;
-
-  check_t [LATENCY-1:0] check_r;
-  check_t               entered;
-  logic                 both;
-  logic                 y_nan;
-
-  // Operands as they entered, for the checks below
-  always_ff @(posedge i_clk) begin
-    check_r[0] <= {i_a_present, i_b_present, is_int, i_opcode, i_a, i_b};
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      check_r[stage] <= check_r[stage-1];
-    end
-  end
-
-  assign entered = check_r[LATENCY-1];
-  assign both    = entered.a_present && entered.b_present;
-  assign y_nan   = (o_y[30:23] == EXP_MAX) && (o_y[22:0] != '0);
-
-  // An operand outside the lane's formats would be altered by the trimmed logic
-  function automatic logic in_range(input logic [30:0] value);
-    logic [EXP_W-1:0] exp;
-    exp = value[30:23];
-    if (FULL_RANGE || (exp == EXP_MAX)) return 1'b1;
-    if (exp == '0) return value[22:0] == '0;
-    return (exp >= EXP_LOW) && (exp <= EXP_HIGH);
-  endfunction
-
-  function automatic logic in_formats(input logic [31:0] value);
-    return in_range(value[30:0]) && ((value & DROP_MASK) == '0);
-  endfunction
-
-  a_valid_latency :
-  assert property (o_valid |-> $past(i_valid, LATENCY));
-
-  a_a_in_formats :
-  assert property (i_valid && i_a_present |-> in_formats(i_a));
-
-  a_b_in_formats :
-  assert property (i_valid && i_b_present |-> in_formats(i_b));
-
-  a_absent_zero :
-  assert property (o_valid && !o_present |-> o_y == '0);
-
-  a_pass_a :
-  assert property (o_valid && entered.a_present && !entered.b_present |-> o_y == entered.a);
-
-  a_pass_b :
-  assert property (o_valid && !entered.a_present && entered.b_present |-> o_y == entered.b);
-
-  a_nan_canonical :
-  assert property (o_valid && both && !entered.is_int && y_nan |-> o_y == CANON_NAN);
-
-  a_int_sum :
-  assert property (o_valid && both && entered.is_int && (entered.opcode == OP_SUM)
-    |-> o_y == entered.a + entered.b);
-
-  a_min_max_operand :
-  assert property (o_valid && both && (entered.opcode != OP_SUM) && (entered.is_int || !y_nan)
-    |-> (o_y == entered.a) || (o_y == entered.b));
-
-  a_result_in_range :
-  assert property (o_valid |-> in_range(o_y[30:0]));
-`endif
 
 endmodule

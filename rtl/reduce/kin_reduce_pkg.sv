@@ -61,6 +61,36 @@ package kin_reduce_pkg;
     return 23;
   endfunction
 
+  // FP16 and FP8 values, and sums of up to 32 of them, are multiples of 2^-24
+  // below 2^21, so a lane without FP32, BF16 or INT32 never sees a subnormal,
+  // an overflow or an exponent outside LANE_EXP_LOW to LANE_EXP_HIGH.
+  localparam logic [7:0] LANE_EXP_LOW = 8'd103;
+  localparam logic [7:0] LANE_EXP_HIGH = 8'd148;
+
+  localparam kin_formats_t FORMATS_FULL_RANGE =
+      kin_formats_t'((1 << DT_FP32) | (1 << DT_BF16) | (1 << DT_INT32));
+
+  function automatic logic lane_full_range(input kin_formats_t formats);
+    return (formats & FORMATS_FULL_RANGE) != '0;
+  endfunction
+
+  // A binary32 value or result that a lane of these formats can carry
+  function automatic logic lane_in_range(input kin_formats_t formats, input logic [30:0] value);
+    logic [7:0] exp;
+    exp = value[30:23];
+    if (lane_full_range(formats) || (exp == 8'hFF)) return 1'b1;
+    if (exp == '0) return value[22:0] == '0;
+    return (exp >= LANE_EXP_LOW) && (exp <= LANE_EXP_HIGH);
+  endfunction
+
+  // An operand as it enters; widened elements leave the low fraction bits clear
+  function automatic logic lane_in_formats(input kin_formats_t formats, input logic widened,
+                                           input logic [31:0] value);
+    int man_w;
+    man_w = widened ? widened_man_w(formats) : 23;
+    return lane_in_range(formats, value[30:0]) && ((value & ((32'd1 << (23 - man_w)) - 32'd1)) == '0);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Chunk descriptor, one RAM word per entry
   // ---------------------------------------------------------------------------

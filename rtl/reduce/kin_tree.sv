@@ -163,6 +163,57 @@ module kin_tree #(
 
   a_root_present :
   assert property (o_valid |-> o_present == check_present_r[TREE_LATENCY-1]);
+
+  // Operator checks, one level at a time
+  kin_lane_check #(
+      .NODES  (4),
+      .LANES  (LANES),
+      .WIDENED(1'b1)
+  ) u_check1 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .i_opcode     (i_opcode),
+      .i_int        (i_int),
+      .i_present    (i_present),
+      .i_operand    (i_operand),
+      .i_out_valid  (level1_valid),
+      .i_out_present(level1_present),
+      .i_y          (level1)
+  );
+
+  kin_lane_check #(
+      .NODES(2),
+      .LANES(LANES)
+  ) u_check2 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[OP_LATENCY-1]),
+      .i_opcode     (opcode_r[OP_LATENCY-1]),
+      .i_int        (int_r[OP_LATENCY-1]),
+      .i_present    ({level1_present[3][0], level1_present[2][0],
+                      level1_present[1][0], level1_present[0][0]}),
+      .i_operand    (level1),
+      .i_out_valid  (level2_valid),
+      .i_out_present(level2_present),
+      .i_y          (level2)
+  );
+
+  kin_lane_check #(
+      .NODES(1),
+      .LANES(LANES)
+  ) u_check3 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (valid_r[2*OP_LATENCY-1]),
+      .i_opcode     (opcode_r[2*OP_LATENCY-1]),
+      .i_int        (int_r[2*OP_LATENCY-1]),
+      .i_present    ({level2_present[1][0], level2_present[0][0]}),
+      .i_operand    (level2),
+      .i_out_valid  (level3_valid),
+      .i_out_present(level3_present),
+      .i_y          (o_lane)
+  );
 `endif
 
 endmodule

@@ -285,6 +285,7 @@ module tb_kin_datapath;
     end
     $display("datapath: %0d cases, %0d result beats and %0d wide lanes checked, latency %0d",
              dp_cases, result_checks, lane_checks, latency);
+    $display("datapath: %0d cycles", cycle);
     $display("TEST PASSED");
     $finish;
   end
