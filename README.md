@@ -108,7 +108,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
+| Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
@@ -154,8 +154,8 @@ so that they stay in the suite without failing `make test`.
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
 * The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
   profile of the throughput workload, taken by hand on the test binary, puts about 80% of the time in the
-  engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carry
-  their own assertions, 15% in the store banks, 8% each in the ingress ports and the sequencer, and 5% in the
+  engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carried
+  their own assertions when the profile was taken, 15% in the store banks, 8% each in the ingress ports and the sequencer, and 5% in the
   write crossbar. The testbench takes about 7%, and assertion control with the sampled values of concurrent
   assertions about 8%.
 * Multithreaded models do not help on a loaded machine. On the store testbench (`store_traffic`, built by
@@ -169,6 +169,11 @@ so that they stay in the suite without failing `make test`.
 * Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
   Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
   instance, as for any hier block with parameters, so test builds stay flat.
+* Verilator generates the code of every lane operator per instance, with or without assertions, because it
+  writes each instance's port connections into its functions (read in the C++ of the datapath unit build
+  before and after the checks moved). The operator checks now sit in one checker per tree or combiner level,
+  whose lane loop stays a loop, which cut the datapath unit build from 130 MB to 98 MB of C++ and its
+  assertion sites from 7,872 to 30. The engine's rate with this change has not been measured.
 * `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
   cycles.
 * The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
