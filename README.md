@@ -145,11 +145,13 @@ so that they stay in the suite without failing `make test`.
   children on random ports) and skew (no credit stall under 800 cycles of skew) are not yet measured at the top
   level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
   saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
-* The stress test stopped on the bank assertion `a_result_order` near cycle 6,000 on the design before the
-  store's changes (`top_stress_1` to `top_stress_3`). The cause was legal traffic: a direct result overtook the
-  tail of a combined result in the same bank, and the bank tracked the written beats of one result only, so a
-  read of the combined result could pass its write. The bank now keeps a count for each open result, and
-  `store_bank` drives that pattern. The stress tests have not been rerun.
+* The stress test stopped on the bank assertion `a_result_order` on every seed (`top_stress_1` to
+  `top_stress_3`). The cause was legal traffic: a direct result overtook the tail of a combined result in the
+  same bank, and the bank tracked the written beats of one result only, so a read of the combined result could
+  pass its write. The bank now keeps a count for each open result, and `store_bank` drives that pattern. With
+  that fix the three seeds run past that point and stop later: seed 131 at 52,798,000 ps on an unexpected
+  result packet, and seeds 132 and 133 at 330,239,000 and 623,133,000 ps on the progress check. These have not
+  been diagnosed.
 * The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
 * The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
