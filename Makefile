@@ -159,8 +159,9 @@ TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 --output-gro
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
 LARGE_BUILD_JOBS ?= 3
-# Full-size builds peak near 8 GB each with their compilers, so at most
-# LARGE_BUILD_SLOTS of them run at once, mutant copies included
+# A full-size build peaks near 6 GB, because Verilator's 2.5 GB stay resident
+# while its compilers run, so at most LARGE_BUILD_SLOTS of them run at once,
+# mutant copies included
 LARGE_BUILD_SLOTS ?= 2
 build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt

@@ -111,6 +111,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
+| Full-size build with `top_basic` and `top_throughput_ci`, from an empty build folder, load average near 10 | 24.6 minutes once a build slot was free: build 12.4 (Verilation 3.6, compile 8.3), `top_throughput_ci` 12.3 | `.ci/run` within 30 minutes | `make test TESTS="top_basic top_throughput_ci"` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
 | Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 1,016 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
@@ -164,10 +165,10 @@ so that they stay in the suite without failing `make test`.
   hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
   `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
   build has not been measured.
-* The time of `.ci/run` has not been measured. A failing `top_throughput_ci` runs on to the drain limit of
-  400,000 cycles after its window (cycle 427,891 for seed 122), which took 16 minutes on the loaded machine,
-  half of the 30 minutes that `.ci/run` is allowed. The one-beat rate and skew workloads of `make test` use
-  the same limit.
+* The time of `.ci/run` has not been measured in full. One full-size build with two of its tests already
+  takes 24.6 of its 30 minutes, because a failing `top_throughput_ci` runs on to the drain limit of 400,000
+  cycles after its window (cycle 427,891 for seed 122). The one-beat rate and skew workloads of `make test`
+  use the same limit.
 * Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
   Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
   instance, as for any hier block with parameters, so test builds stay flat.
