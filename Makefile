@@ -159,8 +159,9 @@ TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 --output-gro
                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
 LARGE_BUILD_JOBS ?= 3
-# Full-size builds peak near 8 GB each with their compilers, so at most
-# LARGE_BUILD_SLOTS of them run at once, mutant copies included
+# A full-size build peaks near 6 GB, because Verilator's 2.5 GB stay resident
+# while its compilers run, so at most LARGE_BUILD_SLOTS of them run at once,
+# mutant copies included
 LARGE_BUILD_SLOTS ?= 2
 build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
 KNOWN_FAILURES  := dv/tests/known_failures.txt
@@ -229,9 +230,11 @@ speed:
 # -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
-# Every model/*.m is checked by rumur. A model that runs past MODEL_TIMEOUT
-# seconds fails.
-MODEL_TIMEOUT ?= 300
+# Every model/*.m is checked by rumur on one thread with its memory capped at
+# MODEL_MEMORY_KB. A model that runs past MODEL_TIMEOUT seconds fails.
+MODEL_TIMEOUT   ?= 300
+MODEL_THREADS   ?= 1
+MODEL_MEMORY_KB ?= 3145728
 MODELS := $(wildcard model/*.m)
 
 model:
@@ -242,7 +245,8 @@ model:
 	 for source in $(MODELS); do \
 	   name=$$(basename $$source .m); \
 	   start=$$(date +%s); \
-	   if ! rumur --threads 3 --deadlock-detection off --output $(BUILD)/model/$$name.c $$source \
+	   if ! rumur --threads $(MODEL_THREADS) --deadlock-detection off --pack-state off \
+	        --output $(BUILD)/model/$$name.c $$source \
 	        > $(BUILD)/model/$$name.log 2>&1; then \
 	     echo "model $$name: FAILED, rumur error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
 	   fi; \
@@ -250,14 +254,16 @@ model:
 	        >> $(BUILD)/model/$$name.log 2>&1; then \
 	     echo "model $$name: FAILED, compile error, see $(BUILD)/model/$$name.log"; failed=1; continue; \
 	   fi; \
-	   timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name >> $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
+	   ( ulimit -v $(MODEL_MEMORY_KB); TIMEFORMAT='verifier cpu %U s'; \
+	     time timeout $(MODEL_TIMEOUT) $(BUILD)/model/$$name ) \
+	     >> $(BUILD)/model/$$name.log 2>&1; rc=$$?; \
 	   seconds=$$(( $$(date +%s) - start )); \
 	   if [ $$rc -eq 124 ]; then \
 	     echo "model $$name: FAILED, time-out after $(MODEL_TIMEOUT) s"; failed=1; \
 	   elif [ $$rc -ne 0 ] || ! grep -q "No error found" $(BUILD)/model/$$name.log; then \
 	     echo "model $$name: FAILED in $$seconds s, see $(BUILD)/model/$$name.log"; failed=1; \
 	   else \
-	     echo "model $$name: passed in $$seconds s, $$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \
+	     echo "model $$name: passed in $$seconds s ($$(grep -m1 -o 'verifier cpu.*' $(BUILD)/model/$$name.log)),$$(grep -m1 'states,' $(BUILD)/model/$$name.log)"; \
 	   fi; \
 	 done; \
 	 exit $$failed
@@ -267,11 +273,15 @@ model:
 # -----------------------------------------------------------------------------
 # Runs the flow's synthesis step and times its netlist at the slow corner with
 # syn/time.tcl, which buffers high-fanout nets as placement would and leaves
-# reset untimed. It fails on negative setup slack. SYN_FLAGS takes -D and -G
-# options, and SYN_NAME keeps a reduced build apart from the full one.
+# reset untimed. syn/summary.sh reads the Yosys area and the timing report, and
+# the target fails when either lacks a section or the setup slack is negative.
+# SYN_FLAGS takes -D and -G options, SYN_NAME keeps a reduced build apart from
+# the full one, and SYN_STAGES lists register groups whose worst path is
+# reported apart, each as comma-separated name patterns (a*,b* c*).
 SYN_TOP      ?= kin_top
 SYN_FILELIST ?= rtl/kin_top.f
 SYN_FLAGS    ?=
+SYN_STAGES   ?=
 SYN_NAME     ?= $(SYN_TOP)
 SYN_CORES    ?= $(shell nproc)
 SYN_WORK     := $(BUILD)/syn/$(SYN_NAME)
@@ -297,22 +307,18 @@ synth:
 	 fi; \
 	 report=$(SYN_REPORTS)/timing.rpt; rm -f $$report; \
 	 if ! KIN_LIBS='$(SYN_WC_LIBS)' KIN_ODB=$(SYN_RESULTS)/1_synth.odb KIN_SDC=$(SYN_RESULTS)/1_synth.sdc \
-	      KIN_REPORT=$$report PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	      KIN_REPORT=$$report KIN_STAGES='$(SYN_STAGES)' PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	      openroad -no_init -exit syn/time.tcl > $(SYN_WORK)/time.log 2>&1; then \
 	   tail -n 30 $(SYN_WORK)/time.log; echo "synth: timing failed, see $(SYN_WORK)/time.log"; exit 1; \
 	 fi; \
-	 summary=$$(grep -m1 '^summary ' $$report 2> /dev/null); \
-	 set -- $$summary; \
-	 if [ "$$2" != cells ] || [ "$$4" != macros ] || [ "$$6" != area ] || [ "$$8" != wns ] || \
-	    [ "$${10}" != tns ] || [ "$${12}" != failing_endpoints ] || [ -z "$${13}" ]; then \
-	   echo "synth: no timing summary in $$report"; exit 1; \
-	 fi; \
-	 echo "synth $(SYN_NAME): $$3 cells, $$5 macros, area $$7 um2, worst setup slack $$9 ps," \
-	      "tns $${11} ps, $${13} failing endpoints (slow corner, before placement," \
-	      "$$(( $$(date +%s) - start )) s, paths in $$report)"; \
-	 if awk -v slack="$$9" 'BEGIN { exit !(slack + 0 < 0) }'; then \
-	   echo "synth: negative setup slack"; exit 1; \
-	 fi
+	 syn/summary.sh $(SYN_TOP) $(SYN_REPORTS)/synth_stat.txt $$report; status=$$?; \
+	 echo "synth $(SYN_NAME): slow corner, before placement, $$(( $$(date +%s) - start )) s," \
+	      "paths in $$report"; \
+	 case $$status in \
+	   0) ;; \
+	   2) echo "synth: negative setup slack"; exit 1 ;; \
+	   *) echo "synth: report of $(SYN_NAME) incomplete"; exit 1 ;; \
+	 esac
 
 # Gate-level reset check: the netlist of make synth starts from X in Icarus,
 # is held in reset with idle requests and unknown data, and every control

@@ -51,14 +51,22 @@ make lint elab && make test mutants MUTANT_UNITS="common ingress track store egr
 finish first, because the elaboration of the engine peaks near 6 GB. `make elab` reads each of the six kinds
 of lane operator once and the rest of the engine flattened, which took 3.5 minutes and 5.7 GB on a loaded
 8-core machine (`make elab-kin_top`), against 11 minutes and 9 GB fully flattened. It needs the tools of the rtl-flow image: Verilator 5.052, slang and Yosys with
-read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions, with
-three compilers for each full-size build and at most two full-size builds at once, mutant copies
-included. `make test TESTS="name ..."` runs a subset. `make test` runs the throughput, one-beat rate
-and skew workloads over 20,000 cycles, and `make measure` runs them over 200,000 cycles, outside CI.
+read_slang. Test builds are compiled at -O1 from generated C++ split into bounded files and functions and
+joined into 24 compile units. Each build runs its own compilers outside the jobserver of the calling make,
+two for a unit testbench and three for a full-size one (`TEST_BUILD_JOBS`, `LARGE_BUILD_JOBS`), and at most
+two full-size builds run at once, mutant copies included. `make test TESTS="name ..."` runs a subset.
+`make test` runs the throughput, one-beat rate and skew workloads over 20,000 cycles, and `make measure`
+runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
 outside CI.
+
+`make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
+over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
+times with their CPU seconds, the largest process and the simulation rate in cycles of the 480 MHz
+testbench clock, each with the load average of the machine at the time. A failing run still gives its rate,
+and the line says that the test failed.
 
 ## Features
 
@@ -102,17 +110,24 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Full-size datapath simulation at -O1 | about 340 cycles per CPU second | 1,000 for the engine | datapath testbench build with the test flags |
+| Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
+| Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
+| Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
+| Full-size build with `top_basic` and `top_throughput_ci`, from an empty build folder, load average near 10 | 24.6 minutes once a build slot was free: build 12.4 (Verilation 3.6, compile 8.3), `top_throughput_ci` 12.3 | `.ci/run` within 30 minutes | `make test TESTS="top_basic top_throughput_ci"` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
-| Message-level protocol model (root, two children, window 2) | 4,360,383 states, no error | no error within 5 minutes | `make model` |
-| Non-root protocol model (one chunk) | 51,031 states, no error | no error within 5 minutes | `make model` |
-| Admission pipeline model | 596,318 states, no error | no error within 5 minutes | `make model` |
+| Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 1,016 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
+| Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
+| Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
-SYN_TOP=<block> SYN_NAME=<block>`), is in the Synthesis section of the microarchitecture. The context table,
-the register block and egress have positive slack. The slot allocator fails by 444 ps and the chunk control
-block by 41 ps. The other blocks and the whole engine were not synthesized.
+SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
+microarchitecture. The slot allocator (by 22 ps), the ingress port, the lane operators, the datapath at a
+quarter of its width, the context table, the register block and egress have positive slack. The chunk
+control block fails by 269 ps at its ingress ready outputs. The other blocks and the whole engine were not
+synthesized.
 
 ## Known issues
 
@@ -133,15 +148,37 @@ so that they stay in the suite without failing `make test`.
   children on random ports) and skew (no credit stall under 800 cycles of skew) are not yet measured at the top
   level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
   saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
-* The stress test stopped on the bank assertion `a_result_order` near cycle 6,000 on the design before the
-  store's changes (`top_stress_1` to `top_stress_3`). The cause was legal traffic: a direct result overtook the
-  tail of a combined result in the same bank, and the bank tracked the written beats of one result only, so a
-  read of the combined result could pass its write. The bank now keeps a count for each open result, and
-  `store_bank` drives that pattern. The stress tests have not been rerun.
+* The stress test stopped on the bank assertion `a_result_order` on every seed (`top_stress_1` to
+  `top_stress_3`). The cause was legal traffic: a direct result overtook the tail of a combined result in the
+  same bank, and the bank tracked the written beats of one result only, so a read of the combined result could
+  pass its write. The bank now keeps a count for each open result, and `store_bank` drives that pattern. With
+  that fix the three seeds run past that point and stop later: seed 131 at 52,798,000 ps on an unexpected
+  result packet, and seeds 132 and 133 at 330,239,000 and 623,133,000 ps on the progress check. These have not
+  been diagnosed.
 * The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
   before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
-* The full-size engine's simulation rate at -O1 and the time of `.ci/run` have not been measured. The 1,088
-  lane operators each carry their own assertions, which makes the simulator generate code per instance.
+* The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
+  profile of the throughput workload, taken by hand on the test binary, puts about 80% of the time in the
+  engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carried
+  their own assertions when the profile was taken, 15% in the store banks, 8% each in the ingress ports and the sequencer, and 5% in the
+  write crossbar. The testbench takes about 7%, and assertion control with the sampled values of concurrent
+  assertions about 8%.
+* Multithreaded models do not help on a loaded machine. On the store testbench (`store_traffic`, built by
+  hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
+  `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
+  build has not been measured.
+* The time of `.ci/run` has not been measured in full. One full-size build with two of its tests already
+  takes 24.6 of its 30 minutes, because a failing `top_throughput_ci` runs on to the drain limit of 400,000
+  cycles after its window (cycle 427,891 for seed 122). The one-beat rate and skew workloads of `make test`
+  use the same limit.
+* Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
+  Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
+  instance, as for any hier block with parameters, so test builds stay flat.
+* Verilator generates the code of every lane operator per instance, with or without assertions, because it
+  writes each instance's port connections into its functions (read in the C++ of the datapath unit build
+  before and after the checks moved). The operator checks now sit in one checker per tree or combiner level,
+  whose lane loop stays a loop, which cut the datapath unit build from 130 MB to 98 MB of C++ and its
+  assertion sites from 7,872 to 30. The engine's rate with this change has not been measured.
 * `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
   cycles.
 * The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
@@ -149,29 +186,59 @@ so that they stay in the suite without failing `make test`.
   block can still send after its hold, which is not asserted there.
 * The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
   model covers one chunk only, and the specification says what it leaves out.
+* The message-level protocol model runs without group abort and reinstall, which take it from 2.9 to 4.4
+  million states and to 320 s at a load of 10 to 14. With abort enabled it finds no error. The non-root
+  model covers one chunk only, and the specification says what both leave out.
+* A chunk that times out while a late error waits for a discard slot is timed out at once, but its slots
+  are freed only at a later sweep visit with a free slot. With the lanes busy that visit can come 32,768
+  cycles later.
+* The chunk control block now gives late errors precedence over forced sweeps for discard slots, which adds
+  logic to its selection stage. Its timing has not been measured since.
+* The bounds of the parent's-result-final and late-error queues rest on the ports keeping a packet's landing
+  register until its event is raised, and the result start bound on the reduction holding at most 48 chunks
+  past issue. Both are asserted at the chunk control block's inputs, and neither has run at the top level.
+  A discard's stop broadcast can free a late packet's landing register while its late event is still in the
+  port's event path (up to three registers), so in that case up to three events more than the bound of 10
+  could reach the late queue. The queue holds 16, but `a_late_bound` would fire.
+* Packets with a payload are now counted as accepted when their last beat lands, so that a packet admitted
+  and then dropped is counted once. The top-level tests that found the double count have not been rerun.
+* A result free of an entry could reach its bank after the entry's next result had started, which freed the
+  new result and leaked the old one (seen as a slot leak from the twelfth chunk of a one-child group). A chunk
+  is now held back while a result free of its entry is pending (`track_free_reuse`). The top-level stress
+  and throughput tests have not been rerun with it.
+* Chunk s is issued after the release of chunk s - 4 has entered the lane only because the release normally
+  waits less than the chunk takes to complete. A release needs a place in the result free queue, so while
+  that queue stays full the next chunk's contributions can arrive first and are dropped as `OVERRUN` until
+  their children retransmit. A unit run that kept result free places longer showed this. Nothing enforces
+  the order yet.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
-* Synthesis: the slot allocator fails by 444 ps in its credit pipeline and the chunk control block by 41 ps
-  (measured before its RAM write was registered). The ingress ports, the store, the scheduler, the sequencer,
-  the datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown. The
-  egress block has a path from `i_rbeat_valid` to `o_rbeat_ready` with no register.
-* The datapath was about 2.6 million cells at full size before each lane was built for its types (1,088
-  operators of 2,393 cells, `make synth SYN_TOP=kin_lane_op SYN_FILELIST=rtl/kin_top.f`). The cells after
-  that change, and the timing of the three-stage operator, pack and unpack, have not been measured. Layout at
-  a reduced size has not been tried.
+* Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
+  slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
+  decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
+  and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
+  port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
+  register. The eight ingress ports, the store, the scheduler, the sequencer, the combiner, the full-width
+  datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown.
+* The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
+  quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
+  SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
+  each before every lane was built for its types. Layout at a reduced size has not been tried.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
-* The mutant table holds 31 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+* The mutant table holds 36 rows. Rows m08, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
-  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). The
-  whole table has not been run since, only the store and egress rows.
+  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows
+  m35 to m39 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
+  of a parent's result under an upward job and discard slot sharing. The whole table has not been run since,
+  only the store and egress rows and the chunk control, ingress and register rows.
 * The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
   leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits
   stalls the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
   the entry is not released.
-* A late error on a parent's result, several discards at once and reset in mid-traffic of the chunk control
-  block, the store and the datapath are not tested at unit level.
+* A late error on a parent's result and reset in mid-traffic of the chunk control block, the crossbar and
+  the datapath are not tested at unit level. A bank is reset with packets in flight by `store_bank`.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
