@@ -487,9 +487,8 @@ Tracker's job at the replicator, absorbed                  L+48      L+48
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
 result beat followed result beat 0 written by 18 cycles, because the replicator waited for the tracker's job
-and then looked up the context. The prepared job brings this to 4 cycles, and the three-stage tree levels
-save 3 more. The rest comes from the ingress, scheduler and alignment shortcuts of this section and
-section 4.
+and then looked up the context. The prepared job brings this to 4 cycles. On the revision with three-stage
+tree levels and without the changes of this section and section 4, ``top_latency`` measured 61 to 62 cycles.
 
 9. Egress
 =========
