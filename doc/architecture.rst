@@ -482,7 +482,7 @@ Prepared job started, result read request                  L+38      L+38
 Result read request taken by the bank                      L+39      L+39
 Header pushed to the egress port                           L+40      L+40
 First result beat taken on the egress port                 L+41      L+41
-Tracker's job at the replicator, absorbed                  L+48      L+48
+Tracker's job at the replicator, absorbed                  L+48, 49  L+48, 49
 =========================================================  ========  =========
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first

@@ -101,7 +101,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 65 to 67 cycles, with the four-stage tree levels | at most 48 | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 41 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
 | Store acceptance, eight ports at full rate, random bank per packet | 97.8% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
@@ -137,13 +137,14 @@ so that they stay in the suite without failing `make test`.
 * Most top-level tests have not run on the final design. The full-size builds of this revision could not be
   run before it landed, so the directed tests, the protocol counterexample tests, the stress tests and the
   20,000-cycle measurement windows are listed in `dv/tests/known_failures.txt` with that reason. `top_basic`,
-  `top_abort` and `top_registers` passed on the revision with the new store and are listed too, because
-  they were not rerun on the final revision before it landed. `top_bfm_loopback` passes.
-* Unloaded latency is 65 to 67 cycles against the target of 48 (`top_latency`), measured with four stages per
-  tree level. The tree now has three stages per level, which removes three cycles, not yet measured. A shorter
-  control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
-  because it had not passed its tests, and its review found three faults (RV-1 to RV-3 in the design review).
-  This is the second attempt at the target.
+  `top_types`, `top_one_beat`, `top_nonroot`, `top_abort`, `top_registers` and `top_latency` pass on the
+  revision that took in the latency path, and `top_bfm_loopback` passes.
+* Latency is measured unloaded only (41 cycles against the target of 48, `top_latency`), with every chunk
+  taken by express issue. Latency under load is not measured. The new paths of the latency change (express
+  pick to the descriptor RAM, the alignment, egress port and credit FIFO bypasses, and the early exit from
+  the FIFO head) have not been synthesized.
+* `top_abort_multicast` stops with "abort completed while the multicast was running", on the engine before
+  and after the latency change. The cause is not yet found.
 * Throughput (95% of offered beats for eight-child groups, 75% for 32-child groups, over 200,000 cycles with
   children on random ports) and skew (no credit stall under 800 cycles of skew) are not yet measured at the top
   level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
