@@ -71,6 +71,8 @@ package kin_model_pkg;
   // ---------------------------------------------------------------------------
   // Packet
   // ---------------------------------------------------------------------------
+  typedef class kin_job;
+
   // Beat 0 is the header. The beat lists are built by finish() and can then be
   // edited to make length, tkeep and tlast faults.
   class kin_packet;
@@ -87,6 +89,9 @@ package kin_model_pkg;
     bit                optional;
     bit                retransmission;
     int                forced_outcome;
+    bit                stopped;
+    bit                delivered;
+    kin_job            job;
     beat_t             data[$];
     keep_t             keep[$];
     bit                last[$];
@@ -96,6 +101,9 @@ package kin_model_pkg;
       header_high = '0;
       hdr.magic   = HDR_MAGIC;
       forced_outcome = -1;
+      stopped        = 1'b0;
+      delivered      = 1'b0;
+      job            = null;
     endfunction
 
     function automatic int beats();
@@ -133,6 +141,7 @@ package kin_model_pkg;
       other.port          = port;
       other.optional      = optional;
       other.forced_outcome = forced_outcome;
+      other.stopped       = stopped;
       other.data          = data;
       other.keep          = keep;
       other.last          = last;
@@ -209,6 +218,41 @@ package kin_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Replicator job
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    JOB_MULTICAST,
+    JOB_REPLAY,
+    JOB_SEND_UP,
+    JOB_RESEND,
+    JOB_ACK
+  } job_kind_e;
+
+  // The packets one job sends. A job stays open until its last packet has been
+  // seen or its expectations are dropped, which bounds the engine's queue from
+  // above.
+  class kin_job;
+    job_kind_e kind;
+    int        group;
+    int        seq;
+    int        vc;
+    int        child;
+    int        pending;
+    longint    end_cycle;
+    kin_packet packets[$];
+
+    function new(input job_kind_e job_kind, input int g, input int job_seq, input int job_child);
+      kind      = job_kind;
+      group     = g;
+      seq       = job_seq;
+      child     = job_child;
+      vc        = (job_kind == JOB_MULTICAST || job_kind == JOB_REPLAY) ? VC_RESULT : VC_CONTRIB;
+      pending   = 0;
+      end_cycle = -1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // Chunk tracker entry
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -229,6 +273,7 @@ package kin_model_pkg;
     bit           uncertain;
     kin_packet    operand[MAX_CHILDREN];
     beat_t        result[$];
+    kin_job       jobs[$];
 
     function new(input int first_seq);
       seq = first_seq;
@@ -246,6 +291,28 @@ package kin_model_pkg;
         operand[c] = null;
       end
       result.delete();
+      jobs.delete();
+    endfunction
+
+    // Discard: the seen bitmap survives, so the release it raised is not
+    // raised again when the retransmissions arrive
+    function automatic void restart();
+      state     = ENTRY_COLLECT;
+      count     = 0;
+      uncertain = 1'b0;
+      foreach (stored[c]) begin
+        stored[c]  = 1'b0;
+        acked[c]   = 1'b0;
+        operand[c] = null;
+      end
+      result.delete();
+    endfunction
+
+    function automatic bit job_open(input job_kind_e kind, input int child = -1);
+      foreach (jobs[j]) begin
+        if (jobs[j].kind == kind && jobs[j].pending != 0 && (child < 0 || jobs[j].child == child)) return 1'b1;
+      end
+      return 1'b0;
     endfunction
   endclass
 
@@ -254,6 +321,7 @@ package kin_model_pkg;
     kin_context ctx;
     kin_entry   entry[ENTRIES_PER_GROUP];
     int         charged[NUM_BANKS];
+    kin_job     open_jobs[$];
   endclass
 
   // ---------------------------------------------------------------------------
@@ -263,6 +331,11 @@ package kin_model_pkg;
   // predicted. A packet of a group above its reservation is admitted in the
   // model and marked uncertain, because the engine may refuse it for space.
   class kin_model;
+    // Job queue places per channel, and the margin kept below the half-free
+    // bound for headers of other ports that the engine saw first
+    localparam int JOB_PLACES = 16;
+    localparam int JOB_MARGIN = 2;
+
     kin_group       group[NUM_GROUPS];
     int             fair_num;
     longint         predicted[NUM_PORTS][NUM_DROP_REASONS];
@@ -274,6 +347,10 @@ package kin_model_pkg;
     longint         matched;
     bit             verbose;
     bit             replay_optional;
+    bit             queue_held;
+    int             jobs_open[NUM_VCS];
+    longint         jobs_closed[NUM_VCS][$];
+    longint         replays_optional;
 
     function new();
       foreach (group[g]) begin
@@ -289,16 +366,23 @@ package kin_model_pkg;
     function automatic void reset();
       foreach (group[g]) begin
         group[g].valid = 1'b0;
+        group[g].open_jobs.delete();
         foreach (group[g].charged[k]) group[g].charged[k] = 0;
       end
       foreach (predicted[p, r]) predicted[p][r] = 0;
       foreach (uncertain[p]) uncertain[p] = 0;
       foreach (packets_in[p]) packets_in[p] = 0;
+      foreach (jobs_open[v]) begin
+        jobs_open[v] = 0;
+        jobs_closed[v].delete();
+      end
       results_final     = 0;
+      replays_optional  = 0;
       expected.delete();
       expected_required = 0;
       fair_num          = 8;
       replay_optional   = 1'b0;
+      queue_held        = 1'b0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -356,18 +440,20 @@ package kin_model_pkg;
       return CST_OK;
     endfunction
 
+    // A retained result is busy while a job that must still send it is open
     function automatic kin_cmd_status_e retire(input int g, input int epoch);
       if (!group[g].valid) return CST_INVALID;
       if (epoch != group[g].ctx.epoch) return CST_EPOCH;
       foreach (group[g].entry[e]) begin
         if (group[g].entry[e].state == ENTRY_COLLECT && group[g].entry[e].count != 0) return CST_BUSY;
       end
+      foreach (group[g].open_jobs[j]) if (job_required(group[g].open_jobs[j])) return CST_BUSY;
       group[g].valid = 1'b0;
       foreach (group[g].charged[k]) group[g].charged[k] = 0;
       return CST_OK;
     endfunction
 
-    // Queued jobs are cancelled, so every replay still expected becomes
+    // Queued jobs are cancelled, so every packet still expected becomes
     // optional
     function automatic kin_cmd_status_e abort(input int g);
       if (!group[g].valid) return CST_INVALID;
@@ -378,7 +464,7 @@ package kin_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // Expected transmissions
+    // Replicator jobs and expected transmissions
     // -------------------------------------------------------------------------
     // The specification names no port for an acknowledgement to the parent,
     // so one is accepted on any port
@@ -388,31 +474,102 @@ package kin_model_pkg;
       return $sformatf("p%0d k%0d g%0d s%0d c%0d", port, kind, g, seq, child);
     endfunction
 
-    function automatic void expect_packet(kin_packet packet);
-      string key;
-      packet.finish();
-      key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
-      expected[key].push_back(packet);
-      if (!packet.optional) expected_required++;
+    function automatic kin_job open_job(input job_kind_e kind, input int g, kin_entry entry, input int child);
+      kin_job job;
+      job = new(kind, g, entry.seq, child);
+      entry.jobs.push_back(job);
+      group[g].open_jobs.push_back(job);
+      jobs_open[job.vc]++;
+      return job;
     endfunction
 
-    function automatic void cancel_group(input int g);
-      foreach (expected[key]) begin
-        foreach (expected[key][i]) begin
-          if (int'(expected[key][i].hdr.group) == g && !expected[key][i].optional) begin
-            expected[key][i].optional = 1'b1;
-            expected_required--;
-          end
+    function automatic void close_job(kin_job job, input longint end_cycle);
+      job.end_cycle = end_cycle;
+      jobs_open[job.vc]--;
+      jobs_closed[job.vc].push_back(end_cycle);
+      if (jobs_closed[job.vc].size() > 64) void'(jobs_closed[job.vc].pop_front());
+      foreach (group[job.group].open_jobs[j]) begin
+        if (group[job.group].open_jobs[j] == job) begin
+          group[job.group].open_jobs.delete(j);
+          break;
         end
       end
     endfunction
 
-    // Nothing of the group may be sent any more: optional expectations go
-    function automatic void forget_group(input int g);
-      foreach (expected[key]) begin
-        for (int i = expected[key].size() - 1; i >= 0; i--) begin
-          if (int'(expected[key][i].hdr.group) == g && expected[key][i].optional) expected[key].delete(i);
+    function automatic bit job_required(kin_job job);
+      foreach (job.packets[i]) if (!job.packets[i].optional && !job.packets[i].delivered) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Upper bound of the jobs queued on a channel when a header arrived:
+    // every job open now, and every job that closed since
+    function automatic int jobs_at(input int vc, input longint since);
+      int total;
+      total = jobs_open[vc];
+      foreach (jobs_closed[vc][i]) if (jobs_closed[vc][i] >= since) total++;
+      return total;
+    endfunction
+
+    // Half-free rule: a replay or resend is queued only while 8 of the 16
+    // places are free. Where the bound cannot tell, the job is optional. A
+    // test that holds more than half of the queue sets queue_held, and then
+    // no job may follow a retransmission.
+    function automatic bit job_room(input int vc, input longint since);
+      return jobs_at(vc, since) + JOB_MARGIN <= JOB_PLACES / 2;
+    endfunction
+
+    function automatic void expect_packet(kin_job job, kin_packet packet);
+      string key;
+      packet.finish();
+      packet.job = job;
+      key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+      expected[key].push_back(packet);
+      job.packets.push_back(packet);
+      job.pending++;
+      if (!packet.optional) expected_required++;
+    endfunction
+
+    function automatic void make_optional(kin_job job);
+      foreach (job.packets[i]) begin
+        if (!job.packets[i].optional && !job.packets[i].delivered) begin
+          job.packets[i].optional = 1'b1;
+          expected_required--;
         end
+      end
+    endfunction
+
+    // Release, completion by acknowledgement and abort cancel queued jobs.
+    // Only the jobs of the entry or group are visited.
+    function automatic void cancel_entry(kin_entry entry);
+      foreach (entry.jobs[j]) if (entry.jobs[j].pending != 0) make_optional(entry.jobs[j]);
+    endfunction
+
+    function automatic void cancel_group(input int g);
+      foreach (group[g].open_jobs[j]) make_optional(group[g].open_jobs[j]);
+    endfunction
+
+    // Nothing of the group may be sent any more: its optional expectations go
+    function automatic void forget_group(input int g);
+      kin_job jobs[$];
+      jobs = group[g].open_jobs;
+      foreach (jobs[j]) begin
+        foreach (jobs[j].packets[i]) begin
+          kin_packet packet;
+          string     key;
+          packet = jobs[j].packets[i];
+          if (!packet.optional || packet.delivered) continue;
+          key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+          if (!expected.exists(key)) continue;
+          foreach (expected[key][k]) begin
+            if (expected[key][k] == packet) begin
+              expected[key].delete(k);
+              jobs[j].pending--;
+              break;
+            end
+          end
+          if (expected[key].size() == 0) expected.delete(key);
+        end
+        if (jobs[j].pending == 0) close_job(jobs[j], 0);
       end
     endfunction
 
@@ -435,26 +592,42 @@ package kin_model_pkg;
       return packet;
     endfunction
 
-    function automatic void send_result(input int g, kin_entry entry, input int child, input bit optional);
-      kin_packet packet;
-      packet = make_out(g, entry, KIND_RESULT, child, child % NUM_PORTS, group[g].ctx.child_port[child]);
-      packet.optional = optional;
-      expect_packet(packet);
+    function automatic kin_packet result_packet(input int g, kin_entry entry, input int child);
+      return make_out(g, entry, KIND_RESULT, child, child % NUM_PORTS, group[g].ctx.child_port[child]);
     endfunction
 
-    function automatic void send_up(input int g, kin_entry entry, input bit optional);
+    function automatic void multicast(input int g, kin_entry entry);
+      kin_job job;
+      job = open_job(JOB_MULTICAST, g, entry, -1);
+      for (int c = 0; c < group[g].ctx.children; c++) expect_packet(job, result_packet(g, entry, c));
+    endfunction
+
+    function automatic void replay(input int g, kin_entry entry, input int child, input bit optional);
+      kin_job    job;
       kin_packet packet;
+      job             = open_job(JOB_REPLAY, g, entry, child);
+      packet          = result_packet(g, entry, child);
+      packet.optional = optional;
+      if (optional) replays_optional++;
+      expect_packet(job, packet);
+    endfunction
+
+    function automatic void send_up(input int g, kin_entry entry, input job_kind_e kind, input bit optional);
+      kin_job    job;
+      kin_packet packet;
+      job    = open_job(kind, g, entry, -1);
       packet = make_out(g, entry, KIND_CONTRIB, group[g].ctx.parent_child, entry.seq % NUM_PORTS,
                         group[g].ctx.parent_port);
       packet.optional = optional;
-      expect_packet(packet);
+      if (optional) replays_optional++;
+      expect_packet(job, packet);
     endfunction
 
     function automatic void send_ack(input int g, kin_entry entry);
-      kin_packet packet;
-      packet = make_out(g, entry, KIND_ACK, group[g].ctx.parent_child, entry.seq % NUM_PORTS,
-                        group[g].ctx.parent_port);
-      expect_packet(packet);
+      kin_job job;
+      job = open_job(JOB_ACK, g, entry, -1);
+      expect_packet(job, make_out(g, entry, KIND_ACK, group[g].ctx.parent_child, entry.seq % NUM_PORTS,
+                                  group[g].ctx.parent_port));
     endfunction
 
     // Monitor side: every packet sent by the engine must be expected and match
@@ -466,8 +639,13 @@ package kin_model_pkg;
         kin_fail($sformatf("unexpected packet: %s", packet.describe()));
       end
       want = expected[key].pop_front();
+      want.delivered = 1'b1;
       if (!want.optional) expected_required--;
       if (expected[key].size() == 0) expected.delete(key);
+      if (want.job != null) begin
+        want.job.pending--;
+        if (want.job.pending == 0) close_job(want.job, packet.last_cycle);
+      end
       if (packet.hdr !== want.hdr) begin
         kin_fail($sformatf("header mismatch on %s: seen %h expected %h", packet.describe(), packet.hdr,
                            want.hdr));
@@ -545,10 +723,10 @@ package kin_model_pkg;
       if (group[g].ctx.root) begin
         entry.state = ENTRY_FINAL;
         results_final++;
-        for (int c = 0; c < group[g].ctx.children; c++) send_result(g, entry, c, 1'b0);
+        multicast(g, entry);
       end else begin
         entry.state = ENTRY_PARTIAL;
-        send_up(g, entry, 1'b0);
+        send_up(g, entry, JOB_SEND_UP, 1'b0);
       end
     endfunction
 
@@ -562,36 +740,26 @@ package kin_model_pkg;
       end
     endfunction
 
-    // Release of the entry that serves seq
+    // Release of the entry that serves seq. Its queued jobs are cancelled, so
+    // what they would still send becomes optional.
     function automatic void release_entry(input int g, input int seq);
       kin_entry entry;
       entry = group[g].entry[seq % ENTRIES_PER_GROUP];
       if (entry.seq != seq) return;
       free_entry(g, entry);
-      foreach (expected[key]) begin
-        foreach (expected[key][i]) begin
-          if (int'(expected[key][i].hdr.group) == g && int'(expected[key][i].hdr.seq) == seq &&
-              expected[key][i].hdr.kind == KIND_RESULT && !expected[key][i].optional &&
-              entry.uncertain) begin
-            expected[key][i].optional = 1'b1;
-            expected_required--;
-          end
-        end
-      end
+      cancel_entry(entry);
       entry.clear();
       entry.seq = (seq + ENTRIES_PER_GROUP) & 16'hFFFF;
     endfunction
 
-    // Chunk discarded by a late error or a timeout
+    // Chunk discarded by a late error or a timeout: the stored payloads and the
+    // count go, the seen bitmap stays
     function automatic void discard(input int g, input int seq);
       kin_entry entry;
       entry = group[g].entry[seq % ENTRIES_PER_GROUP];
-      if (entry.seq != seq) return;
-      // A late error on the parent's result leaves the partial retained
-      if (entry.state == ENTRY_COLLECT) begin
-        free_entry(g, entry);
-        entry.clear();
-      end
+      if (entry.seq != seq || entry.state != ENTRY_COLLECT) return;
+      free_entry(g, entry);
+      entry.restart();
     endfunction
 
     // -------------------------------------------------------------------------
@@ -668,11 +836,22 @@ package kin_model_pkg;
       return reason;
     endfunction
 
+    // True while a send-up or resend of the entry may still read the partial,
+    // judged at the first beat of a packet
+    function automatic bit partial_busy(kin_entry entry, input longint first_cycle);
+      foreach (entry.jobs[j]) begin
+        if (entry.jobs[j].kind != JOB_SEND_UP && entry.jobs[j].kind != JOB_RESEND) continue;
+        if (job_required(entry.jobs[j]) || entry.jobs[j].end_cycle >= first_cycle) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function automatic kin_drop_e lookup(input int port, kin_packet packet, input kin_drop_e format);
       int        g;
       int        seq;
       int        child;
       int        distance;
+      bit        optional;
       kin_entry  entry;
       kin_drop_e reason;
       g      = packet.hdr.group;
@@ -694,6 +873,7 @@ package kin_model_pkg;
           charge(g, result_child_of(entry.seq, g, group[g].ctx.children), -beats_of(entry.count,
                  group[g].ctx.dtype));
           entry.state = ENTRY_ACKED;
+          cancel_entry(entry);
         end
         return DROP_NONE;
       end
@@ -702,9 +882,10 @@ package kin_model_pkg;
       if (packet.hdr.kind == KIND_RESULT) begin
         if (distance != 0 || entry.state != ENTRY_PARTIAL) return (format != DROP_NONE) ? format : DROP_UNEXPECTED;
         if (packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
+        if (partial_busy(entry, packet.first_cycle)) return DROP_DUPLICATE;
         if (format != DROP_NONE) begin
           free_entry(g, entry);
-          entry.clear();
+          entry.restart();
           return format;
         end
         entry.result  = packet.payload;
@@ -714,16 +895,19 @@ package kin_model_pkg;
         entry.epoch   = group[g].ctx.epoch;
         entry.state   = ENTRY_FINAL;
         results_final++;
-        for (int c = 0; c < group[g].ctx.children; c++) send_result(g, entry, c, 1'b0);
+        multicast(g, entry);
         send_ack(g, entry);
         return DROP_NONE;
       end
 
-      // Contribution
+      // Contribution. The release of s - 4 follows the seen bitmap of s
+      // becoming full, once.
       if (distance < 0) return (format != DROP_NONE) ? format : DROP_STALE;
       if (distance >= ENTRIES_PER_GROUP) return (format != DROP_NONE) ? format : DROP_OVERRUN;
-      entry.seen[child] = 1'b1;
-      if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
+      if (!entry.seen[child]) begin
+        entry.seen[child] = 1'b1;
+        if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
+      end
       case (entry.state)
         ENTRY_COLLECT: begin
           if (entry.stored[child]) return (format != DROP_NONE) ? format : DROP_DUPLICATE;
@@ -737,12 +921,17 @@ package kin_model_pkg;
         end
         ENTRY_FINAL: begin
           if (format != DROP_NONE) return format;
-          send_result(g, entry, child, entry.uncertain || replay_optional);
+          if (queue_held) return DROP_REPLAY;
+          optional = entry.uncertain || replay_optional || !job_room(VC_RESULT, packet.first_cycle) ||
+                     entry.job_open(JOB_MULTICAST) || entry.job_open(JOB_REPLAY, child);
+          replay(g, entry, child, optional);
           return DROP_REPLAY;
         end
         ENTRY_PARTIAL: begin
           if (format != DROP_NONE) return format;
-          send_up(g, entry, entry.uncertain || replay_optional);
+          if (queue_held) return DROP_REPLAY;
+          optional = entry.uncertain || replay_optional || !job_room(VC_CONTRIB, packet.first_cycle);
+          send_up(g, entry, JOB_RESEND, optional);
           return DROP_REPLAY;
         end
         default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;

@@ -236,7 +236,7 @@ module tb_kin_top;
             engine_in.push_back(packet);
             engine_in_outcome.push_back(outcome);
           end
-          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED) begin
+          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
             if (errlog_expect.size() < 16) begin
               errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
                                       int'(packet.hdr.seq)});
@@ -572,6 +572,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("concurrent",      test_case_concurrent())
   `KIN_TOP_TEST("reset_busy",      test_case_reset_busy())
   `KIN_TOP_TEST("pool_share",      test_case_pool_share())
+  `KIN_TOP_TEST("replay_half",     test_case_replay_half())
   `KIN_TOP_TEST("latency",         test_latency())
   `KIN_TOP_TEST("throughput",      test_throughput(0))
   `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))

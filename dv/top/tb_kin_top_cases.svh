@@ -249,7 +249,9 @@ task automatic test_case_ack_release();
   kin_packet ack;
   longint    old_counts[$];
   longint    new_counts[$];
+  longint    model_unexpected;
   int        reason;
+  int        model_reason;
   int        count;
   start_engine();
   install(23, root_context(2, OP_MIN, DT_FP16, 2, 0, 64), CST_OK);
@@ -258,8 +260,11 @@ task automatic test_case_ack_release();
   drain();
   send_wait(acknowledgement(23, 0, 0));
 
-  // Child 1's ACK for chunk 0 on port 5 beside its chunk 4 header on port 1
+  // Child 1's ACK for chunk 0 on port 5 beside its chunk 4 header on port 1.
+  // Taken before the release it completes the entry, after it the ACK matches
+  // no waiting entry and is UNEXPECTED.
   port_counts(5, old_counts);
+  model_unexpected = model.predicted[5][DROP_UNEXPECTED];
   hold_ports(1'b1);
   send(contribution(23, 4, 0, count));
   send(contribution(23, 4, 1, count));
@@ -269,9 +274,17 @@ task automatic test_case_ack_release();
   drain();
   port_counts(5, new_counts);
   reason = raised_reason(old_counts, new_counts);
-  $display("ack beside the release: %s", drop_name(reason < 0 ? 0 : reason));
-  if (reason == DROP_STALE) take_outcome(5, DROP_NONE, DROP_STALE);
-  else if (reason != DROP_NONE) kin_fail($sformatf("ack beside the release counted as reason %0d", reason));
+  model_reason = (model.predicted[5][DROP_UNEXPECTED] != model_unexpected) ? DROP_UNEXPECTED : DROP_NONE;
+  $display("ack beside the release: engine %s, model %s", drop_name(reason < 0 ? 0 : reason),
+           drop_name(model_reason));
+  if (reason != DROP_NONE && reason != DROP_UNEXPECTED) begin
+    kin_fail($sformatf("ack beside the release counted as reason %0d", reason));
+  end
+  if (reason != model_reason) begin
+    take_outcome(5, model_reason, reason);
+    if (reason == DROP_UNEXPECTED) errlog_expect.push_back('{int'(DROP_UNEXPECTED), 5, 1, 23, 0});
+    else void'(errlog_expect.pop_back());
+  end
 
   // Entry 0 now serves chunk 8
   for (int s = 5; s < 8; s++) send_chunk(23, s, count);
@@ -279,6 +292,7 @@ task automatic test_case_ack_release();
   send_chunk(23, 8, count);
   drain();
   check_counters();
+  check_errlog();
   check_pools_model();
 endtask
 
@@ -375,25 +389,25 @@ task automatic test_case_resend_parent();
   int        count;
   start_engine();
   install(26, nonroot_context(2, OP_SUM, DT_FP32, 11, 13, 64, 50, 3), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
   send_chunk(26, 13, count);
   drain();
 
-  // Resend of partial 13 on port 5 stalls after its header
+  // Resend of partial 13 on port 5 stalls after its header. The partial has
+  // 32 beats, more than the egress port can hold, so the job still reads it.
   mon[5].ready_mode   = 3;
   mon[5].ready_budget = 1;
   send_wait(contribution(26, 13, 1, count), 100);
   if (mon[5].ready_budget != 0) kin_fail("the resend did not start");
 
   port_counts(5, old_counts);
-  packet = parent_result(26, 13, count);
-  packet.forced_outcome = DROP_UNEXPECTED;
-  send_wait(packet, 100);
+  send_wait(parent_result(26, 13, count), 100);
   port_counts(5, new_counts);
   reason = raised_reason(old_counts, new_counts);
   $display("parent's result during the resend: %s", drop_name(reason < 0 ? 0 : reason));
-  if (reason <= 0) kin_fail($sformatf("parent's result admitted while the resend reads the partial (%0d)", reason));
-  take_outcome(5, DROP_UNEXPECTED, reason);
+  if (reason != DROP_DUPLICATE) begin
+    kin_fail($sformatf("parent's result during the resend counted as reason %0d, not DUPLICATE", reason));
+  end
   mon[5].ready_mode = 0;
   drain();
 
@@ -499,6 +513,7 @@ task automatic test_case_abort_half();
   // Child 0's chunk 301 stalls mid-packet
   packet = contribution(29, 301, 0, count);
   packet.forced_outcome = DROP_DISCARD;
+  packet.stopped        = 1'b1;
   send(packet);
   stall_after(0, VC_CONTRIB, 3);
   repeat (50) @(posedge clk);
@@ -616,6 +631,7 @@ task automatic test_case_discard_landing();
   count = random_count(DT_INT32, 6);
   packet = contribution(32, 60, 0, count);
   packet.forced_outcome = DROP_DISCARD;
+  packet.stopped        = 1'b1;
   send(packet);
   stall_after(0, VC_CONTRIB, 2);
   packet        = contribution(32, 60, 1, count);
@@ -1091,5 +1107,41 @@ task automatic test_case_pool_share();
   port_counts(0, new_counts);
   if (new_counts[DROP_NO_SPACE] != old_counts[DROP_NO_SPACE]) kin_fail("a group within its reservation or share was refused");
   check_counters();
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
+// Replay and resend under the half-free rule of the job queues
+// -----------------------------------------------------------------------------
+// Ports 0 and 1 take no beat while fourteen multicasts of 16 beats queue
+// behind the first, so more than half of the result job queue is held. A
+// retransmission then gets no replay, and the one after the queue drains does.
+task automatic test_case_replay_half();
+  int count;
+  start_engine();
+  for (int g = 70; g < 85; g++) install(g, root_context(2, OP_SUM, DT_FP32, 4, 0, 64), CST_OK);
+  count = random_count(DT_FP32, 16);
+  send_chunk(70, 0, count);
+  drain();
+
+  mon[0].ready_mode = 2;
+  mon[1].ready_mode = 2;
+  for (int g = 71; g < 85; g++) send_chunk(g, 0, count);
+  wait_sent();
+  repeat (400) @(posedge clk);
+
+  @(negedge clk);
+  model.queue_held = 1'b1;
+  send_wait(contribution(70, 0, 0, count), 50);
+  send_wait(contribution(70, 0, 1, count), 50);
+  model.queue_held = 1'b0;
+  mon[0].ready_mode = 0;
+  mon[1].ready_mode = 0;
+  drain();
+
+  send_wait(contribution(70, 0, 1, count), 200);
+  drain();
+  check_counters();
+  check_errlog();
   check_pools_model();
 endtask

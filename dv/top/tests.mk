@@ -51,6 +51,7 @@ $(eval $(call kin_test,top_port_mix,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=po
 $(eval $(call kin_test,top_concurrent,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=concurrent,151,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_reset_busy,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_busy,152,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_pool_share,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=pool_share,153,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_replay_half,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=replay_half,154,$(TOP_VFLAGS)))
 
 # Measurements, each printing its figure
 $(eval $(call kin_test,top_latency,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency,121,$(TOP_VFLAGS)))
