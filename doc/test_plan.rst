@@ -14,12 +14,12 @@ Case    Test                    Notes
 ======  ======================  =========================================================================
 T-MC-1  top_ack_replay          Port 0 takes one beat of the replay, then the ACKs arrive
 T-MC-2  top_replay_flood        Replays are optional in the model, the multicasts are required
-T-MC-3  top_resend_parent       Any drop reason is accepted for the first result (none is specified)
+T-MC-3  top_resend_parent       The first result must be dropped as DUPLICATE
 T-MC-4  top_count_timeout       Also checks TIMEOUTS and the TIMEOUT interrupt
 T-MC-5  top_discard_seen        The error log must stay empty
 T-PL-1  top_same_entry          Either copy may be the admitted one
 T-PL-2  top_next_chunk          Each child sends chunk s + 4 at the negedge after result s arrives
-T-PL-3  top_ack_release         The ACK may be admitted or dropped as STALE
+T-PL-3  top_ack_release         The ACK may be admitted or dropped as UNEXPECTED
 T-AB-1  top_abort_half          Also checks SLVERR for a command written while the abort runs
 T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random order
 ======  ======================  =========================================================================
@@ -68,7 +68,7 @@ T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random o
 
    T-MC-3  parent result while a resend reads the partial  (counterexample MC-3)
      Stimulus (engine installed as non-root, parent on port 7):
-       1. c0 and c1 send chunk S; the engine sends partial S up.
+       1. c0 and c1 send chunk S of 32 beats; the engine sends partial S up.
        2. c1 sends chunk S again, so a resend of partial S is queued.  Withhold
           contribution-VC egress credits on the parent's port so that the
           resend starts and stalls after its header.
@@ -78,7 +78,7 @@ T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random o
        5. While the second result S is landing (stall its payload on the input
           side), c0 sends chunk S again.
      Expected:
-       - The first result S is dropped and counted; the resend carries partial
+       - The first result S is dropped and counted as duplicate; the resend carries partial
          S unchanged (bit-identical to the first send up).
        - The second result S becomes final after its tlast checks, is
          multicast to c0 and c1 with the parent's data, and the engine sends
@@ -139,7 +139,7 @@ T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random o
           cycle as c1's chunk S + 4 header, c1's ACK for S arrives on another
           port.
      Expected:
-       - The ACK for S is dropped and counted (stale), or, if it is admitted
+       - The ACK for S is dropped and counted (unexpected), or, if it is admitted
          before the release, chunk S goes to done and is then released; in
          both orders entry S serves S + 8 afterwards and the result slots of S
          are freed exactly once.
@@ -193,11 +193,14 @@ top_abort_multicast    Abort while a multicast is stalled on one port
 top_reset_busy         Reset with every port busy both ways, then a header on every port in the first
                        cycle after link-ready rises
 top_pool_share         One group draining the shared pool beside a reserved group and a small one
+top_replay_half        Retransmissions while fourteen multicasts hold the result job queue get no
+                       replay, and one after the queue drains does
 =====================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
 discarded or aborted, because it decides each outcome when the packet ends. Those tests give the
-outcome that the specification states (``DISCARD`` or ``DUPLICATE``) to the packet beforehand.
+outcome that the specification states (``DISCARD`` or ``DUPLICATE``) to the packet beforehand, and a
+packet stopped while it lands is not expected in the error log.
 
 3. Chunk control unit cases
 ===========================
@@ -229,3 +232,26 @@ track_free_reuse          One-child groups whose child sends chunk s + 4 and the
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue
 are taken.
+
+4. Reference model
+==================
+
+The reference model decides the outcome of every packet when its last beat has been sent, and it
+expects every packet that the engine must transmit. It follows the chunk rules of the interface
+specification, sections 6.3 to 6.5 and 10.4. The rules below are where the model can only bound what
+the engine does.
+
+* The model counts the replicator jobs of each channel that are open, from the moment it expects
+  their packets until the last one is seen, and adds those that closed after the first beat of the
+  retransmission. A replay or resend is expected only while this count, plus a margin of two for
+  headers of other ports that the engine took first, leaves at least 8 of the 16 places free.
+  Otherwise the job is optional. A test that holds more than half of the queue
+  (``top_replay_half``) tells the model so, and then no job may follow.
+* A replay is optional while the multicast of the same result or a replay of it to the same child is
+  still expected.
+* A parent's result is dropped as ``DUPLICATE`` while a send-up or resend of its entry still has a
+  packet to send, or sent its last beat at or after the result's first beat.
+* Release, the last acknowledgement and abort make every packet their cancelled jobs would still send
+  optional. Only the jobs of that entry or group are visited.
+* A packet of a group above its reservation may be refused for space, so the model admits it and
+  marks its chunk uncertain. The results and replays of an uncertain chunk are optional.

@@ -548,6 +548,12 @@ package kin_model_pkg;
       foreach (group[g].open_jobs[j]) make_optional(group[g].open_jobs[j]);
     endfunction
 
+    // Called once the engine is idle with every port taking beats, when a
+    // packet still optional will never come
+    function automatic void expire_optional();
+      foreach (group[g]) if (group[g].open_jobs.size() != 0) forget_group(g);
+    endfunction
+
     // Nothing of the group may be sent any more: its optional expectations go
     function automatic void forget_group(input int g);
       kin_job jobs[$];

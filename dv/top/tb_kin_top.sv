@@ -338,9 +338,12 @@ module tb_kin_top;
   // Contribution from child, sent on port child mod 8
   function automatic kin_packet contribution(input int g, input int seq, input int child, input int count,
                                              input bit junk = 1'b1);
-    kin_packet  packet;
-    kin_context ctx;
-    ctx    = model.group[g].ctx;
+    return contribution_of(model.group[g].ctx, g, seq, child, count, junk);
+  endfunction
+
+  function automatic kin_packet contribution_of(kin_context ctx, input int g, input int seq, input int child,
+                                                input int count, input bit junk = 1'b1);
+    kin_packet packet;
     packet = new();
     packet.hdr.kind   = KIND_CONTRIB;
     packet.hdr.opcode = ctx.opcode;
@@ -400,6 +403,8 @@ module tb_kin_top;
     repeat (quiet) @(posedge clk);
     @(negedge clk);
     if (model.expected_required != 0) kin_fail($sformatf("missing packets:%s", model.missing()));
+    for (int p = 0; p < NUM_PORTS; p++) if (mon[p].ready_mode != 0) return;
+    model.expire_optional();
   endtask
 
   // Waits for one packet to be sent and its outcome decided

@@ -300,11 +300,12 @@ endtask
 // T-MC-1: acknowledgement free during a running replay
 // -----------------------------------------------------------------------------
 task automatic test_case_ack_replay();
-  int count;
-  int beats;
-  int bank;
-  int free_before;
-  int free_after;
+  int     count;
+  int     beats;
+  int     bank;
+  int     free_before;
+  int     free_after;
+  longint results_before;
   start_engine();
   install(24, root_context(2, OP_SUM, DT_FP32, 6, 40, 64), CST_OK);
   count = random_count(DT_FP32, 4);
@@ -327,8 +328,12 @@ task automatic test_case_ack_replay();
                        free_before, free_after));
   end
 
+  // The last ACK cancels queued jobs only, so the running replay must end
+  if (mon[0].assembling[VC_RESULT] == null) kin_fail("the replay is not in progress on port 0");
+  results_before = mon[0].packets[VC_RESULT];
   mon[0].ready_mode = 0;
   drain();
+  if (mon[0].packets[VC_RESULT] != results_before + 1) kin_fail("the running replay did not finish");
   pool_free(bank, free_after);
   if (free_after != free_before + beats) begin
     kin_fail($sformatf("POOL_FREE[%0d] %0d after the replay ended, %0d expected", bank, free_after,
@@ -394,7 +399,7 @@ task automatic test_case_resend_parent();
   drain();
 
   // Resend of partial 13 on port 5 stalls after its header. The partial has
-  // 32 beats, more than the egress port can hold, so the job still reads it.
+  // 32 beats, so that the job is still reading it while the port is stalled.
   mon[5].ready_mode   = 3;
   mon[5].ready_budget = 1;
   send_wait(contribution(26, 13, 1, count), 100);
@@ -976,6 +981,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_case_reset_busy();
   logic [31:0] value;
+  kin_context  ctx;
   int          response;
   int          waited;
   bit          seen;
@@ -1010,6 +1016,14 @@ task automatic test_case_reset_busy();
     mon[p].ready_mode = 0;
   end
   errlog_expect.delete();
+
+  // A header waits on every port from the first cycle after reset, and is
+  // taken only once link-ready rises
+  ctx = root_context(8, OP_MAX, DT_FP16, 2, 0, 100);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    drv[p].eager = 1'b1;
+    drv[p].send(contribution_of(ctx, 0, 0, p, random_count(DT_FP16, 3)));
+  end
   rst_n <= 1'b1;
   fork
     host.read_response(host.REG_ID, value, response);
@@ -1027,12 +1041,9 @@ task automatic test_case_reset_busy();
   scoreboard_on = 1'b1;
   check_pools_free();
 
-  // A header waits on every port while link-ready is low
-  install(0, root_context(8, OP_MAX, DT_FP16, 2, 0, 100), CST_OK);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    drv[p].eager = 1'b1;
-    drv[p].send(contribution(0, 0, p, random_count(DT_FP16, 3)));
-  end
+  repeat (20) @(posedge clk);
+  if (rx_tready !== '0 || link_ready !== '0) kin_fail("a port took a beat before enable");
+  install(0, ctx, CST_OK);
   fork
     host.write(host.REG_CTRL, 32'h0000_0801);
     begin
@@ -1113,9 +1124,10 @@ endtask
 // -----------------------------------------------------------------------------
 // Replay and resend under the half-free rule of the job queues
 // -----------------------------------------------------------------------------
-// Ports 0 and 1 take no beat while fourteen multicasts of 16 beats queue
-// behind the first, so more than half of the result job queue is held. A
-// retransmission then gets no replay, and the one after the queue drains does.
+// Ports 0 and 1 take no beat while fourteen multicasts of 16 beats wait for
+// them, so that more than half of the result job queue stays taken and a
+// retransmission gets no replay. The retransmission after the queue drains
+// gets one.
 task automatic test_case_replay_half();
   int count;
   start_engine();
