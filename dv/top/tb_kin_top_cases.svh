@@ -308,13 +308,14 @@ task automatic test_case_ack_replay();
   longint results_before;
   start_engine();
   install(24, root_context(2, OP_SUM, DT_FP32, 6, 40, 64), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
   beats = beats_of(count, DT_FP32);
   bank  = result_child_of(40, 24, 2) % NUM_BANKS;
   send_chunk(24, 40, count);
   drain();
 
-  // The replay to child 0 sends its header and stalls
+  // The replay to child 0 sends its header and stalls. The result has 32
+  // beats, so that the replay is still reading it while port 0 is stalled.
   mon[0].ready_mode   = 3;
   mon[0].ready_budget = 1;
   send_wait(contribution(24, 40, 0, count), 100);
@@ -567,9 +568,10 @@ task automatic test_case_abort_multicast();
   int count;
   start_engine();
   install(30, root_context(8, OP_SUM, DT_FP16, 7, 0, 64), CST_OK);
-  count = random_count(DT_FP16, 6);
+  count = random_count(DT_FP16, 32);
 
-  // Port 3 takes three beats of the result, so the round stalls
+  // Port 3 takes three beats of the 32-beat result, so the round stalls
+  // with most of the result still to be read
   mon[3].ready_mode   = 3;
   mon[3].ready_budget = 3;
   send_chunk(30, 0, count);
@@ -732,17 +734,23 @@ endtask
 // Retire refused with BUSY and retire by epoch
 // -----------------------------------------------------------------------------
 task automatic test_case_retire();
-  int status;
-  int count;
+  logic [31:0] control;
+  logic [31:0] state;
+  int          status;
+  int          count;
   start_engine();
   install(35, root_context(2, OP_SUM, DT_FP32, 9, 0, 64), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
 
-  // Chunk collecting
+  // Chunk collecting. A refused retire leaves the group active.
   send_wait(contribution(35, 0, 0, count));
   host.retire(35, 9, status);
   if (status != CST_BUSY || model.retire(35, 9) != CST_BUSY) begin
     kin_fail($sformatf("retire with a chunk collecting returned %0d", status));
+  end
+  host.read_group(35, status, control, state);
+  if (status != CST_OK || state[1:0] != GS_ACTIVE) begin
+    kin_fail($sformatf("read after a refused retire: status %0d STG_STATE %h", status, state));
   end
 
   // Result final with its multicast held on port 1
