@@ -1135,7 +1135,7 @@ endtask
 // Ports 0 and 1 take no beat while fourteen multicasts of 16 beats wait for
 // them, so that more than half of the result job queue stays taken and a
 // retransmission gets no replay. The retransmission after the queue drains
-// gets one.
+// gets one. Send-ups and a resend repeat this on the contribution channel.
 task automatic test_case_replay_half();
   int count;
   start_engine();
@@ -1160,6 +1160,32 @@ task automatic test_case_replay_half();
   drain();
 
   send_wait(contribution(70, 0, 1, count), 200);
+  drain();
+  for (int g = 70; g < 85; g++) begin
+    int status;
+    host.retire(g, 4, status);
+    if (status != CST_OK || model.retire(g, 4) != CST_OK) begin
+      kin_fail($sformatf("retire of group %0d returned %0d", g, status));
+    end
+  end
+
+  // The same with fourteen send-ups for port 0 and a resend
+  for (int g = 85; g < 100; g++) install(g, nonroot_context(2, OP_SUM, DT_FP32, 4, 0, 32, 50, 0), CST_OK);
+  send_chunk(85, 0, count);
+  drain();
+  mon[0].ready_mode = 2;
+  for (int g = 86; g < 100; g++) send_chunk(g, 0, count);
+  wait_sent();
+  repeat (400) @(posedge clk);
+
+  @(negedge clk);
+  model.queue_held = 1'b1;
+  send_wait(contribution(85, 0, 1, count), 50);
+  model.queue_held = 1'b0;
+  mon[0].ready_mode = 0;
+  drain();
+
+  send_wait(contribution(85, 0, 1, count), 200);
   drain();
   check_counters();
   check_errlog();
