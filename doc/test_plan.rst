@@ -37,7 +37,7 @@ T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random o
 
    T-MC-1  ack free during a running replay  (counterexample MC-1)
      Stimulus:
-       1. c0 sends chunk S, c1 sends chunk S.  Withhold result-VC egress credits
+       1. c0 sends chunk S, c1 sends chunk S, 32 beats each.  Withhold result-VC egress credits
           on port 0 after the multicast of result S has been sent to both.
        2. c0 sends chunk S again (a retransmission), so a replay of result S to
           c0 is queued; give port 0 one credit so that the replay starts and
@@ -49,7 +49,7 @@ T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random o
          multicast copy.
        - Entry S goes to done after the second ACK; its result slots are freed
          only after the replay's last beat (allocated slots in the result bank
-         drop by 4 after the replay ends, not before).
+         drop by 32 after the replay ends, not before).
        - A further copy of c0's chunk S is dropped and counted as duplicate.
 
    T-MC-2  replay flood while the multicast is queued  (counterexample MC-2)
@@ -182,19 +182,21 @@ top_duplicate_done     Contribution and ACK repeated after every child acknowled
 top_discard_landing    Poison on one child's packet while another child's packet of the chunk lands
 top_replay_four        Replay of each of the four retained results, then retention of exactly four
 top_late_errors        Poison and short length on contributions and on the parent's result
-top_retire             Retire refused with BUSY while collecting and while a multicast is queued
+top_retire             Retire refused with BUSY while collecting (the group stays active) and while a
+                       32-beat multicast is held
 top_errlog_overflow    Twenty lookup drops, overflow flag and interrupt, pop and refill
 top_nonroot_sizes      Non-root groups of 1, 8, 9 and 32 children, resend, parent's result and ACK
 top_permutations       All 24 arrival orders of a four-child FP32 sum give the same result
 top_port_mix           Every packet on a random port, parent's results beside contributions
 top_concurrent         Two admissions to one bank, duplicate while landing, retransmission in the
                        tree, AXI4-Lite read and write of one register in one cycle
-top_abort_multicast    Abort while a multicast is stalled on one port
+top_abort_multicast    Abort while a 32-beat multicast is stalled on one port after three beats
 top_reset_busy         Reset with every port busy both ways, then a header on every port in the first
                        cycle after link-ready rises
 top_pool_share         One group draining the shared pool beside a reserved group and a small one
 top_replay_half        Retransmissions while fourteen multicasts hold the result job queue get no
-                       replay, and one after the queue drains does
+                       replay, and one after the queue drains does. The same with send-ups and a
+                       resend on the contribution channel
 =====================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
