@@ -132,11 +132,28 @@ synthesized.
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`.
 
-* Most top-level tests have not run on the final design. The full-size builds of this revision could not be
-  run before it landed, so the directed tests, the protocol counterexample tests, the stress tests and the
-  20,000-cycle measurement windows are listed in `dv/tests/known_failures.txt` with that reason. `top_basic`,
-  `top_abort` and `top_registers` passed on the revision with the new store and are listed too, because
-  they were not rerun on the final revision before it landed. `top_bfm_loopback` passes.
+* Of the 42 directed top-level tests, 35 pass on the current design (`make test`, each on its seed in
+  `dv/top/tests.mk`). The seven others are listed in `dv/tests/known_failures.txt` and fail for three
+  reasons, given below. The protocol counterexample tests, the stress tests and the 20,000-cycle
+  measurement windows are listed there with their own reasons.
+* A packet that is admitted and then dropped, by a late length error or poison or because a discard or
+  abort stops it while it lands, is counted both as accepted (`PORT_COUNT` reason 0) and under its drop
+  reason, so a port's counters hold more packets than it received (`top_drops`, `top_late_errors`,
+  `top_discard_seen`, `top_discard_landing`, `top_abort_half`). These tests stop at that check, so their
+  later checks have not run.
+* A retire refused with `BUSY` while a chunk collects leaves the group invalid (`top_retire`).
+* A retransmission while fourteen multicasts wait for two stalled ports still gets a replay, against the
+  half-free rule of the job queue (`top_replay_half`). The test assumes that stalled multicasts stay in
+  the queue, which the specification does not state.
+* The reference model only bounds the replicator's job queues from above. A replay or resend is required
+  only while the jobs it knows of, plus a margin of two, leave half of the queue free, and is optional
+  otherwise. The outcome of a packet still landing when its chunk is discarded or aborted is given by
+  the test, not decided by the model.
+* Several directed tests need a replicator job that is still reading its result or partial while its port
+  is stalled (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use
+  32-beat packets for that, because the depth of the egress buffers is not specified. With the 4-beat and
+  6-beat packets they used before, three of them failed the way a job that had already finished reading
+  would make them fail.
 * Unloaded latency is 65 to 67 cycles against the target of 48 (`top_latency`), measured with four stages per
   tree level. The tree now has three stages per level, which removes three cycles, not yet measured. A shorter
   control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
