@@ -403,6 +403,8 @@ module tb_kin_top;
     repeat (quiet) @(posedge clk);
     @(negedge clk);
     if (model.expected_required != 0) kin_fail($sformatf("missing packets:%s", model.missing()));
+
+    // With every port taking beats, an optional packet still missing never comes
     for (int p = 0; p < NUM_PORTS; p++) if (mon[p].ready_mode != 0) return;
     model.expire_optional();
   endtask

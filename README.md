@@ -132,16 +132,13 @@ synthesized.
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`.
 
-* Of the 42 directed top-level tests, 35 pass on the current design (`make test`, each on its seed in
-  `dv/top/tests.mk`). The seven others are listed in `dv/tests/known_failures.txt` and fail for three
-  reasons, given below. The protocol counterexample tests, the stress tests and the 20,000-cycle
-  measurement windows are listed there with their own reasons.
-* A packet that is admitted and then dropped, by a late length error or poison or because a discard or
-  abort stops it while it lands, is counted both as accepted (`PORT_COUNT` reason 0) and under its drop
-  reason, so a port's counters hold more packets than it received (`top_drops`, `top_late_errors`,
-  `top_discard_seen`, `top_discard_landing`, `top_abort_half`). These tests stop at that check, so their
-  later checks have not run.
-* A retire refused with `BUSY` while a chunk collects leaves the group invalid (`top_retire`).
+* Of the 42 directed top-level tests, 40 passed on the design before the retire, result-free and lane-check
+  changes, each on its seed in `dv/top/tests.mk` (`make test`) and also on that seed plus 1,000. They have
+  not been rerun on those changes. The two that failed, `top_retire` and `top_replay_half`, failed on both
+  seeds and are listed in `dv/tests/known_failures.txt`, as are the stress tests and the 20,000-cycle
+  measurement windows with their own reasons. `top_bfm_loopback` was not rerun.
+* A retire refused with `BUSY` while a chunk collected left the group invalid (`top_retire`). The chunk
+  control block now keeps the group installed, which has not been rerun at the top level.
 * A retransmission while fourteen multicasts wait for two stalled ports still gets a replay, against the
   half-free rule of the job queue (`top_replay_half`). The test assumes that stalled multicasts stay in
   the queue, which the specification does not state.
@@ -215,8 +212,6 @@ so that they stay in the suite without failing `make test`.
   A discard's stop broadcast can free a late packet's landing register while its late event is still in the
   port's event path (up to three registers), so in that case up to three events more than the bound of 10
   could reach the late queue. The queue holds 16, but `a_late_bound` would fire.
-* Packets with a payload are now counted as accepted when their last beat lands, so that a packet admitted
-  and then dropped is counted once. The top-level tests that found the double count have not been rerun.
 * A result free of an entry could reach its bank after the entry's next result had started, which freed the
   new result and leaked the old one (seen as a slot leak from the twelfth chunk of a one-child group). A chunk
   is now held back while a result free of its entry is pending (`track_free_reuse`). The top-level stress
