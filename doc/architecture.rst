@@ -307,7 +307,7 @@ ready.
 Case                                               Measured
 =================================================  ================================
 16 one-beat results, back to back on one lane      16 beats in 22 cycles
-16 one- and two-beat results on one lane           24 beats in 30 cycles
+16 one- and two-beat results on one lane           25 beats in 31 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
