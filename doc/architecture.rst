@@ -154,17 +154,14 @@ The internal event queues of admission and their bounds are listed below. No eve
 keeps its overflow assertion and an assertion on its bound, and the test named in the table drives the
 queue to that bound.
 
-===================  =====  =====  =========================  ================================================
-Queue                Depth  Bound  Assertion                  Test
-===================  =====  =====  =========================  ================================================
-Release, per lane    16     16     ``a_release_bound``        ``track_queues`` (result frees blocked)
-Result start, per    64     64     ``a_res_start_after_hold`` ``track_start_bound`` (job queues blocked)
-lane
-Parent's result      16     6      ``a_final_bound``          ``track_event_bound`` (multicast queue full)
-final, per port
-Late error, per      16     10     ``a_late_bound``           ``track_event_bound`` (discard slots taken)
-port
-===================  =====  =====  =========================  ================================================
+==========================  =====  =====  ============================  ==============================================
+Queue                       Depth  Bound  Assertion                     Test
+==========================  =====  =====  ============================  ==============================================
+Release, per lane           16     16     ``a_release_bound``           ``track_queues`` (result frees blocked)
+Result start, per lane      64     64     ``a_res_start_after_hold``    ``track_start_bound`` (job queues blocked)
+Parent's result, per port   16     6      ``a_final_bound``             ``track_event_bound`` (multicast queue full)
+Late error, per port        16     10     ``a_late_bound``              ``track_event_bound`` (discard slots taken)
+==========================  =====  =====  ============================  ==============================================
 
 The release bound counts queued releases plus headers in the lane. A release comes only from a header, in
 the cycle of its decision, and headers wait while the sum reaches 14, so the sum never exceeds 16.
@@ -185,11 +182,11 @@ earliest that the rule allows.
 The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
 the full size, at the slow corner before placement (1,331 s), with the results below.
 
-=============================  ======  ==========  ================  ===================
-Build                          Cells   Area (um2)  Worst slack (ps)  Total negative (ps)
-=============================  ======  ==========  ================  ===================
-Before the event queue changes 76,205  45,102      -40.7             -1,273
-=============================  ======  ==========  ================  ===================
+===============================  ======  ==========  ================  ===================
+Build                            Cells   Area (um2)  Worst slack (ps)  Total negative (ps)
+===============================  ======  ==========  ================  ===================
+Before the event queue changes   76,205  45,102      -40.7             -1,273
+===============================  ======  ==========  ================  ===================
 
 The failing paths run from the slot allocator's charge answer (``i_charge_ok``, with 625 ps of input delay)
 through the write stage's completion check into the stored bitmap, whose bit net drives 37 loads with no

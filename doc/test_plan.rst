@@ -9,20 +9,20 @@ Each counterexample of the protocol models (interface specification, section 10.
 top-level test. The cases are stated at full size below, and the table names the test that repeats each
 one. A test that does not pass yet is listed with its reason in ``dv/tests/known_failures.txt``.
 
-======  ======================  =========================================================================
-Case    Test                    Notes
-======  ======================  =========================================================================
-T-MC-1  top_ack_replay          Port 0 takes one beat of the replay, then the ACKs arrive
-T-MC-2  top_replay_flood        Replays are optional in the model, the multicasts are required
-T-MC-3  top_resend_parent       The first result must be dropped as DUPLICATE
-T-MC-4  top_count_timeout       Also checks TIMEOUTS and the TIMEOUT interrupt
-T-MC-5  top_discard_seen        The error log must stay empty
-T-PL-1  top_same_entry          Either copy may be the admitted one
-T-PL-2  top_next_chunk          Each child sends chunk s + 4 at the negedge after result s arrives
-T-PL-3  top_ack_release         The ACK may be admitted or dropped as UNEXPECTED
-T-AB-1  top_abort_half          Also checks SLVERR for a command written while the abort runs
-T-INS-1 top_install_first       Chunks start to start + 3 are sent in a random order
-======  ======================  =========================================================================
+=======  ======================  =========================================================================
+Case     Test                    Notes
+=======  ======================  =========================================================================
+T-MC-1   top_ack_replay          Port 0 takes one beat of the replay, then the ACKs arrive
+T-MC-2   top_replay_flood        Replays are optional in the model, the multicasts are required
+T-MC-3   top_resend_parent       The first result must be dropped as DUPLICATE
+T-MC-4   top_count_timeout       Also checks TIMEOUTS and the TIMEOUT interrupt
+T-MC-5   top_discard_seen        The error log must stay empty
+T-PL-1   top_same_entry          Either copy may be the admitted one
+T-PL-2   top_next_chunk          Each child sends chunk s + 4 at the negedge after result s arrives
+T-PL-3   top_ack_release         The ACK may be admitted or dropped as UNEXPECTED
+T-AB-1   top_abort_half          Also checks SLVERR for a command written while the abort runs
+T-INS-1  top_install_first       Chunks start to start + 3 are sent in a random order
+=======  ======================  =========================================================================
 
 ::
 
