@@ -5,6 +5,7 @@
 localparam int LATENCY_TARGET      = 48;
 localparam int THROUGHPUT_TARGET   = 95;
 localparam int THROUGHPUT32_TARGET = 75;
+localparam int CHUNK_RATE_TARGET   = 1;
 
 // -----------------------------------------------------------------------------
 // Unloaded latency, last contribution beat to first result beat
@@ -58,6 +59,10 @@ endtask
 // after every result, mode 3 delays child 7 of every group by 800 cycles, and
 // mode 4 sends to 16 groups of 32 children. Every child sends on a fixed port
 // drawn at random.
+//
+// The chunk rate counts the first result of each chunk to child 0, from the
+// first result to the end of the window, so that the fill of the pipeline at
+// the start is not charged against it.
 localparam int PERF_MAX_GROUPS = 64;
 localparam int RETRY_CYCLES    = 30000;
 localparam int WAKE_SLOTS      = 1024;
@@ -81,9 +86,13 @@ int          perf_count_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
 int          perf_ready_q[NUM_PORTS][$];
 int          perf_wake[WAKE_SLOTS][$];
 perf_retry_t perf_retry[$];
+int          perf_result_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint      perf_window_beats;
 longint      perf_lost_beats;
 longint      perf_retransmits;
+longint      perf_headers;
+longint      perf_chunks;
+longint      perf_first_result;
 
 // Results of chunk seq held by child
 function automatic bit perf_held(input int g, input int child, input int seq);
@@ -129,6 +138,12 @@ function automatic void perf_feed(input int mode, input bit stop);
     packet = engine_out.pop_front();
     g      = packet.hdr.group;
     child  = packet.hdr.child;
+    if (packet.hdr.kind == KIND_RESULT && g < perf_groups && child == 0 && cycle <= perf_window_end &&
+        perf_result_seq[g][packet.hdr.seq % 8] != int'(packet.hdr.seq)) begin
+      perf_result_seq[g][packet.hdr.seq % 8] = packet.hdr.seq;
+      if (perf_first_result < 0) perf_first_result = cycle;
+      else perf_chunks++;
+    end
     if (packet.hdr.kind == KIND_RESULT && g < perf_groups && perf_blocked[g][child] &&
         perf_next[g][child] - CHUNK_WINDOW == int'(packet.hdr.seq)) begin
       perf_blocked[g][child] = 1'b0;
@@ -145,6 +160,7 @@ function automatic void perf_feed(input int mode, input bit stop);
     if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle > perf_start &&
         packet.last_cycle <= perf_window_end) begin
       perf_window_beats += packet.data.size();
+      perf_headers++;
       perf_counted[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = 1'b1;
     end
   end
@@ -210,7 +226,10 @@ task automatic test_throughput(input int mode);
   longint stalls;
   longint refused;
   longint window_end;
+  longint steady;
   int     percent_x100;
+  int     chunks_x100;
+  int     headers_x100;
   int     target;
   logic [31:0] value;
   string  name;
@@ -236,7 +255,10 @@ task automatic test_throughput(input int mode);
       perf_delay[g][c]   = (mode == 2) ? $urandom_range(800) : (mode == 3 && c == 7) ? 800 : 0;
       for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_counted[g][c][e] = 1'b0;
     end
-    for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_count_seq[g][e] = -1;
+    for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
+      perf_count_seq[g][e]  = -1;
+      perf_result_seq[g][e] = -1;
+    end
   end
   foreach (perf_ready_q[p]) perf_ready_q[p].delete();
   foreach (perf_wake[w]) perf_wake[w].delete();
@@ -247,6 +269,9 @@ task automatic test_throughput(input int mode);
   perf_window_beats = 0;
   perf_lost_beats   = 0;
   perf_retransmits  = 0;
+  perf_headers      = 0;
+  perf_chunks       = 0;
+  perf_first_result = -1;
 
   // Measured window
   @(negedge clk);
@@ -288,14 +313,24 @@ task automatic test_throughput(input int mode);
   check_counters(model.uncertain.sum() != 0);
 
   percent_x100 = int'((accepted * 10000) / offered);
+  steady       = (perf_first_result < 0) ? 0 : window_end - perf_first_result;
+  chunks_x100  = (steady <= 0) ? 0 : int'((perf_chunks * 100) / steady);
+  headers_x100 = int'((perf_headers * 100) / window);
   $display("%s: %0d groups of %0d children, %0d cycles, %0d beats offered, %0d beats in, %0d accepted once, %0d refused for space, %0d retransmissions, %0d credit stall cycles",
            name, perf_groups, perf_children, window, offered, beats_in, accepted, refused, perf_retransmits,
            stalls);
+  $display("%s: %0d contributions in %0d cycles (%0d.%02d per cycle), %0d chunks in the %0d cycles after the first result",
+           name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
   $display("figure %s_percent %0d.%02d", name, percent_x100 / 100, percent_x100 % 100);
+  $display("figure %s_chunks_per_cycle %0d.%02d", name, chunks_x100 / 100, chunks_x100 % 100);
   case (mode)
     0, 4: if (percent_x100 < target * 100) begin
       kin_fail($sformatf("%s %0d.%02d%% below the target of %0d%%", name, percent_x100 / 100, percent_x100 % 100,
                          target));
+    end
+    1: if (chunks_x100 < CHUNK_RATE_TARGET * 100) begin
+      kin_fail($sformatf("one_beat_rate: %0d.%02d chunks per cycle, below the target of %0d", chunks_x100 / 100,
+                         chunks_x100 % 100, CHUNK_RATE_TARGET));
     end
     2: if (refused != 0 || stalls != 0) begin
       kin_fail($sformatf("skew: %0d packets refused for space and %0d credit stall cycles, target none of either",
