@@ -71,7 +71,7 @@ int             st_reserved_in_bank[NUM_BANKS];
 int             st_ready_q[NUM_PORTS][$];
 int             st_wake[WAKE_SLOTS][$];
 stress_retry_t  st_retry[$];
-stress_parent_t st_parent_q[$];
+stress_parent_t st_parent_wake[WAKE_SLOTS][$];
 
 // Fault rates in percent
 int             st_loss_rate;
@@ -91,6 +91,7 @@ longint         st_retransmit_count;
 longint         st_parent_count;
 longint         st_replays_seen;
 longint         st_chunks_done;
+longint         st_results_total;
 
 function automatic int st_real_seq(input int index, input int chunk);
   return (st_start[index] + chunk) & 16'hFFFF;
@@ -333,6 +334,7 @@ function automatic void stress_feed(input bit stop);
     int        index;
     int        chunk;
     int        child;
+    longint    due;
     packet = engine_out.pop_front();
     index  = st_index[packet.hdr.group];
     if (index < 0) continue;
@@ -350,6 +352,7 @@ function automatic void stress_feed(input bit stop);
         st_held[index][child][chunk % 8] = chunk;
         st_lost[index][child][chunk % 8] = 1'b0;
         st_results[index][child]++;
+        st_results_total++;
         // Odd groups keep their last results unacknowledged, so that the
         // pool check at the end finds retained slots
         if (index % 2 == 0 || chunk < st_chunks - CHUNK_WINDOW) st_acknowledge(index, child, packet.hdr.seq);
@@ -362,8 +365,8 @@ function automatic void stress_feed(input bit stop);
                  st_answered[index][chunk % 8] != chunk) begin
       // The parent answers a partial once, after a while
       st_answered[index][chunk % 8] = chunk;
-      st_parent_q.push_back('{index, int'(packet.hdr.seq), int'(packet.hdr.count),
-                              cycle + $urandom_range(300, 64)});
+      due = cycle + $urandom_range(300, 64);
+      st_parent_wake[due % WAKE_SLOTS].push_back('{index, int'(packet.hdr.seq), int'(packet.hdr.count), due});
     end
   end
 
@@ -373,19 +376,17 @@ function automatic void stress_feed(input bit stop);
     st_ready_q[st_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
   end
 
-  // The parent's results, in the order they fall due
-  for (int i = 0; i < st_parent_q.size(); i++) begin
-    if (st_parent_q[i].due <= cycle) begin
-      kin_packet result;
-      result = parent_result(st_gid[st_parent_q[i].index], st_parent_q[i].seq, st_parent_q[i].count);
-      fill_payload(result, 1'b1);
-      result.finish();
-      result.port = $urandom_range(NUM_PORTS - 1);
-      st_parent_count++;
-      send(result);
-      st_parent_q.delete(i);
-      i--;
-    end
+  // The parent's results that fall due
+  while (st_parent_wake[cycle % WAKE_SLOTS].size() != 0) begin
+    stress_parent_t answer;
+    kin_packet      result;
+    answer = st_parent_wake[cycle % WAKE_SLOTS].pop_front();
+    result = parent_result(st_gid[answer.index], answer.seq, answer.count);
+    fill_payload(result, 1'b1);
+    result.finish();
+    result.port = $urandom_range(NUM_PORTS - 1);
+    st_parent_count++;
+    send(result);
   end
 
   // Children's retransmissions
@@ -510,6 +511,7 @@ task automatic test_stress();
   longint limit;
   longint last_progress;
   longint last_results;
+  longint want_total;
   int     status;
   int     pick[$];
   st_groups           = 48;
@@ -596,7 +598,7 @@ task automatic test_stress();
   foreach (st_ready_q[p]) st_ready_q[p].delete();
   foreach (st_wake[w]) st_wake[w].delete();
   st_retry.delete();
-  st_parent_q.delete();
+  foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   engine_in.delete();
   engine_in_outcome.delete();
   engine_out.delete();
@@ -609,6 +611,7 @@ task automatic test_stress();
   st_retransmit_count = 0;
   st_parent_count     = 0;
   st_replays_seen     = 0;
+  st_results_total    = 0;
 
   // Traffic until every child holds every result. The run fails when no
   // child receives a new result for the progress limit.
@@ -620,24 +623,17 @@ task automatic test_stress();
   end
   last_progress = cycle;
   last_results  = 0;
+  want_total    = 0;
+  for (int i = 0; i < st_groups; i++) want_total += st_children[i] * st_chunks;
   forever begin
-    longint held_total;
-    longint want_total;
     stress_feed(1'b0);
     @(negedge clk);
-    if (cycle % 256 != 0) continue;
-    held_total = 0;
-    want_total = 0;
-    for (int i = 0; i < st_groups; i++) begin
-      for (int c = 0; c < st_children[i]; c++) held_total += st_results[i][c];
-      want_total += st_children[i] * st_chunks;
-    end
-    if (held_total == want_total) break;
-    if (held_total != last_results) begin
-      last_results  = held_total;
+    if (st_results_total == want_total) break;
+    if (st_results_total != last_results) begin
+      last_results  = st_results_total;
       last_progress = cycle;
     end else if (cycle - last_progress > limit) begin
-      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, missing:%s", limit, held_total,
+      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, missing:%s", limit, st_results_total,
                          want_total, model.missing()));
     end
   end
