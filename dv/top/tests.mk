@@ -77,6 +77,7 @@ TOP_CI_WINDOW := +cycles=20000
 $(eval $(call kin_test,top_throughput_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW),122,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_one_beat_rate_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=one_beat_rate $(TOP_CI_WINDOW),123,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW),124,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_throughput32_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput32 $(TOP_CI_WINDOW),126,$(TOP_VFLAGS)))
 
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails
