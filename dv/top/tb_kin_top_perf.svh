@@ -65,6 +65,7 @@ endtask
 // the start is not charged against it.
 localparam int PERF_MAX_GROUPS = 64;
 localparam int RETRY_CYCLES    = 30000;
+localparam int DRAIN_QUIET     = 2 * RETRY_CYCLES + 1000;
 localparam int WAKE_SLOTS      = 1024;
 
 typedef struct packed {
@@ -227,6 +228,7 @@ task automatic test_throughput(input int mode);
   longint refused;
   longint window_end;
   longint steady;
+  bit     drained;
   int     percent_x100;
   int     chunks_x100;
   int     headers_x100;
@@ -295,13 +297,18 @@ task automatic test_throughput(input int mode);
   end
   offered = NUM_PORTS * window;
 
-  // Drain, retransmitting what was refused
+  // Drain, retransmitting what was refused. Two retransmission rounds with
+  // no result end the run, because nothing else can free a slot.
+  drained = 1'b1;
   while (!drivers_idle() || model.expected_required != 0) begin
     @(negedge clk);
     perf_feed(mode, 1'b1);
-    if (cycle > window_end + 400000) kin_fail($sformatf("traffic did not drain, missing:%s", model.missing()));
+    if (cycle - ((last_result_cycle > window_end) ? last_result_cycle : window_end) > DRAIN_QUIET) begin
+      drained = 1'b0;
+      break;
+    end
   end
-  drain();
+  if (drained) drain();
   perf_feed(mode, 1'b1);
   traffic_hooks = 1'b0;
   accepted      = perf_window_beats - perf_lost_beats;
@@ -310,7 +317,6 @@ task automatic test_throughput(input int mode);
     host.port_count(p, DROP_NO_SPACE, value);
     refused += value;
   end
-  check_counters(model.uncertain.sum() != 0);
 
   percent_x100 = int'((accepted * 10000) / offered);
   steady       = (perf_first_result < 0) ? 0 : window_end - perf_first_result;
@@ -323,6 +329,11 @@ task automatic test_throughput(input int mode);
            name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
   $display("figure %s_percent %0d.%02d", name, percent_x100 / 100, percent_x100 % 100);
   $display("figure %s_chunks_per_cycle %0d.%02d", name, chunks_x100 / 100, chunks_x100 % 100);
+  if (!drained) begin
+    kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles", name,
+                       model.expected_required, DRAIN_QUIET));
+  end
+  check_counters(model.uncertain.sum() != 0);
   case (mode)
     0, 4: if (percent_x100 < target * 100) begin
       kin_fail($sformatf("%s %0d.%02d%% below the target of %0d%%", name, percent_x100 / 100, percent_x100 % 100,
