@@ -238,6 +238,10 @@ function automatic void st_try_send(input int id);
     st_beats[index][slot] = st_want[index][slot];
     st_count[index][slot] = random_count(model.group[g].ctx.dtype, st_beats[index][slot]);
     st_claim_chunk(index, chunk);
+    if (model.verbose) begin
+      $display("stress: cycle %0d group %0d chunk %0d seq %0d: %0d beats from child %0d on port %0d", cycle, g,
+               chunk, st_real_seq(index, chunk), st_beats[index][slot], child, st_port[index][child]);
+    end
     if (st_root[index] && $urandom_range(99) < st_late_rate) begin
       late                 = 1'b1;
       st_hold[index][slot] = STRESS_NEVER;
@@ -353,6 +357,10 @@ function automatic void stress_feed(input bit stop);
         st_lost[index][child][chunk % 8] = 1'b0;
         st_results[index][child]++;
         st_results_total++;
+        if (model.verbose) begin
+          $display("stress: cycle %0d group %0d chunk %0d result to child %0d", cycle, packet.hdr.group, chunk,
+                   child);
+        end
         // Odd groups keep their last results unacknowledged, so that the
         // pool check at the end finds retained slots
         if (index % 2 == 0 || chunk < st_chunks - CHUNK_WINDOW) st_acknowledge(index, child, packet.hdr.seq);
@@ -514,6 +522,7 @@ task automatic test_stress();
   longint want_total;
   int     status;
   int     pick[$];
+  int     forced_children;
   st_groups           = 48;
   st_chunks           = 32;
   st_loss_rate        = 2;
@@ -530,7 +539,10 @@ task automatic test_stress();
   void'($value$plusargs("groups=%d", st_groups));
   void'($value$plusargs("chunks=%d", st_chunks));
   void'($value$plusargs("progress=%d", limit));
+  forced_children = 0;
+  void'($value$plusargs("children=%d", forced_children));
   if (st_groups < 1 || st_groups > STRESS_MAX_GROUPS) kin_fail($sformatf("+groups=%0d out of range", st_groups));
+  if (forced_children > MAX_CHILDREN) kin_fail($sformatf("+children=%0d out of range", forced_children));
 
   reset_engine(8);
   enable_engine(STRESS_FAIR_NUM);
@@ -561,6 +573,7 @@ task automatic test_stress();
       3:       children = 9;
       default: children = $urandom_range(32, 1);
     endcase
+    if (forced_children > 0) children = forced_children;
     st_gid[i]             = pick[i];
     st_index[pick[i]]     = i;
     st_children[i]        = children;
