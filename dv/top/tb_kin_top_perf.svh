@@ -329,6 +329,13 @@ task automatic test_throughput(input int mode);
            name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
   $display("figure %s_percent %0d.%02d", name, percent_x100 / 100, percent_x100 % 100);
   $display("figure %s_chunks_per_cycle %0d.%02d", name, chunks_x100 / 100, chunks_x100 % 100);
+  for (int k = 0; k < NUM_BANKS; k++) begin
+    logic [31:0] free;
+    logic [31:0] unfilled;
+    host.read(host.REG_POOL + 16'(16 * k + 4), unfilled);
+    host.read(host.REG_POOL + 16'(16 * k + 8), free);
+    $display("%s: bank %0d free %0d unfilled %0d at the end", name, k, free, unfilled);
+  end
   if (!drained) begin
     kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles", name,
                        model.expected_required, DRAIN_QUIET));
