@@ -337,6 +337,14 @@ task automatic test_throughput(input int mode);
     $display("%s: bank %0d free %0d unfilled %0d at the end", name, k, free, unfilled);
   end
   if (!drained) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+        host.port_count(p, r, value);
+        if (value != 0 || model.predicted[p][r] != 0) begin
+          $display("%s: port %0d %-14s engine %0d model %0d", name, p, drop_name(r), value, model.predicted[p][r]);
+        end
+      end
+    end
     kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles", name,
                        model.expected_required, DRAIN_QUIET));
   end
