@@ -334,7 +334,8 @@ task automatic test_throughput(input int mode);
     logic [31:0] unfilled;
     host.read(host.REG_POOL + 16'(16 * k + 4), unfilled);
     host.read(host.REG_POOL + 16'(16 * k + 8), free);
-    $display("%s: bank %0d free %0d unfilled %0d at the end", name, k, free, unfilled);
+    $display("%s: bank %0d free %0d unfilled %0d at the end, model charges %0d", name, k, free, unfilled,
+             model.bank_charged(k));
   end
   if (!drained) begin
     for (int p = 0; p < NUM_PORTS; p++) begin

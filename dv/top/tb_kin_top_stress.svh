@@ -92,6 +92,7 @@ longint         st_parent_count;
 longint         st_replays_seen;
 longint         st_chunks_done;
 longint         st_results_total;
+int             st_trace_group;
 
 function automatic int st_real_seq(input int index, input int chunk);
   return (st_start[index] + chunk) & 16'hFFFF;
@@ -311,6 +312,10 @@ function automatic void stress_feed(input bit stop);
     packet  = engine_in.pop_front();
     outcome = engine_in_outcome.pop_front();
     index   = st_index[packet.hdr.group];
+    if (int'(packet.hdr.group) == st_trace_group) begin
+      $display("stress: cycle %0d in  %s%s: %s", cycle, packet.describe(), packet.retransmission ? " again" : "",
+               outcome.name());
+    end
     if (packet.hdr.kind != KIND_CONTRIB || index < 0) continue;
     child = packet.hdr.child;
     chunk = st_chunk_of(index, packet.hdr.seq);
@@ -341,6 +346,7 @@ function automatic void stress_feed(input bit stop);
     longint    due;
     packet = engine_out.pop_front();
     index  = st_index[packet.hdr.group];
+    if (int'(packet.hdr.group) == st_trace_group) $display("stress: cycle %0d out %s", cycle, packet.describe());
     if (index < 0) continue;
     chunk = st_chunk_of(index, packet.hdr.seq);
     child = packet.hdr.child;
@@ -540,6 +546,8 @@ task automatic test_stress();
   void'($value$plusargs("chunks=%d", st_chunks));
   void'($value$plusargs("progress=%d", limit));
   forced_children = 0;
+  st_trace_group  = -1;
+  void'($value$plusargs("trace_group=%d", st_trace_group));
   void'($value$plusargs("children=%d", forced_children));
   if (st_groups < 1 || st_groups > STRESS_MAX_GROUPS) kin_fail($sformatf("+groups=%0d out of range", st_groups));
   if (forced_children > MAX_CHILDREN) kin_fail($sformatf("+children=%0d out of range", forced_children));
