@@ -232,7 +232,10 @@ function automatic void st_try_send(input int id);
       st_want_chunk[index][slot] = chunk;
       st_want[index][slot]       = $urandom_range(32, 1);
     end
+    // A chunk without room draws its size again. The results that finished
+    // groups keep can hold a large chunk of a large group out for good.
     if (!st_room(index, st_want[index][slot])) begin
+      st_want_chunk[index][slot] = -1;
       st_wake_at(id, cycle + 16);
       return;
     end
@@ -654,8 +657,8 @@ task automatic test_stress();
       last_results  = st_results_total;
       last_progress = cycle;
     end else if (cycle - last_progress > limit) begin
-      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, missing:%s", limit, st_results_total,
-                         want_total, model.missing()));
+      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, %0d packets expected:%s", limit,
+                         st_results_total, want_total, model.expected_required, model.missing()));
     end
   end
   while (!drivers_idle()) begin
