@@ -108,6 +108,10 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, eight ports at full rate, 20,000 cycles | 11.99% of offered beats accepted, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles | 11.88% of offered beats accepted | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,960 refused for space, 72 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.12 chunks per cycle (1.03 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
@@ -156,19 +160,36 @@ so that they stay in the suite without failing `make test`.
   control path (express issue, replicator jobs prepared at issue, FIFO bypasses) was designed and not landed,
   because it had not passed its tests, and its review found three faults (RV-1 to RV-3 in the design review).
   This is the second attempt at the target.
-* Throughput (95% of offered beats for eight-child groups, 75% for 32-child groups, over 200,000 cycles with
-  children on random ports) and skew (no credit stall under 800 cycles of skew) are not yet measured at the top
-  level. The store alone accepts 97.8% of beats with a random bank per packet, with little margin, because a
-  saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
-* The stress test stopped on the bank assertion `a_result_order` on every seed (`top_stress_1` to
-  `top_stress_3`). The cause was legal traffic: a direct result overtook the tail of a combined result in the
-  same bank, and the bank tracked the written beats of one result only, so a read of the combined result could
-  pass its write. The bank now keeps a count for each open result, and `store_bank` drives that pattern. With
-  that fix the three seeds run past that point and stop later: seed 131 at 52,798,000 ps on an unexpected
-  result packet, and seeds 132 and 133 at 330,239,000 and 623,133,000 ps on the progress check. These have not
-  been diagnosed.
-* The throughput workload over 20,000 cycles (seed 122) stopped on the release-queue assertion on the revision
-  before the release queue got its bound (`top_throughput_release`, `top_throughput_ci`). Not yet rerun.
+* Throughput and skew miss their targets at the top level, measured on the design and model before the retire,
+  result-free and lane-check changes. Over 20,000 cycles, 64 eight-child groups at full rate get 11.99% of the
+  offered beats accepted against 95% (`top_throughput_ci`), 16 groups of 32 children get 11.88% against 75%
+  (`top_throughput32_ci`), and under 0 to 800 cycles of skew per child 5,960 packets are refused for space and
+  72 credit stall cycles counted, against none of either (`top_skew_ci`). In every run the banks fill with
+  partly collected chunks, after which the missing contributions are refused on each retransmission. With no
+  chunk timeout configured, no chunk completes after the window and each run ends when no result has come for
+  two retransmission rounds. Admission charges each packet on its own, while the groups in flight can hold four
+  chunks of up to 32 beats each in every bank, far more than a bank's 1,024 slots. The 200,000-cycle runs of
+  `make measure` were not made, because the 20,000-cycle windows fail. The store alone accepts 97.8% of beats
+  with a random bank per packet, because a saturated bank drains about 0.74 beats per cycle
+  (`store_traffic_hot_banks`).
+* Back-to-back one-beat chunks reach 0.12 chunks per cycle against one (`top_one_beat_rate_ci`, 64
+  eight-child groups). The engine admits 1.03 contributions per cycle where the specification gives two,
+  and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child c always leaves
+  on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload at the
+  top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
+  (`reduce_control`).
+* The stress tests now run all their traffic (48 groups, 32 chunks each, about 50,000 cycles) and fail in the
+  checks at the end, on the design and model before the retire, result-free and lane-check changes. `top_stress_1` meets a testbench fault: the reference model decides an outcome at a
+  packet's last beat and the engine at its header, so a late duplicate whose header passes the chunk's last ACK
+  is replayed where the model expects none. `top_stress_2` reads one packet fewer in TX_PACKETS than the monitor
+  saw, and `top_stress_3` counts six more admitted contributions on one port than the model and six fewer
+  duplicates and replays. None of them reaches the pool check. A one-child group started near the 16-bit
+  sequence wrap loses slots from its 13th chunk on (`+test=stress +groups=1 +chunks=13`, seed 131, leaves
+  POOL_FREE at 1,002 with every result acknowledged), so the pool check will fail once the others pass. The
+  stress feeder used to stall seeds 132 and 133 by holding large chunks of large groups back for good, and now
+  draws a new size when a chunk finds no room.
+* The throughput workload over 20,000 cycles (seed 122) now runs its window with no assertion and then
+  fails as above (`top_throughput_release` and `top_throughput_ci` are the same run).
 * The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
   profile of the throughput workload, taken by hand on the test binary, puts about 80% of the time in the
   engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carried
@@ -179,10 +200,10 @@ so that they stay in the suite without failing `make test`.
   hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
   `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
   build has not been measured.
-* The time of `.ci/run` has not been measured in full. One full-size build with two of its tests already
-  takes 24.6 of its 30 minutes, because a failing `top_throughput_ci` runs on to the drain limit of 400,000
-  cycles after its window (cycle 427,891 for seed 122). The one-beat rate and skew workloads of `make test`
-  use the same limit.
+* The time of `.ci/run` has not been measured in full. One full-size build with two of its tests took 24.6 of
+  its 30 minutes, when a failing `top_throughput_ci` still ran on to a drain limit of 400,000 cycles after its
+  window (cycle 427,891 for seed 122). A throughput, one-beat or skew window that does not drain now ends
+  61,000 cycles after its last result (two retransmission rounds), which has not been timed under `.ci/run`.
 * Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
   Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
   instance, as for any hier block with parameters, so test builds stay flat.
