@@ -74,7 +74,8 @@ close $report
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 >> $::env(KIN_REPORT)
 
-# Register endpoints alone, since output ports often hold the worst paths above
-report_checks -path_delay max -to [all_registers -data_pins] -group_path_count 10 \
-  -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 \
-  >> $::env(KIN_REPORT)
+# Register to register alone, since ports often hold the worst paths above.
+# RAM macros count as registers.
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} \
+  -digits 0 >> $::env(KIN_REPORT)
