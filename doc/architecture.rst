@@ -464,7 +464,7 @@ single module of a leaf) and the timing report, and prints the cells after buffe
 the worst slack and the worst path with its logic levels. The target fails when either report lacks its area,
 summary or worst path, when a value does not parse and when the setup slack is negative. ``SYN_STAGES`` lists
 register groups by name pattern, and the worst path into each group is printed as well. The report holds the
-ten worst paths and the ten worst paths to registers.
+ten worst paths and the ten worst paths from register to register, where RAM macros count as registers.
 
 The port budgets are set in ``syn/constraint.sdc``. An input arrives 30 percent into the cycle and an output
 is needed 30 percent before its end, which covers clock-to-output, a few gates and the wire between blocks
@@ -493,14 +493,17 @@ kin_ingress_port        59,434   52      14,208      +592        0
 kin_lane_op (all)       2,828    0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695    0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
 kin_lane_op (FP8)       2,567    0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
+kin_lane_op (narrow)    2,145    0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
+kin_lane_op (FP8)       1,668    0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
+kin_bank                157,423  56      75,107      -1,189      5,049
 kin_datapath            598,573  0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 43,419   160     50,242      +855        0          Not rerun on this revision
 kin_csr                 51,830   0       6,816       +877        0          Not rerun on this revision
 kin_egress              258,838  0       39,319      +380        0
 ======================  =======  ======  ==========  ==========  =========  =====================================
 
-The worst path of each block is listed below, with its cell levels after buffering and the buffers among
-them.
+The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
+buffers among them.
 
 ======================  =============================================  ==================================  ==========  ==========
 Block                   Start                                          End                                 Slack (ps)  Levels
@@ -511,17 +514,22 @@ kin_ingress_port        Input ``i_landed_tag``                         Output ``
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
+kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
+kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
+kin_bank                Input ``i_wr_beat`` (header of beat 0)         Output ``o_land_pop``               -1,189      64 (37)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Input ``i_grp_status``                         Context RAM write enable            +855
 kin_csr                 Input ``i_error``                              Error log entry register            +877
 kin_egress              Input ``i_rbeat_valid``                        Output ``o_rbeat_ready``            +380        11 (5)
 ======================  =============================================  ==================================  ==========  ==========
 
-The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and about
-1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port has a path from
-``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from ``i_rbeat_valid`` to
-``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with the driving and
-receiving blocks they are longer than the table shows.
+The bank fails by 1,189 ps at 5,049 endpoints. Its worst path runs from the header of write beat 0 through the
+write, allocation, write and landing logic to ``o_land_pop``, and the same input reaches the quarter data RAM
+addresses at -1,033 ps. The chunk control block fails at its ingress ready outputs. The ready arrives near
+1,680 ps, and about 1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port
+has a path from ``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from
+``i_rbeat_valid`` to ``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with
+the driving and receiving blocks they are longer than the table shows.
 
 11.3 Slot allocator
 -------------------
@@ -554,21 +562,23 @@ fail by several hundred picoseconds until the answer is registered.
 The lane operator has three stages: classify and compare, then align, add and count leading zeros, then
 normalise and round. The worst path into each stage register of the operator synthesized alone is listed
 below. The classify stage includes the input delay of 625 ps, which an operator fed from registers does not
-see. Every stage has more than 500 ps of slack, so three stages per tree level fit at 480 MHz. Two stages
+see. Every stage has more than 450 ps of slack, so three stages per tree level fit at 480 MHz. Two stages
 were not synthesized. Classify joined with align and add is estimated from the two stage paths at about
 2,100 ps after the clock, which does not fit.
 
-======================  ===================  ====================  =====================
-Operator                Classify (ps)        Align and add (ps)    Normalise, round (ps)
-======================  ===================  ====================  =====================
-Every type              1,441                1,355                 1,307
-BF16, FP16, FP8         1,492                1,279                 1,263
-FP8                     1,474                1,189                 1,219
-======================  ===================  ====================  =====================
+=========================  ===================  ====================  =====================
+Operator                   Classify (ps)        Align and add (ps)    Normalise, round (ps)
+=========================  ===================  ====================  =====================
+Every type                 1,441                1,355                 1,307
+BF16, FP16, FP8            1,492                1,279                 1,263
+FP8                        1,474                1,189                 1,219
+BF16, FP16, FP8, widened   1,543                1,268                 1,286
+FP8, widened               1,266                914                   1,023
+=========================  ===================  ====================  =====================
 
 The figures are arrival times at the stage register, measured by ``make synth SYN_TOP=kin_lane_op
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f SYN_FLAGS=-GFORMATS=<formats> SYN_STAGES="align_in*,add_in*,carry*
-*summed_r* o_y*"``. The required time is 2,014 ps.
+*summed_r* o_y*"``, with ``-GWIDENED=1`` added for the widened kinds. The required time is 2,014 ps.
 
 The datapath was synthesized at a quarter of its width (32 lanes) and not at full width, because of the
 memory limit above. The Yosys cells of each operator kind are taken from that run, where every kind appears,
@@ -597,8 +607,10 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 --------------------
 
 The following blocks have not been synthesized on this revision: ``kin_ingress`` (the eight ports),
-``kin_store`` with ``kin_bank``, ``kin_xbar_stage`` and ``kin_bank_land``, ``kin_scheduler``,
-``kin_sequencer``, ``kin_combiner``, the full-width ``kin_datapath`` and the whole engine ``kin_top``.
+``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_sequencer``, ``kin_combiner``, the full-width
+``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC
+on its top module (about 247,000 gates), to free the machine's synthesis slot for the other blocks. The
+sequencer's write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory limit.
 Nothing here shows that the engine closes at 480 MHz.
 
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the

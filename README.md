@@ -127,8 +127,8 @@ Each figure below names the make target that measured it. Figures from unit test
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
 SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
 microarchitecture. The slot allocator (by 22 ps), the ingress port, the lane operators, the datapath at a
-quarter of its width, the context table, the register block and egress have positive slack. The chunk
-control block fails by 269 ps at its ingress ready outputs. The other blocks and the whole engine were not
+quarter of its width, the context table, the register block and egress have positive slack. The bank fails
+by 1,189 ps and the chunk control block by 269 ps. The other blocks and the whole engine were not
 synthesized.
 
 ## Known issues
@@ -243,13 +243,15 @@ so that they stay in the suite without failing `make test`.
   their children retransmit. A unit run that kept result free places longer showed this. Nothing enforces
   the order yet.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
-* Synthesis: the chunk control block fails by 269 ps at 44 endpoints, its ingress ready outputs, and the
-  slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
+* Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
+  allocation and landing logic, and the chunk control block by 269 ps at 44 endpoints, its ingress ready
+  outputs. The slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
   decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
   and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
   port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
-  register. The eight ingress ports, the store, the scheduler, the sequencer, the combiner, the full-width
-  datapath and the whole engine have not been synthesized, so timing at 480 MHz is not shown.
+  register. The eight ingress ports, the store as a whole, the crossbar, the scheduler, the sequencer, the
+  combiner, the full-width datapath and the whole engine have not been synthesized, so timing at 480 MHz is
+  not shown.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
