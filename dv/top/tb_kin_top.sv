@@ -236,7 +236,7 @@ module tb_kin_top;
             engine_in.push_back(packet);
             engine_in_outcome.push_back(outcome);
           end
-          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED) begin
+          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
             if (errlog_expect.size() < 16) begin
               errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
                                       int'(packet.hdr.seq)});
@@ -338,9 +338,12 @@ module tb_kin_top;
   // Contribution from child, sent on port child mod 8
   function automatic kin_packet contribution(input int g, input int seq, input int child, input int count,
                                              input bit junk = 1'b1);
-    kin_packet  packet;
-    kin_context ctx;
-    ctx    = model.group[g].ctx;
+    return contribution_of(model.group[g].ctx, g, seq, child, count, junk);
+  endfunction
+
+  function automatic kin_packet contribution_of(kin_context ctx, input int g, input int seq, input int child,
+                                                input int count, input bit junk = 1'b1);
+    kin_packet packet;
     packet = new();
     packet.hdr.kind   = KIND_CONTRIB;
     packet.hdr.opcode = ctx.opcode;
@@ -400,6 +403,10 @@ module tb_kin_top;
     repeat (quiet) @(posedge clk);
     @(negedge clk);
     if (model.expected_required != 0) kin_fail($sformatf("missing packets:%s", model.missing()));
+
+    // With every port taking beats, an optional packet still missing never comes
+    for (int p = 0; p < NUM_PORTS; p++) if (mon[p].ready_mode != 0) return;
+    model.expire_optional();
   endtask
 
   // Waits for one packet to be sent and its outcome decided
@@ -573,6 +580,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("concurrent",      test_case_concurrent())
   `KIN_TOP_TEST("reset_busy",      test_case_reset_busy())
   `KIN_TOP_TEST("pool_share",      test_case_pool_share())
+  `KIN_TOP_TEST("replay_half",     test_case_replay_half())
   `KIN_TOP_TEST("latency",         test_latency())
   `KIN_TOP_TEST("throughput",      test_throughput(0))
   `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))

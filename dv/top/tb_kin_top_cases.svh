@@ -249,7 +249,9 @@ task automatic test_case_ack_release();
   kin_packet ack;
   longint    old_counts[$];
   longint    new_counts[$];
+  longint    model_unexpected;
   int        reason;
+  int        model_reason;
   int        count;
   start_engine();
   install(23, root_context(2, OP_MIN, DT_FP16, 2, 0, 64), CST_OK);
@@ -258,8 +260,11 @@ task automatic test_case_ack_release();
   drain();
   send_wait(acknowledgement(23, 0, 0));
 
-  // Child 1's ACK for chunk 0 on port 5 beside its chunk 4 header on port 1
+  // Child 1's ACK for chunk 0 on port 5 beside its chunk 4 header on port 1.
+  // Taken before the release it completes the entry, after it the ACK matches
+  // no waiting entry and is UNEXPECTED.
   port_counts(5, old_counts);
+  model_unexpected = model.predicted[5][DROP_UNEXPECTED];
   hold_ports(1'b1);
   send(contribution(23, 4, 0, count));
   send(contribution(23, 4, 1, count));
@@ -269,9 +274,17 @@ task automatic test_case_ack_release();
   drain();
   port_counts(5, new_counts);
   reason = raised_reason(old_counts, new_counts);
-  $display("ack beside the release: %s", drop_name(reason < 0 ? 0 : reason));
-  if (reason == DROP_STALE) take_outcome(5, DROP_NONE, DROP_STALE);
-  else if (reason != DROP_NONE) kin_fail($sformatf("ack beside the release counted as reason %0d", reason));
+  model_reason = (model.predicted[5][DROP_UNEXPECTED] != model_unexpected) ? DROP_UNEXPECTED : DROP_NONE;
+  $display("ack beside the release: engine %s, model %s", drop_name(reason < 0 ? 0 : reason),
+           drop_name(model_reason));
+  if (reason != DROP_NONE && reason != DROP_UNEXPECTED) begin
+    kin_fail($sformatf("ack beside the release counted as reason %0d", reason));
+  end
+  if (reason != model_reason) begin
+    take_outcome(5, model_reason, reason);
+    if (reason == DROP_UNEXPECTED) errlog_expect.push_back('{int'(DROP_UNEXPECTED), 5, 1, 23, 0});
+    else void'(errlog_expect.pop_back());
+  end
 
   // Entry 0 now serves chunk 8
   for (int s = 5; s < 8; s++) send_chunk(23, s, count);
@@ -279,6 +292,7 @@ task automatic test_case_ack_release();
   send_chunk(23, 8, count);
   drain();
   check_counters();
+  check_errlog();
   check_pools_model();
 endtask
 
@@ -286,20 +300,22 @@ endtask
 // T-MC-1: acknowledgement free during a running replay
 // -----------------------------------------------------------------------------
 task automatic test_case_ack_replay();
-  int count;
-  int beats;
-  int bank;
-  int free_before;
-  int free_after;
+  int     count;
+  int     beats;
+  int     bank;
+  int     free_before;
+  int     free_after;
+  longint results_before;
   start_engine();
   install(24, root_context(2, OP_SUM, DT_FP32, 6, 40, 64), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
   beats = beats_of(count, DT_FP32);
   bank  = result_child_of(40, 24, 2) % NUM_BANKS;
   send_chunk(24, 40, count);
   drain();
 
-  // The replay to child 0 sends its header and stalls
+  // The replay to child 0 sends its header and stalls. The result has 32
+  // beats, so that the replay is still reading it while port 0 is stalled.
   mon[0].ready_mode   = 3;
   mon[0].ready_budget = 1;
   send_wait(contribution(24, 40, 0, count), 100);
@@ -313,8 +329,12 @@ task automatic test_case_ack_replay();
                        free_before, free_after));
   end
 
+  // The last ACK cancels queued jobs only, so the running replay must end
+  if (mon[0].assembling[VC_RESULT] == null) kin_fail("the replay is not in progress on port 0");
+  results_before = mon[0].packets[VC_RESULT];
   mon[0].ready_mode = 0;
   drain();
+  if (mon[0].packets[VC_RESULT] != results_before + 1) kin_fail("the running replay did not finish");
   pool_free(bank, free_after);
   if (free_after != free_before + beats) begin
     kin_fail($sformatf("POOL_FREE[%0d] %0d after the replay ended, %0d expected", bank, free_after,
@@ -375,25 +395,25 @@ task automatic test_case_resend_parent();
   int        count;
   start_engine();
   install(26, nonroot_context(2, OP_SUM, DT_FP32, 11, 13, 64, 50, 3), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
   send_chunk(26, 13, count);
   drain();
 
-  // Resend of partial 13 on port 5 stalls after its header
+  // Resend of partial 13 on port 5 stalls after its header. The partial has
+  // 32 beats, so that the job is still reading it while the port is stalled.
   mon[5].ready_mode   = 3;
   mon[5].ready_budget = 1;
   send_wait(contribution(26, 13, 1, count), 100);
   if (mon[5].ready_budget != 0) kin_fail("the resend did not start");
 
   port_counts(5, old_counts);
-  packet = parent_result(26, 13, count);
-  packet.forced_outcome = DROP_UNEXPECTED;
-  send_wait(packet, 100);
+  send_wait(parent_result(26, 13, count), 100);
   port_counts(5, new_counts);
   reason = raised_reason(old_counts, new_counts);
   $display("parent's result during the resend: %s", drop_name(reason < 0 ? 0 : reason));
-  if (reason <= 0) kin_fail($sformatf("parent's result admitted while the resend reads the partial (%0d)", reason));
-  take_outcome(5, DROP_UNEXPECTED, reason);
+  if (reason != DROP_DUPLICATE) begin
+    kin_fail($sformatf("parent's result during the resend counted as reason %0d, not DUPLICATE", reason));
+  end
   mon[5].ready_mode = 0;
   drain();
 
@@ -499,6 +519,7 @@ task automatic test_case_abort_half();
   // Child 0's chunk 301 stalls mid-packet
   packet = contribution(29, 301, 0, count);
   packet.forced_outcome = DROP_DISCARD;
+  packet.stopped        = 1'b1;
   send(packet);
   stall_after(0, VC_CONTRIB, 3);
   repeat (50) @(posedge clk);
@@ -547,9 +568,10 @@ task automatic test_case_abort_multicast();
   int count;
   start_engine();
   install(30, root_context(8, OP_SUM, DT_FP16, 7, 0, 64), CST_OK);
-  count = random_count(DT_FP16, 6);
+  count = random_count(DT_FP16, 32);
 
-  // Port 3 takes three beats of the result, so the round stalls
+  // Port 3 takes three beats of the 32-beat result, so the round stalls
+  // with most of the result still to be read
   mon[3].ready_mode   = 3;
   mon[3].ready_budget = 3;
   send_chunk(30, 0, count);
@@ -616,6 +638,7 @@ task automatic test_case_discard_landing();
   count = random_count(DT_INT32, 6);
   packet = contribution(32, 60, 0, count);
   packet.forced_outcome = DROP_DISCARD;
+  packet.stopped        = 1'b1;
   send(packet);
   stall_after(0, VC_CONTRIB, 2);
   packet        = contribution(32, 60, 1, count);
@@ -711,17 +734,23 @@ endtask
 // Retire refused with BUSY and retire by epoch
 // -----------------------------------------------------------------------------
 task automatic test_case_retire();
-  int status;
-  int count;
+  logic [31:0] control;
+  logic [31:0] state;
+  int          status;
+  int          count;
   start_engine();
   install(35, root_context(2, OP_SUM, DT_FP32, 9, 0, 64), CST_OK);
-  count = random_count(DT_FP32, 4);
+  count = random_count(DT_FP32, 32);
 
-  // Chunk collecting
+  // Chunk collecting. A refused retire leaves the group active.
   send_wait(contribution(35, 0, 0, count));
   host.retire(35, 9, status);
   if (status != CST_BUSY || model.retire(35, 9) != CST_BUSY) begin
     kin_fail($sformatf("retire with a chunk collecting returned %0d", status));
+  end
+  host.read_group(35, status, control, state);
+  if (status != CST_OK || state[1:0] != GS_ACTIVE) begin
+    kin_fail($sformatf("read after a refused retire: status %0d STG_STATE %h", status, state));
   end
 
   // Result final with its multicast held on port 1
@@ -960,6 +989,7 @@ endtask
 // -----------------------------------------------------------------------------
 task automatic test_case_reset_busy();
   logic [31:0] value;
+  kin_context  ctx;
   int          response;
   int          waited;
   bit          seen;
@@ -994,6 +1024,14 @@ task automatic test_case_reset_busy();
     mon[p].ready_mode = 0;
   end
   errlog_expect.delete();
+
+  // A header waits on every port from the first cycle after reset, and is
+  // taken only once link-ready rises
+  ctx = root_context(8, OP_MAX, DT_FP16, 2, 0, 100);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    drv[p].eager = 1'b1;
+    drv[p].send(contribution_of(ctx, 0, 0, p, random_count(DT_FP16, 3)));
+  end
   rst_n <= 1'b1;
   fork
     host.read_response(host.REG_ID, value, response);
@@ -1011,12 +1049,9 @@ task automatic test_case_reset_busy();
   scoreboard_on = 1'b1;
   check_pools_free();
 
-  // A header waits on every port while link-ready is low
-  install(0, root_context(8, OP_MAX, DT_FP16, 2, 0, 100), CST_OK);
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    drv[p].eager = 1'b1;
-    drv[p].send(contribution(0, 0, p, random_count(DT_FP16, 3)));
-  end
+  repeat (20) @(posedge clk);
+  if (rx_tready !== '0 || link_ready !== '0) kin_fail("a port took a beat before enable");
+  install(0, ctx, CST_OK);
   fork
     host.write(host.REG_CTRL, 32'h0000_0801);
     begin
@@ -1091,5 +1126,68 @@ task automatic test_case_pool_share();
   port_counts(0, new_counts);
   if (new_counts[DROP_NO_SPACE] != old_counts[DROP_NO_SPACE]) kin_fail("a group within its reservation or share was refused");
   check_counters();
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
+// Replay and resend under the half-free rule of the job queues
+// -----------------------------------------------------------------------------
+// Ports 0 and 1 take no beat while fourteen multicasts of 16 beats wait for
+// them, so that more than half of the result job queue stays taken and a
+// retransmission gets no replay. The retransmission after the queue drains
+// gets one. Send-ups and a resend repeat this on the contribution channel.
+task automatic test_case_replay_half();
+  int count;
+  start_engine();
+  for (int g = 70; g < 85; g++) install(g, root_context(2, OP_SUM, DT_FP32, 4, 0, 64), CST_OK);
+  count = random_count(DT_FP32, 16);
+  send_chunk(70, 0, count);
+  drain();
+
+  mon[0].ready_mode = 2;
+  mon[1].ready_mode = 2;
+  for (int g = 71; g < 85; g++) send_chunk(g, 0, count);
+  wait_sent();
+  repeat (400) @(posedge clk);
+
+  @(negedge clk);
+  model.queue_held = 1'b1;
+  send_wait(contribution(70, 0, 0, count), 50);
+  send_wait(contribution(70, 0, 1, count), 50);
+  model.queue_held = 1'b0;
+  mon[0].ready_mode = 0;
+  mon[1].ready_mode = 0;
+  drain();
+
+  send_wait(contribution(70, 0, 1, count), 200);
+  drain();
+  for (int g = 70; g < 85; g++) begin
+    int status;
+    host.retire(g, 4, status);
+    if (status != CST_OK || model.retire(g, 4) != CST_OK) begin
+      kin_fail($sformatf("retire of group %0d returned %0d", g, status));
+    end
+  end
+
+  // The same with fourteen send-ups for port 0 and a resend
+  for (int g = 85; g < 100; g++) install(g, nonroot_context(2, OP_SUM, DT_FP32, 4, 0, 32, 50, 0), CST_OK);
+  send_chunk(85, 0, count);
+  drain();
+  mon[0].ready_mode = 2;
+  for (int g = 86; g < 100; g++) send_chunk(g, 0, count);
+  wait_sent();
+  repeat (400) @(posedge clk);
+
+  @(negedge clk);
+  model.queue_held = 1'b1;
+  send_wait(contribution(85, 0, 1, count), 50);
+  model.queue_held = 1'b0;
+  mon[0].ready_mode = 0;
+  drain();
+
+  send_wait(contribution(85, 0, 1, count), 200);
+  drain();
+  check_counters();
+  check_errlog();
   check_pools_model();
 endtask

@@ -71,7 +71,7 @@ int             st_reserved_in_bank[NUM_BANKS];
 int             st_ready_q[NUM_PORTS][$];
 int             st_wake[WAKE_SLOTS][$];
 stress_retry_t  st_retry[$];
-stress_parent_t st_parent_q[$];
+stress_parent_t st_parent_wake[WAKE_SLOTS][$];
 
 // Fault rates in percent
 int             st_loss_rate;
@@ -91,6 +91,8 @@ longint         st_retransmit_count;
 longint         st_parent_count;
 longint         st_replays_seen;
 longint         st_chunks_done;
+longint         st_results_total;
+int             st_trace_group;
 
 function automatic int st_real_seq(input int index, input int chunk);
   return (st_start[index] + chunk) & 16'hFFFF;
@@ -230,13 +232,20 @@ function automatic void st_try_send(input int id);
       st_want_chunk[index][slot] = chunk;
       st_want[index][slot]       = $urandom_range(32, 1);
     end
+    // A chunk without room draws its size again. The results that finished
+    // groups keep can hold a large chunk of a large group out for good.
     if (!st_room(index, st_want[index][slot])) begin
+      st_want_chunk[index][slot] = -1;
       st_wake_at(id, cycle + 16);
       return;
     end
     st_beats[index][slot] = st_want[index][slot];
     st_count[index][slot] = random_count(model.group[g].ctx.dtype, st_beats[index][slot]);
     st_claim_chunk(index, chunk);
+    if (model.verbose) begin
+      $display("stress: cycle %0d group %0d chunk %0d seq %0d: %0d beats from child %0d on port %0d", cycle, g,
+               chunk, st_real_seq(index, chunk), st_beats[index][slot], child, st_port[index][child]);
+    end
     if (st_root[index] && $urandom_range(99) < st_late_rate) begin
       late                 = 1'b1;
       st_hold[index][slot] = STRESS_NEVER;
@@ -306,6 +315,10 @@ function automatic void stress_feed(input bit stop);
     packet  = engine_in.pop_front();
     outcome = engine_in_outcome.pop_front();
     index   = st_index[packet.hdr.group];
+    if (int'(packet.hdr.group) == st_trace_group) begin
+      $display("stress: cycle %0d in  %s%s: %s", cycle, packet.describe(), packet.retransmission ? " again" : "",
+               outcome.name());
+    end
     if (packet.hdr.kind != KIND_CONTRIB || index < 0) continue;
     child = packet.hdr.child;
     chunk = st_chunk_of(index, packet.hdr.seq);
@@ -333,8 +346,10 @@ function automatic void stress_feed(input bit stop);
     int        index;
     int        chunk;
     int        child;
+    longint    due;
     packet = engine_out.pop_front();
     index  = st_index[packet.hdr.group];
+    if (int'(packet.hdr.group) == st_trace_group) $display("stress: cycle %0d out %s", cycle, packet.describe());
     if (index < 0) continue;
     chunk = st_chunk_of(index, packet.hdr.seq);
     child = packet.hdr.child;
@@ -350,6 +365,11 @@ function automatic void stress_feed(input bit stop);
         st_held[index][child][chunk % 8] = chunk;
         st_lost[index][child][chunk % 8] = 1'b0;
         st_results[index][child]++;
+        st_results_total++;
+        if (model.verbose) begin
+          $display("stress: cycle %0d group %0d chunk %0d result to child %0d", cycle, packet.hdr.group, chunk,
+                   child);
+        end
         // Odd groups keep their last results unacknowledged, so that the
         // pool check at the end finds retained slots
         if (index % 2 == 0 || chunk < st_chunks - CHUNK_WINDOW) st_acknowledge(index, child, packet.hdr.seq);
@@ -362,8 +382,8 @@ function automatic void stress_feed(input bit stop);
                  st_answered[index][chunk % 8] != chunk) begin
       // The parent answers a partial once, after a while
       st_answered[index][chunk % 8] = chunk;
-      st_parent_q.push_back('{index, int'(packet.hdr.seq), int'(packet.hdr.count),
-                              cycle + $urandom_range(300, 64)});
+      due = cycle + $urandom_range(300, 64);
+      st_parent_wake[due % WAKE_SLOTS].push_back('{index, int'(packet.hdr.seq), int'(packet.hdr.count), due});
     end
   end
 
@@ -373,19 +393,17 @@ function automatic void stress_feed(input bit stop);
     st_ready_q[st_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
   end
 
-  // The parent's results, in the order they fall due
-  for (int i = 0; i < st_parent_q.size(); i++) begin
-    if (st_parent_q[i].due <= cycle) begin
-      kin_packet result;
-      result = parent_result(st_gid[st_parent_q[i].index], st_parent_q[i].seq, st_parent_q[i].count);
-      fill_payload(result, 1'b1);
-      result.finish();
-      result.port = $urandom_range(NUM_PORTS - 1);
-      st_parent_count++;
-      send(result);
-      st_parent_q.delete(i);
-      i--;
-    end
+  // The parent's results that fall due
+  while (st_parent_wake[cycle % WAKE_SLOTS].size() != 0) begin
+    stress_parent_t answer;
+    kin_packet      result;
+    answer = st_parent_wake[cycle % WAKE_SLOTS].pop_front();
+    result = parent_result(st_gid[answer.index], answer.seq, answer.count);
+    fill_payload(result, 1'b1);
+    result.finish();
+    result.port = $urandom_range(NUM_PORTS - 1);
+    st_parent_count++;
+    send(result);
   end
 
   // Children's retransmissions
@@ -510,8 +528,10 @@ task automatic test_stress();
   longint limit;
   longint last_progress;
   longint last_results;
+  longint want_total;
   int     status;
   int     pick[$];
+  int     forced_children;
   st_groups           = 48;
   st_chunks           = 32;
   st_loss_rate        = 2;
@@ -528,7 +548,12 @@ task automatic test_stress();
   void'($value$plusargs("groups=%d", st_groups));
   void'($value$plusargs("chunks=%d", st_chunks));
   void'($value$plusargs("progress=%d", limit));
+  forced_children = 0;
+  st_trace_group  = -1;
+  void'($value$plusargs("trace_group=%d", st_trace_group));
+  void'($value$plusargs("children=%d", forced_children));
   if (st_groups < 1 || st_groups > STRESS_MAX_GROUPS) kin_fail($sformatf("+groups=%0d out of range", st_groups));
+  if (forced_children > MAX_CHILDREN) kin_fail($sformatf("+children=%0d out of range", forced_children));
 
   reset_engine(8);
   enable_engine(STRESS_FAIR_NUM);
@@ -559,6 +584,7 @@ task automatic test_stress();
       3:       children = 9;
       default: children = $urandom_range(32, 1);
     endcase
+    if (forced_children > 0) children = forced_children;
     st_gid[i]             = pick[i];
     st_index[pick[i]]     = i;
     st_children[i]        = children;
@@ -596,7 +622,7 @@ task automatic test_stress();
   foreach (st_ready_q[p]) st_ready_q[p].delete();
   foreach (st_wake[w]) st_wake[w].delete();
   st_retry.delete();
-  st_parent_q.delete();
+  foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   engine_in.delete();
   engine_in_outcome.delete();
   engine_out.delete();
@@ -609,6 +635,7 @@ task automatic test_stress();
   st_retransmit_count = 0;
   st_parent_count     = 0;
   st_replays_seen     = 0;
+  st_results_total    = 0;
 
   // Traffic until every child holds every result. The run fails when no
   // child receives a new result for the progress limit.
@@ -620,25 +647,18 @@ task automatic test_stress();
   end
   last_progress = cycle;
   last_results  = 0;
+  want_total    = 0;
+  for (int i = 0; i < st_groups; i++) want_total += st_children[i] * st_chunks;
   forever begin
-    longint held_total;
-    longint want_total;
     stress_feed(1'b0);
     @(negedge clk);
-    if (cycle % 256 != 0) continue;
-    held_total = 0;
-    want_total = 0;
-    for (int i = 0; i < st_groups; i++) begin
-      for (int c = 0; c < st_children[i]; c++) held_total += st_results[i][c];
-      want_total += st_children[i] * st_chunks;
-    end
-    if (held_total == want_total) break;
-    if (held_total != last_results) begin
-      last_results  = held_total;
+    if (st_results_total == want_total) break;
+    if (st_results_total != last_results) begin
+      last_results  = st_results_total;
       last_progress = cycle;
     end else if (cycle - last_progress > limit) begin
-      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, missing:%s", limit, held_total,
-                         want_total, model.missing()));
+      kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, %0d packets expected:%s", limit,
+                         st_results_total, want_total, model.expected_required, model.missing()));
     end
   end
   while (!drivers_idle()) begin
