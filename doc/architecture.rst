@@ -475,7 +475,7 @@ Descriptor read, chunk at the sequencer, row requests      L+19      L+19
 First row beat from the banks, pass into the datapath      L+25      L+25
 Result beat 0 written into the bank                        L+37      L+37
 Result-start at the tracker and the replicator             L+38      L+38
-Prepared job started, result read request                  L+38      L+38
+Prepared job loaded into the read stage                    L+38      L+38
 Result read request taken by the bank                      L+39      L+39
 Header pushed to the egress port                           L+40      L+40
 First result beat taken on the egress port                 L+41      L+41
