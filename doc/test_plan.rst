@@ -230,6 +230,9 @@ track_replay_half         Retransmissions of a retained result queue no replay w
 track_free_reuse          One-child groups whose child sends chunk s + 4 and the acknowledgement of s together,
                           with result frees slowed to up to 200 cycles. No result of an entry may start while
                           a free of its earlier result is pending.
+track_release_order       Nine acknowledged results whose frees the banks do not take fill the result free
+                          queue, and a two-child group then runs with no acknowledgements. No contribution of
+                          a child that keeps the window may be dropped as an overrun.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

@@ -178,6 +178,7 @@ module tb_chunk_control;
   int unsigned  job_ready_pct = 100;
   int unsigned  free_ready_pct = 80;
   int unsigned  free_delay_max = 8;
+  bit           strict_window = 0;
   int unsigned  start_delay_min = 8;
   bit           auto_sequencer = 1;
 
@@ -1010,6 +1011,10 @@ module tb_chunk_control;
           if (got.reason == DROP_NO_SPACE) send(again);
           if (again.kind == 2'(KIND_RESULT) && got.reason == DROP_DUPLICATE) n_result_refused++;
         end
+        // Children that keep the window never overrun it
+        if (strict_window && got.reason == DROP_OVERRUN)
+          fail($sformatf("stream %0d: contribution to entry %0d within the window dropped as an overrun",
+                         stream, got.entry));
         if (got.reason != exp.reason || got.write != exp.write || got.overwrite != exp.overwrite ||
             (got.write && got.bank != BANK_W'(exp.bank)))
           fail($sformatf(
@@ -1802,6 +1807,40 @@ module tb_chunk_control;
     free_delay_max = 8;
   endtask
 
+  // A full result free queue holds the release of chunk s - 4 while chunk s
+  // completes. The children then send chunk s + 4, which must find its entry
+  // released.
+  task automatic test_release_order();
+    int unsigned waited;
+    strict_window = 1;
+    for (int index = 0; index < 9; index++) install(230 + index, 1, 1, 0, 1, 0, 1);
+    install(245, 2, 1, 0, 1, 0, 12);
+    groups[245].chunks = 0;
+
+    // One free waits in the bank port and eight in the queue
+    free_ready_pct = 0;
+    for (int index = 0; index < 9; index++) begin
+      send_chunk(230 + index, 0);
+      groups[230+index].next_seq = 1;
+    end
+    waited = 0;
+    while (u_dut.free_count != 8) begin
+      step();
+      if (++waited > 5000) fail("result free queue never filled");
+    end
+
+    ack_pct = 0;
+    groups[245].chunks = 12;
+    for (int index = 0; index < 3000; index++) begin
+      pump_groups();
+      step();
+    end
+    free_ready_pct = 80;
+    ack_pct = 100;
+    run_until_delivered(40000);
+    strict_window = 0;
+  endtask
+
   // Results from the parent land a little later and pass their checks
   always @(posedge clk) begin
   end
@@ -1874,6 +1913,7 @@ module tb_chunk_control;
       "start_bound": test_start_bound();
       "replay_half": test_replay_half();
       "free_reuse": test_free_reuse();
+      "release_order": test_release_order();
       "all": begin
         test_classes();
         test_basic();

@@ -21,3 +21,4 @@ $(eval $(call kin_test,track_event_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC
 $(eval $(call kin_test,track_start_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_bound,34))
 $(eval $(call kin_test,track_replay_half,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=replay_half,35))
 $(eval $(call kin_test,track_free_reuse,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_reuse,36))
+$(eval $(call kin_test,track_release_order,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=release_order,37))

@@ -120,7 +120,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Full-size build with `top_basic` and `top_throughput_ci`, from an empty build folder, load average near 10 | 24.6 minutes once a build slot was free: build 12.4 (Verilation 3.6, compile 8.3), `top_throughput_ci` 12.3 | `.ci/run` within 30 minutes | `make test TESTS="top_basic top_throughput_ci"` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
-| Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 1,016 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
+| Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 828 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
@@ -243,8 +243,7 @@ so that they stay in the suite without failing `make test`.
 * Chunk s is issued after the release of chunk s - 4 has entered the lane only because the release normally
   waits less than the chunk takes to complete. A release needs a place in the result free queue, so while
   that queue stays full the next chunk's contributions can arrive first and are dropped as `OVERRUN` until
-  their children retransmit. A unit run that kept result free places longer showed this. Nothing enforces
-  the order yet.
+  their children retransmit. `track_release_order` fails on this, and nothing enforces the order yet.
 * The coverage, formal and pnr targets are not built and fail with "not built yet".
 * Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
   allocation and landing logic, and the chunk control block by 269 ps at 44 endpoints, its ingress ready
