@@ -216,10 +216,10 @@ Test                      Case
 ========================  ======================================================================================
 track_timeout_full        Four late errors in one cycle on ports 0 to 3 take every discard slot within 2,000
                           cycles while their packets keep landing, at each of the eight phases of the forced
-                          sweeps. A chunk admitted just after a time tick, on
-                          an entry that the sweep visits just before the chunk becomes late, is then timed out
-                          between T x 1,024 and (T + 1) x 1,024 + 32,768 + 16 cycles after admission, and must
-                          be within 64 cycles of the upper bound. Its slots are freed only after a discard ends.
+                          sweeps. A chunk admitted just after a time tick, on an entry that the sweep visits
+                          just before the chunk becomes late, is then timed out between T x 1,024 and
+                          (T + 1) x 1,024 + 32,768 + 16 cycles after admission, and must be within 64 cycles
+                          of the upper bound. Its slots are freed only after a discard ends.
 track_timeout_full_odd    The same on lane 1, where the fourth late error needs the last slot
 track_event_bound         Port 4 fills its late queue to 10 with every discard slot taken, and its final queue
                           to 6 with the multicast queue full
