@@ -138,20 +138,24 @@ synthesized.
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`.
 
-* Of the 42 directed top-level tests, 40 passed on the design before the retire, result-free and lane-check
-  changes, each on its seed in `dv/top/tests.mk` (`make test`) and also on that seed plus 1,000. They have
-  not been rerun on those changes. The two that failed, `top_retire` and `top_replay_half`, failed on both
-  seeds and are listed in `dv/tests/known_failures.txt`, as are the stress tests and the 20,000-cycle
-  measurement windows with their own reasons. `top_bfm_loopback` was not rerun.
-* A retire refused with `BUSY` while a chunk collected left the group invalid (`top_retire`). The chunk
-  control block now keeps the group installed, which has not been rerun at the top level.
+* Of the 42 directed top-level tests, 40 pass with the present testbench on the design just before the
+  latency path, each on its seed in `dv/top/tests.mk` (`make test`) and also on that seed plus 1,000. They have not been rerun with the latency path. The two that fail, `top_retire` and
+  `top_replay_half`, are listed in `dv/tests/known_failures.txt`, as are the stress tests and the
+  20,000-cycle measurement windows with their own reasons. `top_abort_multicast` stays listed from a run
+  of the testbench before its 32-beat change, and passed with the present one on that design.
+  `top_bfm_loopback` was not rerun.
+* A retire while a result's multicast waits for a stalled port never completes, where the specification
+  gives `BUSY` (`top_retire`). A retire refused while a chunk collects now leaves the group installed, as
+  the test checks before that step.
 * A retransmission while fourteen multicasts wait for two stalled ports still gets a replay, against the
   half-free rule of the job queue (`top_replay_half`). The test assumes that stalled multicasts stay in
   the queue, which the specification does not state.
 * The reference model only bounds the replicator's job queues from above. A replay or resend is required
   only while the jobs it knows of, plus a margin of two, leave half of the queue free, and is optional
   otherwise. The outcome of a packet still landing when its chunk is discarded or aborted is given by
-  the test, not decided by the model.
+  the test, not decided by the model. A packet above its group's reservation is taken as admitted, and
+  the model follows a refusal for space only when the test reports it, so under sustained refusals (the
+  throughput workloads) its counts of admissions and duplicates are not exact.
 * Several directed tests need a replicator job that is still reading its result or partial while its port
   is stalled (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use
   32-beat packets for that, because the depth of the egress buffers is not specified. With the 4-beat and
