@@ -115,8 +115,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,960 refused for space, 72 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
 | Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.12 chunks per cycle (1.03 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
-| Full-size engine build, three compilers, load average near 10 on 8 cores | Verilation 199 s and 2.5 GB, compile 467 s (996 CPU seconds), no process above 2.5 GB | none set | `make speed` |
-| Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 711 cycles per second, 717 per CPU second | 1,000 cycles per second | `make speed` |
+| Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
+| Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
 | Full-size build with `top_basic` and `top_throughput_ci`, from an empty build folder, load average near 10 | 24.6 minutes once a build slot was free: build 12.4 (Verilation 3.6, compile 8.3), `top_throughput_ci` 12.3 | `.ci/run` within 30 minutes | `make test TESTS="top_basic top_throughput_ci"` |
 | Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
@@ -197,12 +197,11 @@ so that they stay in the suite without failing `make test`.
   draws a new size when a chunk finds no room.
 * The throughput workload over 20,000 cycles (seed 122) now runs its window with no assertion and then
   fails as above (`top_throughput_release` and `top_throughput_ci` are the same run).
-* The full-size engine simulates at 711 cycles per second against the target of 1,000 (`make speed`). A perf
-  profile of the throughput workload, taken by hand on the test binary, puts about 80% of the time in the
-  engine: 36% in the datapath, whose 1,088 lane operators are all evaluated in every cycle and each carried
-  their own assertions when the profile was taken, 15% in the store banks, 8% each in the ingress ports and the sequencer, and 5% in the
-  write crossbar. The testbench takes about 7%, and assertion control with the sampled values of concurrent
-  assertions about 8%.
+* A perf profile of the throughput workload, taken by hand on the test binary before the operator checks
+  moved into one checker per level, put about 80% of the time in the engine: 36% in the datapath, 15% in the
+  store banks, 8% each in the ingress ports and the sequencer, and 5% in the write crossbar. The testbench
+  took about 7%, and assertion control with the sampled values of concurrent assertions about 8%. The
+  engine then ran at 711 cycles per second (`make speed`). The profile has not been taken again since.
 * Multithreaded models do not help on a loaded machine. On the store testbench (`store_traffic`, built by
   hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
   `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
@@ -218,7 +217,10 @@ so that they stay in the suite without failing `make test`.
   writes each instance's port connections into its functions (read in the C++ of the datapath unit build
   before and after the checks moved). The operator checks now sit in one checker per tree or combiner level,
   whose lane loop stays a loop, which cut the datapath unit build from 130 MB to 98 MB of C++ and its
-  assertion sites from 7,872 to 30. The engine's rate with this change has not been measured.
+  assertion sites from 7,872 to 30. With this change the engine runs at 1,338 cycles per second against 711
+  before (`make speed`). Compiling each kind of lane operator once as a shared class (`no_inline` on
+  `kin_lane_op`, built by hand with the test flags) cut the engine's C++ only from 275 MB to 257 MB and ran
+  the same workloads up to 50% slower, so test builds keep the operators inlined.
 * `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
   cycles.
 * The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
