@@ -41,13 +41,13 @@ cvt=$(sed -n 's/.*cvt=\([0-9.]*\).*/\1/p' <<< "$report")
 bld=$(sed -n 's/.*bld=\([0-9.]*\).*/\1/p' <<< "$report")
 allocated=$(sed -n 's/.*allocated \([0-9.]*\) MB.*/\1/p' <<< "$report")
 verilate_cpu=$(sed -n 's/.*; cpu \([0-9.]*\) s.*/\1/p' <<< "$report")
-read -r rss_kb user sys < "$dir/build.usage"
+read -r rss_kb user sys < <(tail -n 1 "$dir/build.usage")
 [ -n "$elab" ] && [ -n "$cvt" ] && [ -n "$bld" ] && [ -n "$allocated" ] && [ -n "$verilate_cpu" ] &&
   [ -n "${sys:-}" ] || fail "unreadable Verilation report or usage: $report"
 awk -v elab="$elab" -v cvt="$cvt" -v bld="$bld" -v mb="$allocated" -v kb="$rss_kb" -v vcpu="$verilate_cpu" \
     -v cpu="$user + $sys" -v load="$(cut -d' ' -f1 /proc/loadavg)" 'BEGIN {
   split(cpu, part, " + ")
-  printf "speed build: Verilation %.0f s (%.0f s CPU, %.1f GB allocated), compile %.0f s (%.0f s CPU in all),"  \
+  printf "speed build: Verilation %.0f s (%.0f s CPU, %.1f GB allocated), compile %.0f s (%.0f s CPU),"  \
          " largest process %.1f GB, load %s\n", elab + cvt, vcpu, mb / 1024, bld, part[1] + part[2] - vcpu,
          kb / 1048576, load }'
 
