@@ -167,34 +167,33 @@ so that they stay in the suite without failing `make test`.
   the FIFO head) have not been synthesized. With the latency path, `top_latency`, `top_basic`, `top_types`,
   `top_one_beat`, `top_nonroot`, `top_abort` and `top_registers` passed on the testbench before its
   32-beat changes, and have not been rerun on the present testbench.
-* Throughput and skew miss their targets at the top level, measured on the design and model before the retire,
-  result-free and lane-check changes. Over 20,000 cycles, 64 eight-child groups at full rate get 11.99% of the
-  offered beats accepted against 95% (`top_throughput_ci`), 16 groups of 32 children get 11.88% against 75%
-  (`top_throughput32_ci`), and under 0 to 800 cycles of skew per child 5,960 packets are refused for space and
-  72 credit stall cycles counted, against none of either (`top_skew_ci`). In every run the banks fill with
-  partly collected chunks, after which the missing contributions are refused on each retransmission. With no
-  chunk timeout configured, no chunk completes after the window and each run ends when no result has come for
-  two retransmission rounds. Admission charges each packet on its own, while the groups in flight can hold four
-  chunks of up to 32 beats each in every bank, far more than a bank's 1,024 slots. The 200,000-cycle runs of
-  `make measure` were not made, because the 20,000-cycle windows fail. The store alone accepts 97.8% of beats
-  with a random bank per packet, because a saturated bank drains about 0.74 beats per cycle
-  (`store_traffic_hot_banks`).
+* Throughput and skew miss their targets at the top level, measured on the design just before the latency path.
+  Over 20,000 cycles, 64 eight-child groups at full rate get 11.99% of the offered beats accepted against 95%
+  (`top_throughput_ci`), 16 groups of 32 children get 11.88% against 75% (`top_throughput32_ci`), and under 0 to
+  800 cycles of skew per child 5,960 packets are refused for space and 72 credit stall cycles counted, against
+  none of either (`top_skew_ci`). In every run the banks fill with partly collected chunks, after which the
+  missing contributions are refused on each retransmission. With no chunk timeout configured, no chunk completes
+  after the window and each run ends when no result has come for two retransmission rounds. Admission charges
+  each packet on its own, while the groups in flight can hold four chunks of up to 32 beats each in every bank,
+  far more than a bank's 1,024 slots. The 200,000-cycle runs of `make measure` were not made, because the
+  20,000-cycle windows fail. The store alone accepts 97.8% of beats with a random bank per packet, because a
+  saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
 * Back-to-back one-beat chunks reach 0.12 chunks per cycle against one (`top_one_beat_rate_ci`, 64
-  eight-child groups). The engine admits 1.03 contributions per cycle where the specification gives two,
+  eight-child groups, on the design just before the latency path). The engine admits 1.03 contributions per cycle where the specification gives two,
   and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child c always leaves
   on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload at the
   top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
 * The stress tests now run all their traffic (48 groups, 32 chunks each, about 50,000 cycles) and fail in the
-  checks at the end, on the design and model before the retire, result-free and lane-check changes. `top_stress_1` meets a testbench fault: the reference model decides an outcome at a
-  packet's last beat and the engine at its header, so a late duplicate whose header passes the chunk's last ACK
-  is replayed where the model expects none. `top_stress_2` reads one packet fewer in TX_PACKETS than the monitor
-  saw, and `top_stress_3` counts six more admitted contributions on one port than the model and six fewer
-  duplicates and replays. None of them reaches the pool check. A one-child group started near the 16-bit
-  sequence wrap loses slots from its 13th chunk on (`+test=stress +groups=1 +chunks=13`, seed 131, leaves
-  POOL_FREE at 1,002 with every result acknowledged), so the pool check will fail once the others pass. The
-  stress feeder used to stall seeds 132 and 133 by holding large chunks of large groups back for good, and now
-  draws a new size when a chunk finds no room.
+  checks at the end, on the design just before the latency path. `top_stress_1` meets a testbench fault: the
+  reference model decides an outcome at a packet's last beat and the engine at its header, so a late duplicate
+  whose header passes the chunk's last ACK is replayed where the model expects none. `top_stress_2` reads one
+  packet fewer in TX_PACKETS than the monitor saw, and `top_stress_3` counts six more admitted contributions on
+  one port than the model and six fewer duplicates and replays. None of them reaches the pool check. A one-child
+  group started near the 16-bit sequence wrap loses slots from its 13th chunk on (`+test=stress +groups=1
+  +chunks=13`, seed 131, leaves POOL_FREE at 1,002 with every result acknowledged), so the pool check will fail
+  once the others pass. The stress feeder used to stall seeds 132 and 133 by holding large chunks of large
+  groups back for good, and now draws a new size when a chunk finds no room.
 * The throughput workload over 20,000 cycles (seed 122) now runs its window with no assertion and then
   fails as above (`top_throughput_release` and `top_throughput_ci` are the same run).
 * A perf profile of the throughput workload, taken by hand on the test binary before the operator checks
