@@ -587,23 +587,24 @@ The results are listed below. Each row was measured by ``make synth SYN_TOP=<blo
 SYN_FILELIST=rtl/kin_top.f`` with the block of the row and the flags given in the notes. Cells are counted
 after buffering, and the area includes the macros.
 
-======================  =======  ======  ==========  ==========  =========  =====================================
-Block                   Cells    Macros  Area (um2)  Slack (ps)  Failing    Notes
-======================  =======  ======  ==========  ==========  =========  =====================================
-kin_slot_alloc          72,582   208     67,401      +22         0
-kin_chunk_control       121,882  128     52,014      -269        44
-kin_ingress_port        59,434   52      14,208      +592        0
-kin_lane_op (all)       2,828    0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
-kin_lane_op (narrow)    2,695    0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
-kin_lane_op (FP8)       2,567    0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
-kin_lane_op (narrow)    2,145    0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
-kin_lane_op (FP8)       1,668    0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                157,423  56      75,107      -1,189      5,049
-kin_datapath            598,573  0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
-kin_gct                 43,419   160     50,242      +855        0          Not rerun on this revision
-kin_csr                 51,830   0       6,816       +877        0          Not rerun on this revision
-kin_egress              258,838  0       39,319      +380        0
-======================  =======  ======  ==========  ==========  =========  =====================================
+======================  =========  ======  ==========  ==========  =========  =====================================
+Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
+======================  =========  ======  ==========  ==========  =========  =====================================
+kin_slot_alloc          72,582     208     67,401      +22         0
+kin_chunk_control       121,882    128     52,014      -269        44
+kin_ingress_port        59,434     52      14,208      +592        0
+kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
+kin_lane_op (narrow)    2,695      0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
+kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
+kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
+kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
+kin_bank                157,423    56      75,107      -1,189      5,049
+kin_sequencer           1,044,583  0       133,029     +92         0          ``SYNTH_MEMORY_MAX_BITS=32768`` set
+kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
+kin_gct                 43,419     160     50,242      +855        0          Not rerun on this revision
+kin_csr                 51,830     0       6,816       +877        0          Not rerun on this revision
+kin_egress              258,838    0       39,319      +380        0
+======================  =========  ======  ==========  ==========  =========  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
 buffers among them.
@@ -620,6 +621,7 @@ kin_lane_op (FP8)       Input ``i_b``                                  Classify 
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
 kin_bank                Input ``i_wr_beat`` (header of beat 0)         Output ``o_land_pop``               -1,189      64 (37)
+kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +92         36 (13)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Input ``i_grp_status``                         Context RAM write enable            +855
 kin_csr                 Input ``i_error``                              Error log entry register            +877
@@ -628,11 +630,14 @@ kin_egress              Input ``i_rbeat_valid``                        Output ``
 
 The bank fails by 1,189 ps at 5,049 endpoints. Its worst path runs from the header of write beat 0 through the
 write, allocation, write and landing logic to ``o_land_pop``, and the same input reaches the quarter data RAM
-addresses at -1,033 ps. The chunk control block fails at its ingress ready outputs. The ready arrives near
-1,680 ps, and about 1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port
-has a path from ``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from
-``i_rbeat_valid`` to ``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with
-the driving and receiving blocks they are longer than the table shows.
+addresses at -1,033 ps. The sequencer, which contains the partial combiner's 192 operators, meets with 92 ps
+on a path from the tag input into a combiner operator. Its write-back queue (20 beats of 1,056 bits) is
+inferred as flops, above the flow's memory limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the
+environment. The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and
+about 1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port has a path
+from ``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from ``i_rbeat_valid``
+to ``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with the driving and
+receiving blocks they are longer than the table shows.
 
 11.3 Slot allocator
 -------------------
@@ -710,10 +715,10 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 --------------------
 
 The following blocks have not been synthesized on this revision: ``kin_ingress`` (the eight ports),
-``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_sequencer``, ``kin_combiner``, the full-width
-``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC
-on its top module (about 247,000 gates), to free the machine's synthesis slot for the other blocks. The
-sequencer's write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory limit.
+``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
+combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC
+on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2 million gates), to
+free the machine's synthesis slot for the other blocks.
 Nothing here shows that the engine closes at 480 MHz.
 
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the

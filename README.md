@@ -126,12 +126,11 @@ Each figure below names the make target that measured it. Figures from unit test
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
-Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth
-SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the
-microarchitecture. The slot allocator (by 22 ps), the ingress port, the lane operators, the datapath at a
-quarter of its width, the context table, the register block and egress have positive slack. The bank fails
-by 1,189 ps and the chunk control block by 269 ps. The other blocks and the whole engine were not
-synthesized.
+Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
+SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
+allocator (by 22 ps), the ingress port, the lane operators, the datapath at a quarter of its width, the
+sequencer, the context table, the register block and egress have positive slack. The bank fails by 1,189 ps
+and the chunk control block by 269 ps. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
 
@@ -254,8 +253,8 @@ so that they stay in the suite without failing `make test`.
   decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
   and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
   port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
-  register. The eight ingress ports, the store as a whole, the crossbar, the scheduler, the sequencer, the
-  combiner, the full-width datapath and the whole engine have not been synthesized, so timing at 480 MHz is
+  register. The eight ingress ports, the store as a whole, the crossbar, the scheduler, the combiner apart
+  from the sequencer's partial combiner, the full-width datapath and the whole engine have not been synthesized, so timing at 480 MHz is
   not shown.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
