@@ -138,8 +138,7 @@ Each line holds an issue and its reason. Tests that fail are also listed in `dv/
 so that they stay in the suite without failing `make test`.
 
 * Of the 42 directed top-level tests, 40 pass on the current design, each on its seed in `dv/top/tests.mk`
-  (`make test`). On that seed plus 1,000 they passed on the design just before the latency path, and were
-  not rerun with it. The two that fail, `top_retire` and `top_replay_half`, are listed in
+  (`make test`) and also on that seed plus 1,000. The two that fail, `top_retire` and `top_replay_half`, are listed in
   `dv/tests/known_failures.txt`, as are the stress tests and the 20,000-cycle measurement windows with
   their own reasons. `top_bfm_loopback` was not rerun.
 * A retire while a result's multicast waits for a stalled port never completes, where the specification
