@@ -630,14 +630,16 @@ kin_egress              Input ``i_rbeat_valid``                        Output ``
 
 The bank fails by 1,189 ps at 5,049 endpoints. Its worst path runs from the header of write beat 0 through the
 write, allocation, write and landing logic to ``o_land_pop``, and the same input reaches the quarter data RAM
-addresses at -1,033 ps. The sequencer, which contains the partial combiner's 192 operators, meets with 92 ps
-on a path from the tag input into a combiner operator. Its write-back queue (20 beats of 1,056 bits) is
-inferred as flops, above the flow's memory limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the
-environment. The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and
-about 1,000 ps of the path are buffer chains on two high-fanout admission nets. The ingress port has a path
-from ``i_landed_tag`` to ``o_final_entry`` with no register, and the egress block one from ``i_rbeat_valid``
-to ``o_rbeat_ready`` through a replicator lane. Both pass with the port budgets, but with the driving and
-receiving blocks they are longer than the table shows.
+addresses at -1,033 ps. From register to register it fails by 494 ps, from ``u_write.slot_valid_r`` through
+the allocation and landing logic to a quarter data RAM address (74 levels, 41 of them buffers). The sequencer,
+which contains the partial combiner's 192 operators, meets with 92 ps on a path from the tag input into a
+combiner operator. Its write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory
+limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the environment. The chunk control block fails at
+its ingress ready outputs. The ready arrives near 1,680 ps, and about 1,000 ps of the path are buffer chains
+on two high-fanout admission nets. The ingress port has a path from ``i_landed_tag`` to ``o_final_entry`` with
+no register, and the egress block one from ``i_rbeat_valid`` to ``o_rbeat_ready`` through a replicator lane.
+Both pass with the port budgets, but with the driving and receiving blocks they are longer than the table
+shows.
 
 11.3 Slot allocator
 -------------------
