@@ -161,8 +161,8 @@ so that they stay in the suite without failing `make test`.
 * Latency is measured unloaded only (41 cycles against the target of 48, `top_latency`), with every chunk
   taken by express issue. Latency under load is not measured. The new paths of the latency change (express
   pick to the descriptor RAM, the alignment, egress port and credit FIFO bypasses, and the early exit from
-  the FIFO head) have not been synthesized. With the latency path, `top_latency` passed on the testbench
-  before its 32-beat changes, and has not been rerun on the present testbench.
+  the FIFO head) have not been synthesized. With the latency path, `top_latency` passes on the present
+  testbench as well.
 * Throughput and skew miss their targets at the top level, measured on the design just before the latency path.
   Over 20,000 cycles, 64 eight-child groups at full rate get 11.99% of the offered beats accepted against 95%
   (`top_throughput_ci`), 16 groups of 32 children get 11.88% against 75% (`top_throughput32_ci`), and under 0 to
