@@ -242,7 +242,9 @@ module kin_recovery
     G_FREE      = 4'd10,
     G_ACCT      = 4'd11,
     G_ACCT_WAIT = 4'd12,
-    G_DONE      = 4'd13
+    G_DONE      = 4'd13,
+    G_JOB_QUERY = 4'd14,
+    G_JOB_CHECK = 4'd15
   } group_state_e;
 
   group_state_e                 gstate_r;
@@ -304,9 +306,12 @@ module kin_recovery
       G_CLEAR:     if (banks_sent && banks_done) gstate_nxt = G_DONE;
       G_PROBE: begin
         if (probed_r == 4'd8) begin
-          gstate_nxt = probe_busy_r ? G_DONE : G_DRAIN;
+          gstate_nxt = probe_busy_r ? G_DONE : G_JOB_QUERY;
         end
       end
+      // A retained result whose job waits on a stalled port refuses the retire
+      G_JOB_QUERY: gstate_nxt = G_JOB_CHECK;
+      G_JOB_CHECK: gstate_nxt = (i_busy || i_jobs_group_busy) ? G_DONE : G_DRAIN;
       G_DRAIN:     if (count_r == 5'(DRAIN_CYCLES)) gstate_nxt = G_CANCEL;
       G_CANCEL:    gstate_nxt = G_STOP;
       G_STOP:      if (count_r == 5'(ENTRIES_PER_GROUP - 1)) gstate_nxt = G_HOLD;
@@ -376,9 +381,16 @@ module kin_recovery
           if (probe_busy_r) begin
             status_r  <= CST_BUSY;
             refused_r <= 1'b1;
-          end else begin
-            abort_active_r <= 1'b1;
           end
+        end
+      end
+
+      if (gstate_r == G_JOB_CHECK) begin
+        if (i_busy || i_jobs_group_busy) begin
+          status_r  <= CST_BUSY;
+          refused_r <= 1'b1;
+        end else begin
+          abort_active_r <= 1'b1;
         end
       end
 
@@ -400,7 +412,7 @@ module kin_recovery
   assign o_abort_group      = group_r;
   assign o_reduce_hold      = (gstate_r == G_HOLD);
 
-  assign o_busy_query_valid = (gstate_r == G_QUERY);
+  assign o_busy_query_valid = (gstate_r == G_QUERY) || (gstate_r == G_JOB_QUERY);
   assign o_busy_query_group = group_r;
   assign o_acct_valid       = (gstate_r == G_ACCT);
   assign o_acct_group       = group_r;

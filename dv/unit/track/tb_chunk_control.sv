@@ -1574,6 +1574,7 @@ module tb_chunk_control;
   endtask
 
   task automatic test_retire();
+    int unsigned finals_before;
     install(80, 2, 1, 0, 1, 0, 4);
     run_until_delivered(20000);
     group_command(GOP_RETIRE, 80);
@@ -1585,6 +1586,25 @@ module tb_chunk_control;
     drain(2000);
     group_command(GOP_RETIRE, 81);
     if (last_status != CST_BUSY || !last_refused) fail("retire of a collecting group");
+
+    // A final result whose multicast cannot start keeps its group
+    finals_before = n_finals;
+    install(82, 2, 1, 0, 1, 0, 1);
+    job_ready_pct = 0;
+    for (int index = 0; index < 3000; index++) begin
+      pump_groups();
+      step();
+    end
+    if (n_finals == finals_before || groups[82].delivered != 0) fail("group 82 result not held final");
+    group_command(GOP_RETIRE, 82);
+    if (last_status != CST_BUSY || !last_refused) fail("retire of a group with a waiting job");
+    job_ready_pct = 100;
+    run_until_delivered(20000);
+    drain(2000);
+    group_command(GOP_RETIRE, 82);
+    if (last_status != CST_OK || last_refused) fail("retire once the job has run");
+    ctx_table[82].state = GS_INVALID;
+    groups[82].active   = 0;
   endtask
 
   task automatic test_random(input int unsigned groups_count);
