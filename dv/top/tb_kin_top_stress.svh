@@ -441,8 +441,31 @@ endfunction
 // Counters per port against the model. The engine may answer a retransmission
 // as a duplicate where the model replays it (the chunk was still in the tree,
 // or the job queue was busy), so those two reasons are compared as a sum.
+// Replays of late retransmissions can still leave after the drain, so the
+// transmit counters are read once the monitors have seen nothing for a while
+localparam int TX_QUIET_CYCLES = 1000;
+
+task automatic stress_wait_tx_quiet();
+  longint total;
+  longint last_total;
+  int     quiet;
+  quiet      = 0;
+  last_total = -1;
+  for (int waited = 0; waited < 200000 && quiet < TX_QUIET_CYCLES; waited++) begin
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) total += mon[p].packets[v];
+    end
+    quiet      = (total == last_total) ? quiet + 1 : 0;
+    last_total = total;
+    @(posedge clk);
+  end
+  if (quiet < TX_QUIET_CYCLES) kin_fail("transmit did not go quiet after the drain");
+endtask
+
 task automatic stress_check_counters();
   logic [31:0] value;
+  stress_wait_tx_quiet();
   for (int p = 0; p < NUM_PORTS; p++) begin
     longint total;
     longint seen_repeat;
