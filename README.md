@@ -101,6 +101,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
+| Directed top-level tests on their fixed seeds, self-checking against the reference model | 42 of 43 pass, `top_replay_half` fails | every test passes | `make test` |
 | Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 41 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
@@ -110,17 +111,15 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, eight ports at full rate, 20,000 cycles | 11.99% of offered beats accepted, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles | 11.88% of offered beats accepted | at least 75% | `make test TESTS=top_throughput32_ci` |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,960 refused for space, 72 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.12 chunks per cycle (1.03 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, eight ports at full rate, 20,000 cycles | 12.40% of offered beats accepted, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles | 15.18% of offered beats accepted | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 6,001 refused for space, 40 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.12 chunks per cycle (1.06 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
-| Full-size build with `top_basic` and `top_throughput_ci`, from an empty build folder, load average near 10 | 24.6 minutes once a build slot was free: build 12.4 (Verilation 3.6, compile 8.3), `top_throughput_ci` 12.3 | `.ci/run` within 30 minutes | `make test TESTS="top_basic top_throughput_ci"` |
-| Mutants of the units other than the reduction block, on the 27-row table | 23 of 23 killed in 590 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
-| Mutants of the store and egress, on the 31-row table | 11 of 11 killed in 544 s | every row killed or waived | `make mutants MUTANT_UNITS="store egress"` |
-| Mutants of the chunk control, ingress and register units, with the hand-written chunk control rows | 19 of 19 killed in 828 s | every row killed or waived | `make mutants MUTANT_UNITS="track ingress csr"` |
+| `.ci/run` on a clean clone, 8 cores, with one other full-size build running | 25.8 minutes (lint and elaboration, 105 tests, 32 mutants in 447 s) | within 30 minutes | `bash .ci/run` |
+| Mutants of the units other than the reduction block, on the 36-row table | 32 of 32 killed in 447 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
@@ -135,126 +134,60 @@ and the chunk control block by 269 ps. The other blocks and the whole engine wer
 ## Known issues
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
-so that they stay in the suite without failing `make test`.
+so that they stay in the suite without failing `make test`. The figures of the top-level workloads below come
+from the run of `.ci/run` on the design with the latency path.
 
-* Of the 42 directed top-level tests, 40 pass on the current design, each on its seed in `dv/top/tests.mk`
-  (`make test`) and also on that seed plus 1,000. The two that fail, `top_retire` and `top_replay_half`, are listed in
-  `dv/tests/known_failures.txt`, as are the stress tests and the 20,000-cycle measurement windows with
-  their own reasons. `top_bfm_loopback` was not rerun.
-* A retire while a result's multicast waits for a stalled port never completes, where the specification
-  gives `BUSY` (`top_retire`). A retire refused while a chunk collects now leaves the group installed, as
-  the test checks before that step.
-* A retransmission while fourteen multicasts wait for two stalled ports still gets a replay, against the
-  half-free rule of the job queue (`top_replay_half`). The test assumes that stalled multicasts stay in
-  the queue, which the specification does not state.
-* The reference model only bounds the replicator's job queues from above. A replay or resend is required
-  only while the jobs it knows of, plus a margin of two, leave half of the queue free, and is optional
-  otherwise. The outcome of a packet still landing when its chunk is discarded or aborted is given by
-  the test, not decided by the model. A packet above its group's reservation is taken as admitted, and
-  the model follows a refusal for space only when the test reports it, so under sustained refusals (the
-  throughput workloads) its counts of admissions and duplicates are not exact.
-* Several directed tests need a replicator job that is still reading its result or partial while its port
-  is stalled (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use
-  32-beat packets for that, because the depth of the egress buffers is not specified. With the 4-beat and
-  6-beat packets they used before, three of them failed the way a job that had already finished reading
-  would make them fail.
-* Latency is measured unloaded only (41 cycles against the target of 48, `top_latency`), with every chunk
-  taken by express issue. Latency under load is not measured. The new paths of the latency change (express
-  pick to the descriptor RAM, the alignment, egress port and credit FIFO bypasses, and the early exit from
-  the FIFO head) have not been synthesized. With the latency path, `top_latency` passes on the present
-  testbench as well.
-* Throughput and skew miss their targets at the top level, measured on the design just before the latency path.
-  Over 20,000 cycles, 64 eight-child groups at full rate get 11.99% of the offered beats accepted against 95%
-  (`top_throughput_ci`), 16 groups of 32 children get 11.88% against 75% (`top_throughput32_ci`), and under 0 to
-  800 cycles of skew per child 5,960 packets are refused for space and 72 credit stall cycles counted, against
-  none of either (`top_skew_ci`). In every run the banks fill with partly collected chunks, after which the
-  missing contributions are refused on each retransmission. With no chunk timeout configured, no chunk completes
-  after the window and each run ends when no result has come for two retransmission rounds. Admission charges
-  each packet on its own, while the groups in flight can hold four chunks of up to 32 beats each in every bank,
-  far more than a bank's 1,024 slots. The 200,000-cycle runs of `make measure` were not made, because the
-  20,000-cycle windows fail. The store alone accepts 97.8% of beats with a random bank per packet, because a
-  saturated bank drains about 0.74 beats per cycle (`store_traffic_hot_banks`).
-* Back-to-back one-beat chunks reach 0.12 chunks per cycle against one (`top_one_beat_rate_ci`, 64
-  eight-child groups, on the design just before the latency path). The engine admits 1.03 contributions per cycle where the specification gives two,
-  and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child c always leaves
-  on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload at the
-  top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
-  (`reduce_control`).
-* The stress tests now run all their traffic (48 groups, 32 chunks each, about 50,000 cycles) and fail in the
-  checks at the end, on the design just before the latency path. `top_stress_1` meets a testbench fault: the
-  reference model decides an outcome at a packet's last beat and the engine at its header, so a late duplicate
-  whose header passes the chunk's last ACK is replayed where the model expects none. `top_stress_2` reads one
-  packet fewer in TX_PACKETS than the monitor saw, and `top_stress_3` counts six more admitted contributions on
-  one port than the model and six fewer duplicates and replays. None of them reaches the pool check. A one-child
-  group started near the 16-bit sequence wrap loses slots from its 13th chunk on (`+test=stress +groups=1
-  +chunks=13`, seed 131, leaves POOL_FREE at 1,002 with every result acknowledged), so the pool check will fail
-  once the others pass. The stress feeder used to stall seeds 132 and 133 by holding large chunks of large
-  groups back for good, and now draws a new size when a chunk finds no room.
-* The throughput workload over 20,000 cycles (seed 122) now runs its window with no assertion and then
-  fails as above (`top_throughput_release` and `top_throughput_ci` are the same run).
-* A perf profile of the throughput workload, taken by hand on the test binary before the operator checks
-  moved into one checker per level, put about 80% of the time in the engine: 36% in the datapath, 15% in the
-  store banks, 8% each in the ingress ports and the sequencer, and 5% in the write crossbar. The testbench
-  took about 7%, and assertion control with the sampled values of concurrent assertions about 8%. The
-  engine then ran at 711 cycles per second (`make speed`). The profile has not been taken again since.
-* Multithreaded models do not help on a loaded machine. On the store testbench (`store_traffic`, built by
-  hand with the test flags and `--threads`) with a load average near 13, `--threads 2` ran 2.2 times and
-  `--threads 4` 35 times slower than one thread, so test builds stay single-threaded. A threaded full-size
-  build has not been measured.
-* The time of `.ci/run` has not been measured in full. One full-size build with two of its tests took 24.6 of
-  its 30 minutes, when a failing `top_throughput_ci` still ran on to a drain limit of 400,000 cycles after its
-  window (cycle 427,891 for seed 122). A throughput, one-beat or skew window that does not drain now ends
-  61,000 cycles after its last result (two retransmission rounds), which has not been timed under `.ci/run`.
-* Hierarchical Verilation does not take effect for the lane operator, pack or unpack with Verilator 5.052.
-  Their `hier_block` libraries are built, one per kind, but the final Verilation still inlines every
-  instance, as for any hier block with parameters, so test builds stay flat.
-* Verilator generates the code of every lane operator per instance, with or without assertions, because it
-  writes each instance's port connections into its functions (read in the C++ of the datapath unit build
-  before and after the checks moved). The operator checks now sit in one checker per tree or combiner level,
-  whose lane loop stays a loop, which cut the datapath unit build from 130 MB to 98 MB of C++ and its
-  assertion sites from 7,872 to 30. With this change the engine runs at 1,338 cycles per second against 711
-  before (`make speed`). Compiling each kind of lane operator once as a shared class (`no_inline` on
-  `kin_lane_op`, built by hand with the test flags) cut the engine's C++ only from 275 MB to 257 MB and ran
-  the same workloads up to 50% slower, so test builds keep the operators inlined.
-* `track_timeout_full` fails: of four late errors in one cycle, only two start their discards within 2,000
-  cycles.
-* The parent's-result-final and late-error queues rely on at most one event per granted packet, which no test
-  drives to its bound. The result-start queue's spare places rest on how many result starts the reduction
-  block can still send after its hold, which is not asserted there.
-* The message-level protocol model took 609 s under a load of 13 to 15 against its 300 s limit. The non-root
-  model covers one chunk only, and the specification says what it leaves out.
-* The message-level protocol model runs without group abort and reinstall, which take it from 2.9 to 4.4
-  million states and to 320 s at a load of 10 to 14. With abort enabled it finds no error. The non-root
-  model covers one chunk only, and the specification says what both leave out.
-* A chunk that times out while a late error waits for a discard slot is timed out at once, but its slots
-  are freed only at a later sweep visit with a free slot. With the lanes busy that visit can come 32,768
-  cycles later.
-* The chunk control block now gives late errors precedence over forced sweeps for discard slots, which adds
-  logic to its selection stage. Its timing has not been measured since.
-* The bounds of the parent's-result-final and late-error queues rest on the ports keeping a packet's landing
-  register until its event is raised, and the result start bound on the reduction holding at most 48 chunks
-  past issue. Both are asserted at the chunk control block's inputs, and neither has run at the top level.
-  A discard's stop broadcast can free a late packet's landing register while its late event is still in the
-  port's event path (up to three registers), so in that case up to three events more than the bound of 10
-  could reach the late queue. The queue holds 16, but `a_late_bound` would fire.
-* A result free of an entry could reach its bank after the entry's next result had started, which freed the
-  new result and leaked the old one (seen as a slot leak from the twelfth chunk of a one-child group). A chunk
-  is now held back while a result free of its entry is pending (`track_free_reuse`). The top-level stress
-  and throughput tests have not been rerun with it.
-* Chunk s is issued after the release of chunk s - 4 has entered the lane only because the release normally
-  waits less than the chunk takes to complete. A release needs a place in the result free queue, so while
-  that queue stays full the next chunk's contributions can arrive first and are dropped as `OVERRUN` until
-  their children retransmit. `track_release_order` fails on this, and nothing enforces the order yet.
-* The coverage, formal and pnr targets are not built and fail with "not built yet".
+* Throughput and skew miss their targets at the top level. Over 20,000 cycles, 64 eight-child groups at full
+  rate get 12.40% of the offered beats accepted against 95% (`top_throughput_ci`), 16 groups of 32 children
+  get 15.18% against 75% (`top_throughput32_ci`), and under 0 to 800 cycles of skew per child 6,001 packets are
+  refused for space and 40 credit stall cycles counted, against none of either (`top_skew_ci`). In every run
+  the banks fill with partly collected chunks, after which the missing contributions are refused on each
+  retransmission. Admission charges each packet on its own, while the groups in flight can hold four chunks of
+  up to 32 beats each in every bank, far more than a bank's 1,024 slots, and nothing keeps room for the chunks
+  that are closest to completion. With no chunk timeout configured no chunk completes after the window, and
+  each run ends when no result has come for two retransmission rounds. An admission rule that keeps room for
+  each group's oldest chunk would be needed, which is a change of the specification. This is the second attempt
+  at the throughput target (the first redesigned the write crossbar and staging, which the store alone shows at
+  97.8%, `store_traffic`). The 200,000-cycle runs of `make measure` were not made, because the 20,000-cycle
+  windows fail, and `top_throughput_release` is the same run as `top_throughput_ci`.
+* Back-to-back one-beat chunks reach 0.12 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
+  admits 1.06 contributions per cycle where the specification gives two, and two would still hold eight-child
+  groups to 0.25 chunks per cycle. The result to child c leaves on port c mod 8 and a multicast round takes
+  B + 1 cycles on every port it uses, so no root workload at the top level can pass 0.5 chunks per cycle, and
+  only the tree alone shows one chunk per cycle (`reduce_control`).
+* The stress tests run all their traffic and fail in the checks at the end. `top_stress_1` and `top_stress_2`
+  meet a fault of the reference model, which decides an outcome at a packet's last beat where the engine
+  decides at its header, so a late duplicate whose header passes a change of its entry gets an answer that
+  the model does not expect. `top_stress_3` counts six more admitted contributions on one port than the model
+  and six fewer duplicates and replays, not yet traced. None of them reaches the pool check, and none was rerun
+  with the fix of the result free race below.
+* `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
+  replay, against the half-free rule of the job queue. The test assumes that stalled multicasts stay in the
+  queue, which the specification does not state, and the unit test of the same rule (`track_replay_half`)
+  passes.
+* `track_release_order` fails: a release needs a place in the result free queue, so while that queue stays
+  full, chunk s can complete before the release of chunk s - 4 and the children's chunk s + 4 is dropped as
+  `OVERRUN` until they retransmit. Nothing enforces release before issue yet.
+* The reference model bounds the replicator's job queues only from above, so a replay or resend near the
+  half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
+  given by the test. A refusal for space is followed only when the test reports it, so under sustained
+  refusals (the throughput workloads) the model's counts of admissions and duplicates are not exact.
+* Several directed tests need a replicator job that is still reading its result while its port is stalled
+  (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
+  that, because the depth of the egress buffers is not specified.
+* Latency is measured unloaded only, with every chunk taken by express issue (41 cycles, `top_latency`).
 * Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
-  allocation and landing logic, and the chunk control block by 269 ps at 44 endpoints, its ingress ready
-  outputs. The slot allocator meets 480 MHz by 22 ps before placement. The slot allocator's charge answer leaves after its
-  decisions and enters the chunk control block's write stage, a path across the two blocks that was not timed
-  and that an estimate from the two block runs puts several hundred picoseconds over the cycle. The ingress
-  port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to `o_rbeat_ready`) have paths with no
-  register. The eight ingress ports, the store as a whole, the crossbar, the scheduler, the combiner apart
-  from the sequencer's partial combiner, the full-width datapath and the whole engine have not been synthesized, so timing at 480 MHz is
-  not shown.
+  allocation and landing logic, and the chunk control block by 269 ps at its ingress ready outputs, where the
+  free walker's state reaches the ready. The slot allocator meets 480 MHz by 22 ps before placement. Its charge
+  answer leaves after its decisions and enters the chunk control block's write stage, a path across the two
+  blocks that no block run times and that an estimate from the two runs puts several hundred picoseconds over
+  the cycle. The ingress port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to
+  `o_rbeat_ready`) have paths with no register. The scheduler and the crossbar did not finish synthesis in
+  over 15 minutes each, and the eight ingress ports, the store as a whole, the standalone combiner, the
+  full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. The paths
+  added by the latency change (express pick to the descriptor RAM, the alignment, egress port and credit FIFO
+  bypasses) and by the late-error priority and the candidate hold of the chunk control block have not been
+  synthesized either.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
@@ -262,19 +195,39 @@ so that they stay in the suite without failing `make test`.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
+* The sequencer's write-back queue (20 entries of 1,056 bits) is built of flip-flops, above the flow's limit for
+  inferred memories, and synthesizes only with `SYNTH_MEMORY_MAX_BITS=32768`.
+* Engine simulation: 1,338 cycles per second with a 2,000-cycle window (`make speed`). Hierarchical
+  Verilation does not take effect for the parameterized lane operator with Verilator 5.052, `no_inline` on it
+  ran up to 50% slower, and `--threads` 2 and 4 ran slower than one thread on the loaded machine, so test builds
+  stay flat and single-threaded. The profile of the engine was taken before the operator checks moved into one
+  checker per level and has not been taken since.
+* The message-level protocol model runs without group abort and reinstall in `make model`, because with them
+  it needs 320 s against its 300 s limit (4.4 million states, no error). The non-root model covers one chunk
+  only. The specification says what each leaves out.
+* A chunk that times out while a late error waits for a discard slot is timed out at once, but its slots are
+  freed only at a later sweep visit with a free slot, which can come 32,768 cycles later.
+* The late-error queue's bound of 10 rests on the ports keeping a packet's landing register until its event
+  is raised. A discard's stop can free a late packet's landing register while its late event is still in the
+  port's event path, so up to three more events could reach the queue. It holds 16, but `a_late_bound` would
+  fire. The event queue bounds are asserted at the chunk control block's inputs and driven to their bounds
+  only in unit tests.
+* A result free of an entry could reach its bank after the entry's next result had started, which leaked the
+  old result's slots. A chunk is now held back while a result free of its entry is pending
+  (`track_free_reuse`). The top-level stress tests were not rerun with this fix.
+* A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
+  the round on every port.
+* Release of an entry that is not final (possible only when a child breaks the window rule) is logged and the
+  entry is not released.
+* A late error on a parent's result and reset in mid-traffic of the chunk control block, the crossbar and the
+  datapath are not tested at unit level.
+* The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
+  bank returning slots every cycle delays an abort or retire without bound.
 * The mutant table holds 36 rows. Rows m08, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
   staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows
   m35 to m39 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
-  of a parent's result under an upward job and discard slot sharing. The whole table has not been run since,
-  only the store and egress rows and the chunk control, ingress and register rows.
-* The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI
-  leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
-* A multicast round moves only when every port of the round has FIFO room, so one port without credits
-  stalls the round on every port.
-* Release of an entry that is not final (possible only when a child breaks the window rule) is logged and
-  the entry is not released.
-* A late error on a parent's result and reset in mid-traffic of the chunk control block, the crossbar and
-  the datapath are not tested at unit level. A bank is reset with packets in flight by `store_bank`.
-* The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
-  bank returning slots every cycle delays an abort or retire without bound.
+  of a parent's result under an upward job and discard slot sharing. The four mutants of the reduction block
+  (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them out and they run under
+  `make mutants` only. m12 and m27 have not been run to an outcome.
+* The coverage, formal and pnr targets are not built and fail with "not built yet".
