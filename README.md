@@ -55,8 +55,8 @@ read_slang. Test builds are compiled at -O1 from generated C++ split into bounde
 joined into 24 compile units. Each build runs its own compilers outside the jobserver of the calling make,
 two for a unit testbench and three for a full-size one (`TEST_BUILD_JOBS`, `LARGE_BUILD_JOBS`), and at most
 two full-size builds run at once, mutant copies included. `make test TESTS="name ..."` runs a subset.
-`make test` runs the throughput, one-beat rate and skew workloads over 20,000 cycles, and `make measure`
-runs them over 200,000 cycles, outside CI.
+`make test` runs the eight-child and 32-child throughput, one-beat rate and skew workloads over 20,000
+cycles, and `make measure` runs them over 200,000 cycles, outside CI.
 `make mutants` applies each row of the mutant table to a copy and runs its test against the unmutated result
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
