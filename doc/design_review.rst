@@ -26,9 +26,9 @@ DR-1    A multicast started at result beat 0 reads      serious   The bank count
         beat 1 before the tree writes it, and at a                result read never passes that count. A parent's     (unit level)
         non-root it overtakes the parent's result as              result becomes final only after its tlast checks.
         it lands.
-DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    top_one_beat_rate_ci
-        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   (written, not yet run)
-        admitted.                                                 one-beat traffic is admitted at half rate, which
+DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    top_one_beat_rate_ci, which
+        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   fails: 1.06 headers admitted
+        admitted.                                                 one-beat traffic is admitted at half rate, which    per cycle (known issue)
                                                                   the specification states.
 DR-3    Reclaiming a retained result under pressure     serious   No reclaim. A retained result is freed only at its  track_basic and track_random
         frees the wrong bank's slot, and a child that             release or once every child has acknowledged it.    (unit level)
@@ -42,7 +42,7 @@ DR-5    A discard frees the slots of a packet still     serious   The entry refu
 DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level)
         each block the other group's admitted child.              and its credits return. It never waits at the head
                                                                   of its FIFO.
-DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors (written, not yet run)
+DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors               yet run)
         multicast started sends bad data with a clean             checks, and a late error discards the chunk for
         tlast.                                                    the children's retransmissions to repair.
 DR-8    A group-wide base pointer makes results that    serious   No base pointer. Each tracker entry holds its own   track_random (unit level)
@@ -79,7 +79,7 @@ DR-16   A single-cycle round-robin over 1,024 groups    minor     Two-level arbi
 DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level)
         release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when
                                                                   it ends.
-DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       top_abort_multicast (written, not yet run)
+DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       top_abort_multicast
         and its cancel sends old data with the new                entries, which an abort does not change, and the
         epoch.                                                    abort cancels queued jobs right after the bump.
 ======  ==============================================  ========  ==================================================  ============================
@@ -151,14 +151,14 @@ RV-4    Two parents' results to one bank interleave     serious   Holds in the e
         beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    at once, interleaved beat by
         landing cursor writes one into the other's                interleaved beats follow their own chains. The      beat)
         chain.                                                    microarchitecture now states it.
-RV-5    A late error in the middle of a parent's        serious   Holds by the chunk protocol: a parent's result is   top_late_errors (written, not
-        result leaves the retained chain half                     final only after its tlast checks, and a late       yet run)
+RV-5    A late error in the middle of a parent's        serious   Holds by the chunk protocol: a parent's result is   top_late_errors
+        result leaves the retained chain half                     final only after its tlast checks, and a late
         overwritten, and a reader could send it as a              error discards the chunk, which the children's
         valid result.                                             retransmissions repair. No reader is started on
                                                                   a chain that is not final.
-RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput (200,000
-        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   cycles, make measure); not
-        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     yet run at full size
+RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput_ci fails at
+        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   12.40%, from a fault of the
+        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     admission rule (known issue)
         cycle.                                                    stream's beat on a quarter conflict is not built.
 RV-7    The staging's 768 register-file macros are in   minor     Open for the budget. The macros take 78,447 um2     store_traffic_two_columns
         no budget, and the stated capacity (128)                  (Khoper-INA Microarchitecture, section 7.6). A      (two grants accept 88.8%)
