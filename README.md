@@ -155,12 +155,12 @@ from the run of `.ci/run` on the design with the latency path.
   groups to 0.25 chunks per cycle. The result to child c leaves on port c mod 8 and a multicast round takes
   B + 1 cycles on every port it uses, so no root workload at the top level can pass 0.5 chunks per cycle, and
   only the tree alone shows one chunk per cycle (`reduce_control`).
-* The stress tests run all their traffic and fail in the checks at the end. `top_stress_1` and `top_stress_2`
-  meet a fault of the reference model, which decides an outcome at a packet's last beat where the engine
-  decides at its header, so a late duplicate whose header passes a change of its entry gets an answer that
-  the model does not expect. `top_stress_3` counts six more admitted contributions on one port than the model
-  and six fewer duplicates and replays, not yet traced. None of them reaches the pool check, and none was rerun
-  with the fix of the result free race below.
+* The stress tests fail on all three seeds. `top_stress_1` and `top_stress_2` stop on a result packet that
+  the reference model does not expect. An earlier stop of `top_stress_1` of this kind was traced to a fault of
+  the model, which decides an outcome at a packet's last beat where the engine decides at its header, so a
+  late duplicate whose header passes a change of its entry gets an answer that the model does not expect. The
+  present stops have not been traced. `top_stress_3` counts ten more admitted contributions on one port than
+  the model (seed 133), not yet traced either. None of them reaches the pool check at the end.
 * `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
   replay, against the half-free rule of the job queue. The test assumes that stalled multicasts stay in the
   queue, which the specification does not state, and the unit test of the same rule (`track_replay_half`)
@@ -214,7 +214,7 @@ from the run of `.ci/run` on the design with the latency path.
   only in unit tests.
 * A result free of an entry could reach its bank after the entry's next result had started, which leaked the
   old result's slots. A chunk is now held back while a result free of its entry is pending
-  (`track_free_reuse`). The top-level stress tests were not rerun with this fix.
+  (`track_free_reuse`). The top-level stress tests run with this fix stop before their pool check.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and the
