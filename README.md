@@ -118,8 +118,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
-| `.ci/run` on a clean clone, 8 cores, with one other full-size build running | 25.8 minutes (lint and elaboration, 105 tests, 32 mutants in 447 s) | within 30 minutes | `bash .ci/run` |
-| Mutants of the units other than the reduction block, on the 36-row table | 32 of 32 killed in 447 s | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
+| `.ci/run` on a clean clone, 8 cores | 26.7 minutes: lint, elaboration, 105 tests (95 pass, 10 listed failures), 32 mutants | within 30 minutes | `bash .ci/run` |
+| Mutants of the units other than the reduction block, on the 36-row table | 32 of 32 killed in 761 s during `.ci/run` | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
