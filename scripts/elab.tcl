@@ -57,6 +57,9 @@ proc rtlil_value {value} {
 
 set kept {}
 dict for {module own_parameters} $keep_parameters {
+  set kind_selection {}
+  set kind_unset {}
+  set kind_cells {}
   set dump [file rootname $::env(KIN_RTLIL)].$module.cells
   yosys tee -q -o $dump dump t:$module
   set handle [open $dump r]
@@ -87,14 +90,28 @@ dict for {module own_parameters} $keep_parameters {
   set kind 0
   foreach parameters $kinds {
     set overrides {}
+    set selection [list t:$module]
+    set unset {}
     foreach pair $parameters {
-      if {[lindex $pair 0] in $own_parameters} {
-        lappend overrides -G "[lindex $pair 0]=[rtlil_value [lindex $pair 1]]"
+      lassign $pair name value
+      lappend unset -unset $name
+      if {$name in $own_parameters} {
+        lappend overrides -G "$name=[rtlil_value $value]"
+        lappend selection r:$name=[rtlil_value $value] %i
       }
     }
     if {[llength $overrides] != 2 * [llength $own_parameters]} {
       error "cells of $module do not carry every parameter of $own_parameters"
     }
+    set cells {}
+    dict for {cell cell_parameters} $values {
+      if {$cell_parameters eq $parameters} {
+        lappend cells $cell
+      }
+    }
+    dict set kind_selection $kind $selection
+    dict set kind_unset $kind $unset
+    dict set kind_cells $kind $cells
     yosys design -reset
     yosys read_slang {*}$define_args --top $module {*}$overrides
     yosys rename $module ${module}__kind$kind
@@ -104,33 +121,17 @@ dict for {module own_parameters} $keep_parameters {
   yosys design -load kin_elab_top
 
   # Cells of each kind are selected by their parameter values
-  set kind 0
-  foreach parameters $kinds {
+  for {set kind 0} {$kind < [llength $kinds]} {incr kind} {
     set name ${module}__kind$kind
+    set selection [dict get $kind_selection $kind]
+    set cells [dict get $kind_cells $kind]
     yosys design -copy-from $name $name
-    set count 0
-    dict for {cell cell_parameters} $values {
-      if {$cell_parameters eq $parameters} {
-        incr count
-      }
-    }
-    set selection [list t:$module]
-    set unset {}
-    foreach pair $parameters {
-      lappend unset -unset [lindex $pair 0]
-      if {[lindex $pair 0] in $own_parameters} {
-        lappend selection r:[lindex $pair 0]=[rtlil_value [lindex $pair 1]] %i
-      }
-    }
-    yosys select -assert-count $count {*}$selection
-    yosys setparam -type $name {*}$unset {*}$selection
-    yosys log "kept $module as $name, $count instances checked once"
+    yosys select -assert-count [llength $cells] {*}$selection
+    yosys setparam -type $name {*}[dict get $kind_unset $kind] {*}$selection
+    yosys log "kept $module as $name, [llength $cells] instances checked once"
     lappend kept $name
-    incr kind
-  }
 
-  # An open input of a black-box cell would be missed by check
-  foreach name [lrange $kept end-[expr {$kind - 1}] end] {
+    # An open input of a black-box cell would be missed by check
     yosys tee -q -o $dump select -list $name/i:*
     set handle [open $dump r]
     set inputs {}
@@ -144,10 +145,11 @@ dict for {module own_parameters} $keep_parameters {
     if {[llength $inputs] == 0} {
       error "no inputs of $name found"
     }
-    dict for {cell ports} $connected {
+    foreach cell $cells {
+      set ports [dict get $connected $cell]
       foreach port $inputs {
         if {[lsearch -exact $ports $port] < 0} {
-          error "input $port of $cell ($module) is not connected"
+          error "input $port of $cell ($name) is not connected"
         }
       }
     }
