@@ -348,9 +348,66 @@ synth-reset:
 	 echo "synth-reset $(SYN_NAME): $$(grep -m1 '^PASS' $(SYN_WORK)/gate/reset.log)"
 
 # -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# Each entry of FORMAL_PROOFS is FILE.TASK, a task of formal/FILE.sby, which
+# SymbiYosys runs at a small size on the RTL read as for synthesis. The
+# properties are concurrent assertions in formal/bind, and the same files are
+# bound into the Verilator runs of FORMAL_SIMS. A failing or undecided proof,
+# an unreached cover, a failing run or a missing tool fails the target.
+FORMAL_TIMEOUT ?= 900
+FORMAL_DIR     := $(abspath $(BUILD))/formal
+
+FORMAL_PROOFS := \
+    kin_fifo.prove_depth4 kin_fifo.prove_depth3 kin_fifo.prove_depth1 kin_fifo.cover_depth4 \
+    kin_bypass_fifo.prove_depth2 kin_bypass_fifo.prove_depth3 kin_bypass_fifo.cover_depth3 \
+    kin_rr_arb.prove_n4 kin_rr_arb.prove_n5 kin_rr_arb.cover_n5 \
+    kin_rr_arb2.prove_2x2 kin_rr_arb2.prove_4x2 kin_rr_arb2.cover_4x2 \
+    kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 kin_ingress_buffer.cover_depth4
+
+# Unit testbenches and formal/sim harnesses run with the bound properties
+FORMAL_BIND := formal/bind
+FORMAL_SIMS := common_fifo common_fifo_depth1 common_fifo_depth32 common_rr_arb common_rr_arb_16 \
+               common_rr_arb2 common_rr_arb2_full ingress_buffer ingress_buffer_16 formal_bypass_fifo
+
+formal_binds_common_fifo         := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_fifo_depth1  := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_fifo_depth32 := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_rr_arb       := $(FORMAL_BIND)/kin_rr_arb_props.sv
+formal_binds_common_rr_arb_16    := $(FORMAL_BIND)/kin_rr_arb_props.sv
+formal_binds_common_rr_arb2      := $(FORMAL_BIND)/kin_rr_arb2_props.sv
+formal_binds_common_rr_arb2_full := $(FORMAL_BIND)/kin_rr_arb2_props.sv
+formal_binds_ingress_buffer      := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
+formal_binds_ingress_buffer_16   := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
+formal_binds_formal_bypass_fifo  := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_bypass_fifo_props.sv
+
+formal_bypass_fifo_TOP       := tb_kin_bypass_fifo
+formal_bypass_fifo_FILELISTS := rtl/common/common.f
+formal_bypass_fifo_SOURCES   := rtl/reduce/kin_bypass_fifo.sv formal/sim/tb_kin_bypass_fifo.sv
+formal_bypass_fifo_SEED      := 71
+
+.PHONY: formal
+formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/proof/$(proof).status) \
+        $(foreach name,$(FORMAL_SIMS),$(FORMAL_DIR)/sim/$(name)/status)
+	@formal/summary.sh $(FORMAL_DIR) $(FORMAL_PROOFS) -- $(FORMAL_SIMS)
+
+$(FORMAL_DIR)/proof/%.status: FORCE
+	@formal/prove.sh formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) $(FORMAL_DIR)/proof/$* \
+	  $(FORMAL_TIMEOUT)
+
+define formal_sim_rule
+$(FORMAL_DIR)/sim/$(1)/status: FORCE
+	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $(FORMAL_DIR)/sim/build/$(1) $(call build_args,$(1)) $(formal_binds_$(1))
+	@scripts/run_test.sh run $$(@D) $(FORMAL_DIR)/sim/build/$(1) $($(1)_SEED) $(TEST_TIMEOUT) $($(1)_PLUSARGS)
+endef
+
+$(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
+
+# -----------------------------------------------------------------------------
 # Targets not built yet
 # -----------------------------------------------------------------------------
-pnr coverage formal:
+pnr coverage:
 	@echo "make $@: not built yet"
 	@exit 1
 

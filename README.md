@@ -34,6 +34,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 | rtl/ | SystemVerilog of the engine, one folder per block, with .f file lists (rtl/kin_top.f is the whole design) |
 | dv/ | Unit testbenches (dv/unit), top-level testbench (dv/top), bus-functional models (dv/common), reference model (dv/model), vector generator (dv/scripts), test inputs (dv/tests) |
 | model/ | rumur models of the chunk protocol and of the admission pipeline |
+| formal/ | SymbiYosys proofs (one .sby file per block), their properties as bound concurrent assertions (formal/bind), harnesses that run those properties in Verilator (formal/sim), and the run and summary scripts |
 | syn/ | OpenROAD flow configuration for ASAP7 |
 | scripts/ | Elaboration check and test runner scripts |
 | doc/ | Specification, microarchitecture and design review |
@@ -61,6 +62,13 @@ cycles, and `make measure` runs them over 200,000 cycles, outside CI.
 of the same make. A survivor without a waiver, a build error or a time-out fails it. `make model` runs the
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
 outside CI.
+
+`make formal` proves properties of the common cells and the ingress credit FIFO with SymbiYosys at small
+sizes, on the RTL as read for synthesis, and runs the same properties in Verilator by binding them into the
+unit testbenches. Each proof is either unbounded (k-induction, with the depth of the induction step) or bounded
+(a number of cycles from reset), and each cover task must reach every cover point. Every line of its summary
+says which of these it is. A counterexample, an undecided induction, an unreached cover or a time-out
+(`FORMAL_TIMEOUT`, 900 s per task) fails the target.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
@@ -123,6 +131,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Formal proofs of the FIFO, the bypass FIFO, both round-robin arbiters and the ingress credit FIFO, 11 proofs and 5 cover tasks at small sizes, and 10 Verilator runs with the same properties | all unbounded by k-induction, every cover reached, 1 to 5 s each | every proof passes | `make formal` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
@@ -230,4 +239,4 @@ from the run of `.ci/run` on the design with the latency path.
   of a parent's result under an upward job and discard slot sharing. The four mutants of the reduction block
   (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them out and they run under
   `make mutants` only. m12 and m27 have not been run to an outcome.
-* The coverage, formal and pnr targets are not built and fail with "not built yet".
+* The coverage and pnr targets are not built and fail with "not built yet".
