@@ -403,7 +403,9 @@ A child follows the window rule: it sends chunk ``s`` only after it holds the re
 contribution for chunk ``s`` therefore proves that its sender holds result ``s - 4``. When every child has been
 seen for chunk ``s``, the entry that serves ``s - 4`` is released. Its sequence advances to ``s + 4`` at once,
 its queued replicator jobs are cancelled, and its slots are freed as soon as no job is reading them. A release
-applies only while the entry still serves ``s - 4``.
+applies only while the entry still serves ``s - 4``. Chunk ``s`` is not reduced before the release of ``s - 4``
+has taken effect, so a child that keeps the window never finds the entry of its next chunk still serving
+``s - 4``, and a contribution within the window is never dropped as ``OVERRUN``.
 
 A result stays retained until its entry is released, or until every child has acknowledged it. An
 acknowledgement from child ``c`` for chunk ``s`` states that ``c`` holds result ``s``. When every child has

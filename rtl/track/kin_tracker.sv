@@ -197,14 +197,92 @@ module kin_tracker
   );
 
   // ---------------------------------------------------------------------------
-  // Candidates held behind a result free of their entry
+  // Releases on their way to the lanes
+  // ---------------------------------------------------------------------------
+  // Each lane's release queue is followed here in order, from the decision
+  // that raised a release to the cycle the release is selected into its lane.
+  localparam int REL_PTR_W = $clog2(RELEASE_DEPTH);
+
+  logic [1:0][RELEASE_DEPTH-1:0]              rel_valid_r;
+  logic [1:0][RELEASE_DEPTH-1:0][ENTRY_W-1:0] rel_entry_r;
+  logic [1:0][    REL_PTR_W-1:0]              rel_head_r;
+  logic [1:0][    REL_PTR_W-1:0]              rel_tail_r;
+  logic [1:0]                                 rel_pop;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      rel_pop[lane] = i_op_valid[lane] && (i_op[lane].op == LOP_RELEASE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= '0;
+      rel_head_r  <= '0;
+      rel_tail_r  <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rel_pop[lane]) begin
+          rel_valid_r[lane][rel_head_r[lane]] <= 1'b0;
+          rel_head_r[lane]                    <= rel_head_r[lane] + REL_PTR_W'(1);
+        end
+        if (o_release_valid[lane]) begin
+          rel_valid_r[lane][rel_tail_r[lane]] <= 1'b1;
+          rel_tail_r[lane]                    <= rel_tail_r[lane] + REL_PTR_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (o_release_valid[lane]) begin
+        rel_entry_r[lane][rel_tail_r[lane]] <= o_release[lane].entry;
+      end
+    end
+  end
+
+  // Entry of the chunk four behind, whose release the chunk raised
+  function automatic logic [ENTRY_W-1:0] behind(input logic [ENTRY_W-1:0] entry);
+    return {entry[ENTRY_W-1:3], ~entry[2], entry[1:0]};
+  endfunction
+
+  // A release selected in this cycle has entered its lane
+  function automatic logic release_entering(input logic [ENTRY_W-1:0] entry,
+                                            input logic [1:0] pop,
+                                            input kin_lane_op_t [1:0] ops);
+    return (pop[0] && ops[0].entry == entry) || (pop[1] && ops[1].entry == entry);
+  endfunction
+
+  function automatic logic release_waiting(
+      input logic [ENTRY_W-1:0] entry, input logic [1:0][RELEASE_DEPTH-1:0] valid,
+      input logic [1:0][RELEASE_DEPTH-1:0][ENTRY_W-1:0] entries, input logic [1:0] push,
+      input kin_int_op_t [1:0] pushed);
+    logic hit;
+    hit = 1'b0;
+    for (int lane = 0; lane < 2; lane++) begin
+      hit |= push[lane] && (pushed[lane].entry == entry);
+      for (int slot = 0; slot < RELEASE_DEPTH; slot++) begin
+        hit |= valid[lane][slot] && (entries[lane][slot] == entry);
+      end
+    end
+    return hit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Candidates held behind a result free or a release
   // ---------------------------------------------------------------------------
   // The bank keeps a result's slots in the entry's head word from result beat
   // 0, so a chunk may not be issued while the entry's earlier result is still
-  // being freed. Such a candidate waits here. Each held candidate has its own
-  // entry and a pending free of it, queued or sent, so HOLD_DEPTH places never
+  // being freed. Chunk s also waits until the release of s - 4 that it raised
+  // has entered its lane. Otherwise, with the result free queue full, the
+  // result of s could reach the children before the release, and their chunk
+  // s + 4 would find the entry still serving s - 4 and be dropped as an
+  // overrun. Held candidates have distinct entries, and each has a free of
+  // its own entry queued or sent (at most 2 x FREE_DEPTH) or a release in a
+  // lane's queue (at most RELEASE_DEPTH per lane), so HOLD_DEPTH places never
   // fill.
-  localparam int HOLD_DEPTH = 2 * FREE_DEPTH;
+  localparam int HOLD_DEPTH = 2 * FREE_DEPTH + 2 * RELEASE_DEPTH;
 
   logic       [ FREE_DEPTH-1:0]              sent_valid_r;
   logic       [ FREE_DEPTH-1:0][ENTRY_W-1:0] sent_entry_r;
@@ -257,9 +335,12 @@ module kin_tracker
   // Held candidates
   logic       [ HOLD_DEPTH-1:0]              hold_valid_r;
   kin_chunk_t [ HOLD_DEPTH-1:0]              hold_r;
+  logic       [ HOLD_DEPTH-1:0]              hold_release_r;
+  logic       [ HOLD_DEPTH-1:0]              hold_released;
   logic       [ HOLD_DEPTH-1:0]              hold_blocked;
   logic       [ HOLD_DEPTH-1:0]              hold_withdrawn;
   logic       [            1:0]              cand_blocked;
+  logic       [            1:0]              cand_release;
   logic       [            1:0]              hold_out_found;
   logic       [            1:0][$clog2(HOLD_DEPTH)-1:0] hold_out_index;
   logic       [            1:0][ HOLD_DEPTH-1:0] hold_out_vec;
@@ -283,12 +364,18 @@ module kin_tracker
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      cand_blocked[lane] = lane_cand_valid[lane] &&
+      cand_release[lane] = lane_cand_valid[lane] &&
+          release_waiting(behind(lane_cand[lane].entry), rel_valid_r, rel_entry_r,
+                          o_release_valid, o_release) &&
+          !release_entering(behind(lane_cand[lane].entry), rel_pop, i_op);
+      cand_blocked[lane] = cand_release[lane] || (lane_cand_valid[lane] &&
           (pending_for(lane_cand[lane].entry, queue_pend_valid, queue_pend_entry) ||
-           pending_for(lane_cand[lane].entry, sent_valid_r, sent_entry_r));
+           pending_for(lane_cand[lane].entry, sent_valid_r, sent_entry_r)));
     end
     for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
-      hold_blocked[slot]   = pending_for(hold_r[slot].entry, queue_pend_valid, queue_pend_entry) ||
+      hold_released[slot] = release_entering(behind(hold_r[slot].entry), rel_pop, i_op);
+      hold_blocked[slot]   = hold_release_r[slot] ||
+          pending_for(hold_r[slot].entry, queue_pend_valid, queue_pend_entry) ||
           pending_for(hold_r[slot].entry, sent_valid_r, sent_entry_r);
       hold_withdrawn[slot] = i_withdraw_valid && (i_withdraw_group ?
           hold_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_withdraw_entry[ENTRY_W-1-:GROUP_W] :
@@ -369,6 +456,24 @@ module kin_tracker
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_release_r <= '0;
+    end else begin
+      for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
+        if (hold_released[slot]) begin
+          hold_release_r[slot] <= 1'b0;
+        end
+      end
+      if (cand_blocked[0]) begin
+        hold_release_r[hold_first_index] <= cand_release[0];
+      end
+      if (cand_blocked[1]) begin
+        hold_release_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= cand_release[1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (cand_blocked[0]) begin
       hold_r[hold_first_index] <= lane_cand[0];
     end
@@ -384,6 +489,28 @@ module kin_tracker
   a_hold_room_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cand_blocked[1] |-> (cand_blocked[0] ? hold_second_found : hold_first_found));
+
+  // Releases leave their queue in the order they were raised
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_order
+    a_release_followed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rel_pop[lane] |-> rel_valid_r[lane][rel_head_r[lane]] &&
+                          rel_entry_r[lane][rel_head_r[lane]] == i_op[lane].entry);
+
+    a_release_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_release_valid[lane] |-> !rel_valid_r[lane][rel_tail_r[lane]] ||
+                                  (rel_pop[lane] && rel_head_r[lane] == rel_tail_r[lane]));
+  end
+
+  // No candidate leaves while the release of the chunk four behind is queued
+  for (genvar lane = 0; lane < 2; lane++) begin : g_release_first
+    a_release_before_issue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cand_valid[lane] && release_waiting(behind(o_cand[lane].entry), rel_valid_r, rel_entry_r,
+                                              o_release_valid, o_release) |->
+        release_entering(behind(o_cand[lane].entry), rel_pop, i_op));
+  end
 `endif
 
 endmodule

@@ -744,6 +744,7 @@ module tb_chunk_control;
   int unsigned     n_cancel_group = 0;
   int unsigned     n_stop_group = 0;
   int unsigned     n_hold = 0;
+  int unsigned     n_release_wait = 0;
   int unsigned     n_busy_query = 0;
   int unsigned     n_acct = 0;
   int unsigned     n_free_mode        [3];
@@ -1110,6 +1111,7 @@ module tb_chunk_control;
     hold_last = reduce_hold;
     if (cancel_valid && cancel_group) n_cancel_group++;
     if (reduce_hold) n_hold++;
+    n_release_wait += u_dut.u_tracker.cand_release[0] + u_dut.u_tracker.cand_release[1];
     answer_busy = busy_query_valid && (jobs_of_group(busy_query_group) != 0);
     if (busy_query_valid) n_busy_query++;
     if (acct_valid) begin
@@ -1855,6 +1857,8 @@ module tb_chunk_control;
       pump_groups();
       step();
     end
+    $display("%0d candidates waited for the release of the chunk four behind", n_release_wait);
+    if (n_release_wait == 0) fail("no chunk completed while its release waited");
     free_ready_pct = 80;
     ack_pct = 100;
     run_until_delivered(40000);

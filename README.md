@@ -174,9 +174,6 @@ from the run of `.ci/run` on the design with the latency path.
   replay, against the half-free rule of the job queue. The test assumes that stalled multicasts stay in the
   queue, which the specification does not state, and the unit test of the same rule (`track_replay_half`)
   passes.
-* `track_release_order` fails: a release needs a place in the result free queue, so while that queue stays
-  full, chunk s can complete before the release of chunk s - 4 and the children's chunk s + 4 is dropped as
-  `OVERRUN` until they retransmit. Nothing enforces release before issue yet.
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
