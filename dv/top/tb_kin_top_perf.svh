@@ -59,8 +59,16 @@ endtask
 // Mode 0 sends chunks of 1 to 32 beats to 64 groups of 8 children, mode 1
 // one-beat chunks, mode 2 delays each child by a fixed random 0 to 800 cycles
 // after every result, mode 3 delays child 7 of every group by 800 cycles, and
-// mode 4 sends to 16 groups of 32 children. Every child sends on a fixed port
-// drawn at random.
+// mode 4 sends to 16 groups of 32 children. A seeded shuffle gives every port
+// the same number of children. With +ports=random each child draws its port
+// on its own instead, which leaves some ports short of work.
+//
+// Offered and accepted beats count whole packets, header and payload. The
+// offered beats are those of the first transmissions whose header leaves in
+// the window, plus every cycle in which a port held a contribution for want
+// of credit. The accepted beats are those of the same packets that were not
+// dropped. Drops are read from the error log while the traffic runs, so that
+// each one is matched to its packet.
 //
 // The chunk rate counts the first result of each chunk to child 0, from the
 // first result to the end of the window, so that the fill of the pipeline at
@@ -69,6 +77,7 @@ localparam int PERF_MAX_GROUPS = 64;
 localparam int RETRY_CYCLES    = 30000;
 localparam int DRAIN_QUIET     = 2 * RETRY_CYCLES + 1000;
 localparam int WAKE_SLOTS      = 1024;
+localparam int SAMPLE_CYCLES   = 2000;
 
 typedef struct packed {
   int     id;
@@ -76,6 +85,13 @@ typedef struct packed {
   longint sent;
 } perf_retry_t;
 
+typedef struct packed {
+  longint key;
+  int     port;
+  int     beats;
+} perf_offer_t;
+
+string       perf_name;
 int          perf_groups;
 int          perf_children;
 int          perf_port[PERF_MAX_GROUPS][MAX_CHILDREN];
@@ -83,19 +99,28 @@ int          perf_next[PERF_MAX_GROUPS][MAX_CHILDREN];
 int          perf_delay[PERF_MAX_GROUPS][MAX_CHILDREN];
 bit          perf_blocked[PERF_MAX_GROUPS][MAX_CHILDREN];
 kin_packet   perf_sent[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
-bit          perf_counted[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
 int          perf_count[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
 int          perf_count_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
 int          perf_ready_q[NUM_PORTS][$];
 int          perf_wake[WAKE_SLOTS][$];
 perf_retry_t perf_retry[$];
 int          perf_result_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
-longint      perf_window_beats;
-longint      perf_lost_beats;
+perf_offer_t perf_offers[$];
+longint      perf_dropped_at[longint];
+int          perf_dropped_reason[longint];
+longint      perf_resent_at[longint];
+longint      perf_logged[NUM_DROP_REASONS];
+bit          perf_watching;
+bit          perf_watch_done;
 longint      perf_retransmits;
 longint      perf_headers;
 longint      perf_chunks;
+longint      perf_completed;
 longint      perf_first_result;
+
+function automatic longint perf_key(input int g, input int child, input int seq);
+  return (longint'(g) << 24) | (longint'(child) << 16) | longint'(seq & 16'hFFFF);
+endfunction
 
 // Results of chunk seq held by child
 function automatic bit perf_held(input int g, input int child, input int seq);
@@ -108,6 +133,25 @@ function automatic int perf_chunk_count(input int g, input int seq, input int mo
     perf_count[g][seq % 8]     = random_count(model.group[g].ctx.dtype, (mode == 1) ? 1 : $urandom_range(32, 1));
   end
   return perf_count[g][seq % 8];
+endfunction
+
+// Port of every child, shuffled so that each port carries the same number
+function automatic void perf_draw_ports(input bit balanced);
+  int ports[$];
+  for (int i = 0; i < perf_groups * perf_children; i++) ports.push_back(i % NUM_PORTS);
+  for (int i = ports.size() - 1; i > 0; i--) begin
+    int j;
+    int other;
+    j        = $urandom_range(i);
+    other    = ports[i];
+    ports[i] = ports[j];
+    ports[j] = other;
+  end
+  for (int g = 0; g < perf_groups; g++) begin
+    for (int c = 0; c < perf_children; c++) begin
+      perf_port[g][c] = balanced ? ports[g * perf_children + c] : $urandom_range(NUM_PORTS - 1);
+    end
+  end
 endfunction
 
 // Child id ready at cycle at, or at once when that has passed
@@ -141,11 +185,14 @@ function automatic void perf_feed(input int mode, input bit stop);
     packet = engine_out.pop_front();
     g      = packet.hdr.group;
     child  = packet.hdr.child;
-    if (packet.hdr.kind == KIND_RESULT && g < perf_groups && child == 0 && cycle <= perf_window_end &&
+    if (packet.hdr.kind == KIND_RESULT && g < perf_groups && child == 0 &&
         perf_result_seq[g][packet.hdr.seq % 8] != int'(packet.hdr.seq)) begin
       perf_result_seq[g][packet.hdr.seq % 8] = packet.hdr.seq;
-      if (perf_first_result < 0) perf_first_result = cycle;
-      else perf_chunks++;
+      perf_completed++;
+      if (cycle <= perf_window_end) begin
+        if (perf_first_result < 0) perf_first_result = cycle;
+        else perf_chunks++;
+      end
     end
     if (packet.hdr.kind == KIND_RESULT && g < perf_groups && perf_blocked[g][child] &&
         perf_next[g][child] - CHUNK_WINDOW == int'(packet.hdr.seq)) begin
@@ -154,17 +201,16 @@ function automatic void perf_feed(input int mode, input bit stop);
     end
   end
 
-  // Goodput: first transmissions that end inside the window
+  // First transmissions with their header in the window
   while (engine_in.size() != 0) begin
     kin_packet packet;
-    kin_drop_e outcome;
-    packet  = engine_in.pop_front();
-    outcome = engine_in_outcome.pop_front();
-    if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle > perf_start &&
-        packet.last_cycle <= perf_window_end) begin
-      perf_window_beats += packet.data.size();
+    packet = engine_in.pop_front();
+    void'(engine_in_outcome.pop_front());
+    if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle >= perf_start &&
+        packet.first_cycle < perf_window_end) begin
+      perf_offers.push_back('{perf_key(packet.hdr.group, packet.hdr.child, packet.hdr.seq), packet.port,
+                              packet.data.size()});
       perf_headers++;
-      perf_counted[packet.hdr.group][packet.hdr.child][packet.hdr.seq % 8] = 1'b1;
     end
   end
 
@@ -184,13 +230,11 @@ function automatic void perf_feed(input int mode, input bit stop);
     child = entry.id % MAX_CHILDREN;
     if (!perf_held(g, child, entry.seq)) begin
       kin_packet again;
+      longint    key;
       again = perf_sent[g][child][entry.seq % 8].copy();
       again.retransmission = 1'b1;
-      // The first copy was refused or lost its way, so it is not counted
-      if (perf_counted[g][child][entry.seq % 8]) begin
-        perf_lost_beats += again.data.size();
-        perf_counted[g][child][entry.seq % 8] = 1'b0;
-      end
+      key = perf_key(g, child, entry.seq);
+      if (!perf_resent_at.exists(key)) perf_resent_at[key] = cycle;
       perf_retransmits++;
       send(again);
       perf_retry.push_back('{entry.id, entry.seq, cycle});
@@ -211,8 +255,7 @@ function automatic void perf_feed(input int mode, input bit stop);
       seq    = perf_next[g][child];
       packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
       packet.port = p;
-      perf_sent[g][child][seq % 8]    = packet;
-      perf_counted[g][child][seq % 8] = 1'b0;
+      perf_sent[g][child][seq % 8] = packet;
       perf_next[g][child]++;
       send(packet);
       perf_retry.push_back('{id, seq, cycle});
@@ -221,61 +264,170 @@ function automatic void perf_feed(input int mode, input bit stop);
   end
 endfunction
 
+// -----------------------------------------------------------------------------
+// Error log and pool, read while the traffic runs
+// -----------------------------------------------------------------------------
+// Each drop is kept under its packet with the cycle it was read. A drop read
+// before the packet's first retransmission left belongs to the first copy.
+task automatic perf_read_log();
+  logic [31:0] status;
+  logic [15:0] address[$];
+  logic [31:0] value[$];
+  logic [3:0]  strobe[$];
+  int          response[$];
+  int          held;
+  host.read(host.REG_ERRLOG_STATUS, status);
+  held = status[4:0];
+  if (held == 0) return;
+
+  for (int i = 0; i < held; i++) begin
+    address.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i));
+    address.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4));
+  end
+  host.read_burst(address, value, response);
+  foreach (response[i]) if (response[i] != host.RESP_OKAY) kin_fail($sformatf("error log read %0d", response[i]));
+
+  for (int i = 0; i < held; i++) begin
+    longint key;
+    int     reason;
+    reason = value[2 * i][3:0];
+    key    = perf_key(value[2 * i][25:16], value[2 * i][12:8], value[2 * i + 1][15:0]);
+    perf_logged[reason]++;
+    if (!perf_dropped_at.exists(key)) begin
+      perf_dropped_at[key]     = cycle;
+      perf_dropped_reason[key] = reason;
+    end
+  end
+
+  address.delete();
+  value.delete();
+  for (int i = 0; i < held; i++) begin
+    address.push_back(host.REG_ERRLOG_POP);
+    value.push_back(32'd1);
+    strobe.push_back(4'hF);
+  end
+  host.write_burst(address, value, strobe, response);
+  foreach (response[i]) if (response[i] != host.RESP_OKAY) kin_fail($sformatf("error log pop %0d", response[i]));
+endtask
+
+function automatic string perf_columns(input logic [31:0] value[$], input int first);
+  string text;
+  text = "";
+  for (int i = 0; i < 8; i++) text = {text, $sformatf(" %5d", value[first + i])};
+  return text;
+endfunction
+
+// Free and unfilled slots per bank, and NO_SPACE per port
+task automatic perf_sample(input longint chunks);
+  logic [15:0] address[$];
+  logic [31:0] value[$];
+  int          response[$];
+  for (int k = 0; k < NUM_BANKS; k++) address.push_back(host.REG_POOL + 16'(16 * k + 8));
+  for (int k = 0; k < NUM_BANKS; k++) address.push_back(host.REG_POOL + 16'(16 * k + 4));
+  for (int p = 0; p < NUM_PORTS; p++) address.push_back(host.REG_PORT_COUNT + 16'(64 * p + 4 * DROP_NO_SPACE));
+  host.read_burst(address, value, response);
+  $display("%s pool: %7d %5d |%s |%s |%s", perf_name, cycle - perf_start, chunks, perf_columns(value, 0),
+           perf_columns(value, 8), perf_columns(value, 16));
+endtask
+
+task automatic perf_watch();
+  longint next_sample;
+  longint chunks;
+  $display("%s pool: cycle, chunks done since the line before | free slots, banks 0 to 7 | unfilled slots, banks 0 to 7 | NO_SPACE drops, ports 0 to 7",
+           perf_name);
+  next_sample = perf_start;
+  chunks      = 0;
+  while (perf_watching) begin
+    perf_read_log();
+    if (cycle >= next_sample) begin
+      perf_sample(perf_completed - chunks);
+      chunks      = perf_completed;
+      next_sample = next_sample + SAMPLE_CYCLES;
+    end
+    @(posedge clk);
+  end
+  perf_sample(perf_completed - chunks);
+  perf_read_log();
+  perf_watch_done = 1'b1;
+endtask
+
 task automatic test_throughput(input int mode);
-  longint window;
-  longint offered;
-  longint accepted;
-  longint beats_in;
-  longint stalls;
-  longint refused;
-  longint window_end;
-  longint steady;
-  bit     drained;
-  int     percent_x100;
-  int     chunks_x100;
-  int     headers_x100;
-  int     target;
+  longint      window;
+  longint      window_end;
+  longint      steady;
+  longint      slots;
+  longint      offered;
+  longint      accepted;
+  longint      sent;
+  longint      stalls;
+  longint      refused;
+  longint      logged;
+  longint      counted;
+  longint      lost;
+  longint      port_offered[NUM_PORTS];
+  longint      port_accepted[NUM_PORTS];
+  longint      port_sent[NUM_PORTS];
+  longint      port_stalls[NUM_PORTS];
+  longint      first_drops[NUM_DROP_REASONS];
+  int          port_children[NUM_PORTS];
+  bit          drained;
+  bit          balanced;
+  int          percent_x100;
+  int          load_x100;
+  int          chunks_x100;
+  int          headers_x100;
+  int          target;
+  string       ports_text;
   logic [31:0] value;
-  string  name;
   case (mode)
-    0:       name = "throughput";
-    1:       name = "one_beat_rate";
-    2:       name = "skew";
-    3:       name = "skew_lag";
-    default: name = "throughput32";
+    0:       perf_name = "throughput";
+    1:       perf_name = "one_beat_rate";
+    2:       perf_name = "skew";
+    3:       perf_name = "skew_lag";
+    default: perf_name = "throughput32";
   endcase
   target        = (mode == 4) ? THROUGHPUT32_TARGET : THROUGHPUT_TARGET;
   perf_groups   = (mode == 4) ? 16 : 64;
   perf_children = (mode == 4) ? 32 : 8;
   window        = 200000;
+  ports_text    = "balanced";
   void'($value$plusargs("cycles=%d", window));
+  void'($value$plusargs("ports=%s", ports_text));
+  if (ports_text != "balanced" && ports_text != "random") kin_fail($sformatf("+ports=%s", ports_text));
+  balanced = (ports_text == "balanced");
   start_engine();
   for (int g = 0; g < perf_groups; g++) begin
     install(g, root_context(perf_children, $urandom_range(2), $urandom_range(5), 1, 0, 8), CST_OK);
     for (int c = 0; c < perf_children; c++) begin
-      perf_port[g][c]    = $urandom_range(NUM_PORTS - 1);
       perf_next[g][c]    = 0;
       perf_blocked[g][c] = 1'b0;
       perf_delay[g][c]   = (mode == 2) ? $urandom_range(800) : (mode == 3 && c == 7) ? 800 : 0;
-      for (int e = 0; e < ENTRIES_PER_GROUP; e++) perf_counted[g][c][e] = 1'b0;
     end
     for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
       perf_count_seq[g][e]  = -1;
       perf_result_seq[g][e] = -1;
     end
   end
+  perf_draw_ports(balanced);
+  port_children = '{default: 0};
+  for (int g = 0; g < perf_groups; g++) for (int c = 0; c < perf_children; c++) port_children[perf_port[g][c]]++;
   foreach (perf_ready_q[p]) perf_ready_q[p].delete();
   foreach (perf_wake[w]) perf_wake[w].delete();
   perf_retry.delete();
+  perf_offers.delete();
+  perf_dropped_at.delete();
+  perf_dropped_reason.delete();
+  perf_resent_at.delete();
   engine_in.delete();
   engine_in_outcome.delete();
   engine_out.delete();
-  perf_window_beats = 0;
-  perf_lost_beats   = 0;
+  perf_logged       = '{default: 0};
   perf_retransmits  = 0;
   perf_headers      = 0;
   perf_chunks       = 0;
+  perf_completed    = 0;
   perf_first_result = -1;
+  host.write(host.REG_IRQ_STATUS, 32'h4);
 
   // Measured window
   @(negedge clk);
@@ -284,6 +436,11 @@ task automatic test_throughput(input int mode);
   window_end      = cycle + window;
   perf_window_end = window_end;
   traffic_hooks   = 1'b1;
+  perf_watching   = 1'b1;
+  perf_watch_done = 1'b0;
+  fork
+    perf_watch();
+  join_none
   for (int g = 0; g < perf_groups; g++) begin
     for (int c = 0; c < perf_children; c++) perf_schedule(g, c);
   end
@@ -291,13 +448,15 @@ task automatic test_throughput(input int mode);
     perf_feed(mode, 1'b0);
     @(negedge clk);
   end
-  beats_in = 0;
-  stalls   = 0;
+  sent   = 0;
+  stalls = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    beats_in += drv[p].beats_sent[0];
-    stalls   += drv[p].credit_stall_cycles;
+    port_sent[p]   = drv[p].beats_sent[0];
+    port_stalls[p] = drv[p].credit_stall_cycles;
+    sent          += port_sent[p];
+    stalls        += port_stalls[p];
   end
-  offered = NUM_PORTS * window;
+  slots = NUM_PORTS * window;
 
   // Drain, retransmitting what was refused. Two retransmission rounds with
   // no result end the run, because nothing else can free a slot.
@@ -313,30 +472,73 @@ task automatic test_throughput(input int mode);
   if (drained) drain();
   perf_feed(mode, 1'b1);
   traffic_hooks = 1'b0;
-  accepted      = perf_window_beats - perf_lost_beats;
-  refused       = 0;
+  perf_watching = 1'b0;
+  wait (perf_watch_done);
+
+  // Drops of first transmissions, matched through the error log
+  port_offered  = port_stalls;
+  port_accepted = '{default: 0};
+  first_drops   = '{default: 0};
+  foreach (perf_offers[i]) begin
+    longint key;
+    bit     dropped;
+    key     = perf_offers[i].key;
+    dropped = perf_dropped_at.exists(key) && (!perf_resent_at.exists(key) || perf_dropped_at[key] < perf_resent_at[key]);
+    port_offered[perf_offers[i].port] += perf_offers[i].beats;
+    if (dropped) first_drops[perf_dropped_reason[key]]++;
+    else port_accepted[perf_offers[i].port] += perf_offers[i].beats;
+  end
+  offered  = 0;
+  accepted = 0;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    host.port_count(p, DROP_NO_SPACE, value);
-    refused += value;
+    offered  += port_offered[p];
+    accepted += port_accepted[p];
   end
 
-  percent_x100 = int'((accepted * 10000) / offered);
+  // Drops the log lost to overflow
+  refused = 0;
+  counted = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int r = DROP_UNKNOWN_GROUP; r <= DROP_UNEXPECTED; r++) begin
+      host.port_count(p, r, value);
+      counted += value;
+      if (r == DROP_NO_SPACE) refused += value;
+    end
+  end
+  logged = 0;
+  foreach (perf_logged[r]) logged += perf_logged[r];
+  host.read(host.REG_IRQ_STATUS, value);
+  lost = value[2] ? counted - logged : 0;
+
+  percent_x100 = (offered == 0) ? 0 : int'((accepted * 10000) / offered);
+  load_x100    = int'(((sent + stalls) * 10000) / slots);
   steady       = (perf_first_result < 0) ? 0 : window_end - perf_first_result;
   chunks_x100  = (steady <= 0) ? 0 : int'((perf_chunks * 100) / steady);
   headers_x100 = int'((perf_headers * 100) / window);
-  $display("%s: %0d groups of %0d children, %0d cycles, %0d beats offered, %0d beats in, %0d accepted once, %0d refused for space, %0d retransmissions, %0d credit stall cycles",
-           name, perf_groups, perf_children, window, offered, beats_in, accepted, refused, perf_retransmits,
-           stalls);
+  $display("%s: %0d groups of %0d children on %s ports, %0d cycles, %0d retransmissions, %0d packets refused for space, %0d credit stall cycles",
+           perf_name, perf_groups, perf_children, ports_text, window, perf_retransmits, refused, stalls);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    $display("%s: port %0d, %3d children, %7d beats sent, %6d stall cycles, %7d beats offered, %7d accepted",
+             perf_name, p, port_children[p], port_sent[p], port_stalls[p], port_offered[p], port_accepted[p]);
+  end
+  for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+    if (first_drops[r] != 0 || perf_logged[r] != 0) begin
+      $display("%s: %0d first transmissions dropped as %s, %0d such drops in the log", perf_name, first_drops[r],
+               drop_name(r), perf_logged[r]);
+    end
+  end
+  $display("%s: %0d of %0d offered beats accepted, ports busy in %0d.%02d%% of their beat slots", perf_name,
+           accepted, offered, load_x100 / 100, load_x100 % 100);
   $display("%s: %0d contributions in %0d cycles (%0d.%02d per cycle), %0d chunks in the %0d cycles after the first result",
-           name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
-  $display("figure %s_percent %0d.%02d", name, percent_x100 / 100, percent_x100 % 100);
-  $display("figure %s_chunks_per_cycle %0d.%02d", name, chunks_x100 / 100, chunks_x100 % 100);
+           perf_name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
+  $display("figure %s_percent %0d.%02d", perf_name, percent_x100 / 100, percent_x100 % 100);
+  $display("figure %s_chunks_per_cycle %0d.%02d", perf_name, chunks_x100 / 100, chunks_x100 % 100);
   for (int k = 0; k < NUM_BANKS; k++) begin
     logic [31:0] free;
     logic [31:0] unfilled;
     host.read(host.REG_POOL + 16'(16 * k + 4), unfilled);
     host.read(host.REG_POOL + 16'(16 * k + 8), free);
-    $display("%s: bank %0d free %0d unfilled %0d at the end, model charges %0d", name, k, free, unfilled,
+    $display("%s: bank %0d free %0d unfilled %0d at the end, model charges %0d", perf_name, k, free, unfilled,
              model.bank_charged(k));
   end
   if (!drained) begin
@@ -344,18 +546,36 @@ task automatic test_throughput(input int mode);
       for (int r = 0; r < NUM_DROP_REASONS; r++) begin
         host.port_count(p, r, value);
         if (value != 0 || model.predicted[p][r] != 0) begin
-          $display("%s: port %0d %-14s engine %0d model %0d", name, p, drop_name(r), value, model.predicted[p][r]);
+          $display("%s: port %0d %-14s engine %0d model %0d", perf_name, p, drop_name(r), value, model.predicted[p][r]);
         end
       end
     end
-    kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles", name,
-                       model.expected_required, DRAIN_QUIET));
+    kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles",
+                       perf_name, model.expected_required, DRAIN_QUIET));
   end
   check_counters(model.uncertain.sum() != 0);
+
+  // The error log overflowed, so some drops are not matched to a packet and
+  // the accepted figure is only an upper bound
+  if (lost != 0) begin
+    $display("%s: %0d drops lost to the error log, so %0d.%02d%% is an upper bound", perf_name, lost,
+             percent_x100 / 100, percent_x100 % 100);
+    if ((mode == 0 || mode == 4) && percent_x100 >= target * 100) begin
+      kin_fail($sformatf("%s: %0d drops were not matched to a packet, so the figure is undecided", perf_name, lost));
+    end
+  end
   case (mode)
-    0, 4: if (percent_x100 < target * 100) begin
-      kin_fail($sformatf("%s %0d.%02d%% below the target of %0d%%", name, percent_x100 / 100, percent_x100 % 100,
-                         target));
+    0, 4: begin
+      if (percent_x100 < target * 100) begin
+        kin_fail($sformatf("%s %0d.%02d%% of offered beats accepted, below the target of %0d%%", perf_name,
+                           percent_x100 / 100, percent_x100 % 100, target));
+      end
+      // A port short of work offers less than full rate, and a low rate of
+      // accepted beats could then hide behind a high ratio
+      if (load_x100 < target * 100) begin
+        kin_fail($sformatf("%s: ports busy in %0d.%02d%% of their beat slots, so they did not offer full rate",
+                           perf_name, load_x100 / 100, load_x100 % 100));
+      end
     end
     1: if (chunks_x100 < CHUNK_RATE_TARGET * 100) begin
       kin_fail($sformatf("one_beat_rate: %0d.%02d chunks per cycle, below the target of %0d", chunks_x100 / 100,
