@@ -119,10 +119,10 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, eight ports at full rate, 20,000 cycles | 12.40% of offered beats accepted, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles | 15.18% of offered beats accepted | at least 75% | `make test TESTS=top_throughput32_ci` |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 6,001 refused for space, 40 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.12 chunks per cycle (1.06 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. Offered beats are every header and payload beat of the first transmissions whose header leaves in the window, and every cycle in which a port held a contribution for want of credit. Accepted beats are those of the same packets that the engine did not drop | 81.04% of offered beats accepted, ports busy in 42.13% of their beat slots, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | 82.96% of offered beats accepted, ports busy in 99.99% of their beat slots | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,058 refused for space, 36 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.09 chunks per cycle (0.76 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
@@ -143,27 +143,31 @@ and the chunk control block by 269 ps. The other blocks and the whole engine wer
 ## Known issues
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
-so that they stay in the suite without failing `make test`. The figures of the top-level workloads below come
-from the run of `.ci/run` on the design with the latency path.
+so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
+below come from `make test` on the design before chunk issue waited for the release of the chunk four
+behind, and the other top-level figures from the run of `.ci/run` on the design with the latency path.
 
-* Throughput and skew miss their targets at the top level. Over 20,000 cycles, 64 eight-child groups at full
-  rate get 12.40% of the offered beats accepted against 95% (`top_throughput_ci`), 16 groups of 32 children
-  get 15.18% against 75% (`top_throughput32_ci`), and under 0 to 800 cycles of skew per child 6,001 packets are
-  refused for space and 40 credit stall cycles counted, against none of either (`top_skew_ci`). In every run
-  the banks fill with partly collected chunks, after which the missing contributions are refused on each
-  retransmission. Admission charges each packet on its own, while the groups in flight can hold four chunks of
-  up to 32 beats each in every bank, far more than a bank's 1,024 slots, and nothing keeps room for the chunks
-  that are closest to completion. With no chunk timeout configured no chunk completes after the window, and
-  each run ends when no result has come for two retransmission rounds. An admission rule that keeps room for
-  each group's oldest chunk would be needed, which is a change of the specification. This is the second attempt
-  at the throughput target (the first redesigned the write crossbar and staging, which the store alone shows at
-  97.8%, `store_traffic`). The 200,000-cycle runs of `make measure` were not made, because the 20,000-cycle
-  windows fail, and `top_throughput_release` is the same run as `top_throughput_ci`.
-* Back-to-back one-beat chunks reach 0.12 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
-  admits 1.06 contributions per cycle where the specification gives two, and two would still hold eight-child
-  groups to 0.25 chunks per cycle. The result to child c leaves on port c mod 8 and a multicast round takes
-  B + 1 cycles on every port it uses, so no root workload at the top level can pass 0.5 chunks per cycle, and
-  only the tree alone shows one chunk per cycle (`reduce_control`).
+* The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
+  64 eight-child groups with 64 children on every port get 81.04% of the offered beats accepted against 95%,
+  and the ports are busy in only 42.13% of their beat slots (`top_throughput_ci`). Under 0 to 800 cycles of
+  skew per child, 5,058 packets are refused for space and 36 credit stall cycles counted, against none of
+  either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 8,000 at full
+  rate and by cycle 2,000 under skew. The missing contributions are then refused on each retransmission, and no
+  chunk completes after cycle 10,000 (6,000 under skew). Admission charges each packet on its own, while the
+  groups in flight can hold four chunks of up to 32 beats each in every bank, far more than a bank's 1,024
+  slots, and nothing keeps room for the chunks that are closest to completion. With no chunk timeout
+  configured, each run ends when no result has come for two retransmission rounds. An admission rule that keeps
+  room for each group's oldest chunk would be needed, which is a change of the specification. This is the
+  second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
+  alone shows at 97.8%, `store_traffic`). The 32-child workload does not fill the banks and passes its window
+  (`top_throughput32_ci`). The 200,000-cycle runs of the failing windows were not made, and
+  `top_throughput_release` is the same run as `top_throughput_ci`.
+* Back-to-back one-beat chunks reach 0.09 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
+  admits 0.76 contributions per cycle where the specification gives two, while every port waits for credit in
+  80% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
+  c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
+  at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
+  (`reduce_control`).
 * The stress tests fail on all three seeds. `top_stress_1` and `top_stress_2` stop on a result packet that
   the reference model does not expect. An earlier stop of `top_stress_1` of this kind was traced to a fault of
   the model, which decides an outcome at a packet's last beat where the engine decides at its header, so a
