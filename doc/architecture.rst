@@ -172,7 +172,7 @@ Queue                       Depth  Bound  Assertion                     Test
 Release, per lane           16     16     ``a_release_bound``           ``track_queues`` (result frees blocked)
 Result start, per lane      64     64     ``a_res_start_after_hold``    ``track_start_bound`` (job queues blocked)
 Parent's result, per port   16     6      ``a_final_bound``             ``track_event_bound`` (multicast queue full)
-Late error, per port        16     10     ``a_late_bound``              ``track_event_bound`` (discard slots taken)
+Late error, per port        16     13     ``a_late_bound``              ``track_event_bound`` (discard slots taken)
 ==========================  =====  =====  ============================  ==============================================
 
 The release bound counts queued releases plus headers in the lane. A release comes only from a header, in
@@ -187,9 +187,13 @@ The final and late bounds rest on the ports. A port raises at most one event per
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
 more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
-result channel (final bound 2 + 4) and 8 on both channels (late bound 2 + 8). The unit testbench acts as the
-ports under the same rule and releases a landing register as soon as its event is raised, which is the
-earliest that the rule allows.
+result channel (final bound 2 + 4) and 8 on both channels. A stop can also free the landing register of a late
+packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
+port's output register. New headers can take those registers, so up to three more late events can follow
+(late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing
+register as soon as its event is raised, which is the earliest that the rule allows. In ``track_event_bound``
+it also frees the registers of three late packets at their decisions and holds their events until the port's
+headers wait, which drives the late queue to 13.
 
 The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
 the full size, at the slow corner before placement (1,331 s), with the results below.

@@ -168,7 +168,9 @@ module kin_admission
   // of a port wait while either of its queues holds EVENT_HOLD events. The
   // last header is taken with at most one event queued and one more on its
   // way, so a queue holds at most EVENT_HOLD plus the port's landing registers
-  // (LATE_BOUND and FINAL_BOUND).
+  // (FINAL_BOUND). A stop can free the landing registers of up to LATE_PATH
+  // late packets whose events are still in the port's event path, and new
+  // headers can take them, so LATE_BOUND adds LATE_PATH.
   logic [P-1:0]                port_open_r;
 
   // The sequencer gets a hold while a start queue is filling, and the queue

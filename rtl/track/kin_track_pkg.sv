@@ -23,7 +23,10 @@ package kin_track_pkg;
   localparam int RES_START_HOLD = 16;
   localparam int EVENT_FIFO_DEPTH = 16;
   localparam int EVENT_HOLD = 2;
-  localparam int LATE_BOUND = EVENT_HOLD + NUM_VCS * LAND_SLOTS;
+  // A stop can free the landing register of a late packet whose event is
+  // still in its port's event path (one register per VC and the port's own)
+  localparam int LATE_PATH = NUM_VCS + 1;
+  localparam int LATE_BOUND = EVENT_HOLD + NUM_VCS * LAND_SLOTS + LATE_PATH;
   localparam int FINAL_BOUND = EVENT_HOLD + LAND_SLOTS;
   localparam int RES_START_AFTER_HOLD = RES_START_DEPTH - RES_START_HOLD;
   localparam int DRAIN_CYCLES = 12;

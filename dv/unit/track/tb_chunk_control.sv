@@ -20,6 +20,7 @@ module tb_chunk_control;
   import kin_track_pkg::RES_START_HOLD;
   import kin_track_pkg::RES_START_AFTER_HOLD;
   import kin_track_pkg::LATE_BOUND;
+  import kin_track_pkg::LATE_PATH;
   import kin_track_pkg::FINAL_BOUND;
   import kin_track_pkg::JOB_QUEUE_DEPTH;
   import tb_track_model::*;
@@ -317,6 +318,11 @@ module tb_chunk_control;
   int unsigned outstanding[S];
   int          late_every_port = -1;
   int unsigned max_late_level = 0;
+  // Late events whose landing register a stop freed while they were still in
+  // the port's event path, at most LATE_PATH per port. They are held back
+  // while the port may still take headers.
+  int          late_early_port = -1;
+  int unsigned late_early_q[P][$];
   int unsigned max_final_level = 0;
 
   task automatic raise_late(input int unsigned port, input int unsigned entry, input int slot);
@@ -841,7 +847,11 @@ module tb_chunk_control;
       late_entry[port]  = '0;
       final_valid[port] = (final_q[port].size() != 0);
       final_entry[port] = '0;
-      if (late_valid[port]) begin
+      if (late_early_q[port].size() != 0 &&
+          (late_early_port != port || !u_dut.u_admission.port_open_r[port])) begin
+        late_valid[port] = 1'b1;
+        late_entry[port] = ENTRY_W'(late_early_q[port].pop_front());
+      end else if (late_valid[port]) begin
         int slot = late_slot_q[port].pop_front();
         late_entry[port] = ENTRY_W'(late_q[port].pop_front());
         if (slot >= 0) outstanding[slot]--;
@@ -1039,7 +1049,11 @@ module tb_chunk_control;
               got.write
           );
         // The landing register is held until the packet's event is raised
-        if (late_every_port == int'(stream / V)) begin
+        if (late_every_port == int'(stream / V) && late_early_port == late_every_port &&
+            late_early_q[stream/V].size() < LATE_PATH) begin
+          late_early_q[stream/V].push_back(got.entry);
+          outstanding[stream]--;
+        end else if (late_every_port == int'(stream / V)) begin
           raise_late(stream / V, got.entry, stream);
         end else if (got.write && got.overwrite) begin
           raise_final(stream / V, got.entry, stream);
@@ -1671,7 +1685,8 @@ module tb_chunk_control;
 
   // Late errors that find every discard slot taken, and parents' results
   // that find a job queue full, stay queued. One port then takes headers
-  // until its queue reaches the bound.
+  // until its queue reaches the bound. The late bound includes the events
+  // whose landing registers a stop freed early.
   task automatic test_event_bound();
     int unsigned waited;
 
@@ -1692,6 +1707,7 @@ module tb_chunk_control;
     end
     install(170, 2, 1, 0, 1, 0, 0);
     late_every_port = 4;
+    late_early_port = 4;
     for (int index = 0; index < 12; index++) begin
       send(make_req(170, 0, 0, KIND_CONTRIB, 50, 4 * V));
       send(make_req(170, 1, 1, KIND_CONTRIB, 50, 4 * V + 1));
@@ -1701,6 +1717,7 @@ module tb_chunk_control;
     if (max_late_level != LATE_BOUND) fail("late queue not driven to its bound");
     if (send_q[4*V].size() + send_q[4*V+1].size() == 0) fail("port 4 took every header");
     late_every_port = -1;
+    late_early_port = -1;
     for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
     drain(20000);
 

@@ -217,11 +217,9 @@ behind, and the other top-level figures from the run of `.ci/run` on the design 
   only. The specification says what each leaves out.
 * A chunk that times out while a late error waits for a discard slot is timed out at once, but its slots are
   freed only at a later sweep visit with a free slot, which can come 32,768 cycles later.
-* The late-error queue's bound of 10 rests on the ports keeping a packet's landing register until its event
-  is raised. A discard's stop can free a late packet's landing register while its late event is still in the
-  port's event path, so up to three more events could reach the queue. It holds 16, but `a_late_bound` would
-  fire. The event queue bounds are asserted at the chunk control block's inputs and driven to their bounds
-  only in unit tests.
+* The event queue bounds are asserted at the chunk control block's inputs and driven to their bounds only in
+  unit tests. The late-error bound of 13 counts three events whose landing registers a stop freed while the
+  events were still in the port's event path, so a deeper event path in the port would raise it.
 * A result free of an entry could reach its bank after the entry's next result had started, which leaked the
   old result's slots. A chunk is now held back while a result free of its entry is pending
   (`track_free_reuse`). The top-level stress tests run with this fix stop before their pool check.
