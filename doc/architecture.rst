@@ -110,7 +110,15 @@ result is final), the chunk's count, the captured epoch and a coarse start time.
 (completion, release, parent's result final, discard, sweep, install) run through the same lane pipeline as
 headers, so there is one read-modify-write path per entry.
 
-The lane pipeline has eight stages, listed below. A header accepted in cycle t is answered in t+7, with no
+Each stream (port and virtual channel) has one header place in front of selection, and the ready to the stream
+is the register that marks its place empty, so no ready depends on selection in the same cycle. A header taken
+under that ready goes to its lane at once when selection picks it in the same cycle, and waits in the place
+otherwise. One place per stream, 16 in all, therefore holds every header that a registered ready lets through,
+and ``a_place_taken`` and ``a_place_kept`` check that a header taken and not selected waits there unchanged
+until it is selected. A stream whose header waits is not ready, so a stream moves one header per cycle only
+while selection picks each header as it arrives.
+
+The lane pipeline has eight stages, listed below. A header selected in cycle t is answered in t+7, with no
 stall, so decisions leave in request order.
 
 =====  =====================================================================

@@ -272,12 +272,46 @@ module kin_admission
     return (needs & ~ok) == '0;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Header places, one per stream
+  // ---------------------------------------------------------------------------
+  // The ready to a stream is registered: it is high while the stream's place
+  // is empty, whatever selection does in that cycle. A header taken under it
+  // goes straight to its lane when selected at once and waits in the place
+  // otherwise, so one place per stream absorbs it.
+  logic         [S-1:0] place_valid_r;
+  kin_adm_req_t [S-1:0] place_req_r;
+  logic         [S-1:0] stream_valid;
+  logic         [S-1:0] stream_taken;
+
   always_comb begin
     for (int port = 0; port < P; port++) begin
       for (int vc = 0; vc < V; vc++) begin
-        stream_req[port*V+vc] = i_adm_req[port][vc];
+        stream_valid[port*V+vc] = place_valid_r[port*V+vc] || i_adm_valid[port][vc];
+        stream_req[port*V+vc]   = place_valid_r[port*V+vc] ? place_req_r[port*V+vc] :
+                                                             i_adm_req[port][vc];
+        o_adm_ready[port][vc]   = !place_valid_r[port*V+vc];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      place_valid_r <= '0;
+    end else begin
+      place_valid_r <= stream_valid & ~stream_taken;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int stream = 0; stream < S; stream++) begin
+      if (!place_valid_r[stream]) begin
+        place_req_r[stream] <= i_adm_req[stream/V][stream%V];
+      end
+    end
+  end
+
+  always_comb begin
 
     for (int lane = 0; lane < 2; lane++) begin
       int_ops[lane][INT_RECOVERY] = i_rec_op[lane];
@@ -314,7 +348,7 @@ module kin_admission
 
       // Acks may leave a result free behind, so they wait for a free slot
       for (int stream = 0; stream < S; stream++) begin
-        port_req[lane][stream] = i_adm_valid[stream/V][stream%V] &&
+        port_req[lane][stream] = stream_valid[stream] &&
             (stream_req[stream].seq[0] == 1'(lane)) && release_room_r[lane] &&
             port_open_r[stream/V] &&
             (stream_req[stream].kind != 2'(KIND_ACK) || res_ok[lane][RES_FREE]);
@@ -397,11 +431,9 @@ module kin_admission
       late_pop[port]  = (pick_int[0] && int_grant[0][INT_LATE+port]) ||
           (pick_int[1] && int_grant[1][INT_LATE+port]);
     end
-    for (int port = 0; port < P; port++) begin
-      for (int vc = 0; vc < V; vc++) begin
-        o_adm_ready[port][vc] = (pick_port[0] && port_grant[0][port*V+vc]) ||
-            (pick_port[1] && port_grant[1][port*V+vc]);
-      end
+    for (int stream = 0; stream < S; stream++) begin
+      stream_taken[stream] = (pick_port[0] && port_grant[0][stream]) ||
+          (pick_port[1] && port_grant[1][stream]);
     end
   end
 
@@ -510,6 +542,21 @@ module kin_admission
   for (genvar res = 0; res < NUM_RES; res++) begin : g_credit
     a_credit_not_negative :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !avail[res][AVAIL_W-1]);
+  end
+
+  // A header taken and not selected at once waits in its place, and stays
+  // there unchanged until selected
+  for (genvar stream = 0; stream < S; stream++) begin : g_place
+    a_place_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_adm_valid[stream/V][stream%V] && o_adm_ready[stream/V][stream%V] &&
+        !stream_taken[stream] |=>
+        place_valid_r[stream] && place_req_r[stream] == $past(i_adm_req[stream/V][stream%V]));
+
+    a_place_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        place_valid_r[stream] && !stream_taken[stream] |=>
+        place_valid_r[stream] && $stable(place_req_r[stream]));
   end
 
   // Both lanes never answer one stream in the same cycle

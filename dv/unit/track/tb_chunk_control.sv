@@ -189,6 +189,7 @@ module tb_chunk_control;
   kin_adm_req_t send_q                   [               S] [$];
   m_out_t       expect_q                 [               S] [$];
   kin_adm_req_t answered_q               [               S] [$];
+  kin_adm_req_t taken_q                  [               S] [$];
 
   // Reference tracker
   m_entry_t     resolved                 [int];
@@ -880,7 +881,7 @@ module tb_chunk_control;
     // Requests taken
     for (int stream = 0; stream < S; stream++) begin
       if (adm_valid[stream/V][stream%V] && adm_ready[stream/V][stream%V]) begin
-        void'(send_q[stream].pop_front());
+        taken_q[stream].push_back(send_q[stream].pop_front());
         outstanding[stream]++;
       end
     end
@@ -994,12 +995,20 @@ module tb_chunk_control;
     now_hist[0]   = tb_now();
     if (rst_n && u_dut.u_recovery.o_now != TIME_W'(tb_now())) fail("time base");
 
-    // Selected operations enter the lane only from a request that was offered
+    // Selected operations enter the lane only from a request that was taken,
+    // in order, and at most one taken request per stream waits
     for (int lane = 0; lane < 2; lane++) begin
       if (op_hist[lane][0].valid && op_hist[lane][0].op == 0) begin
         int unsigned stream = op_hist[lane][0].req.port * V + op_hist[lane][0].req.vc;
-        if (!adm_ready[stream/V][stream%V]) fail("port operation without a handshake");
+        if (taken_q[stream].size() == 0) fail("port operation without a handshake");
+        else if (taken_q[stream].pop_front() != op_hist[lane][0].req)
+          fail($sformatf("stream %0d: selected request differs from the one taken", stream));
       end
+    end
+    for (int stream = 0; stream < S; stream++) begin
+      if (taken_q[stream].size() > 1)
+        fail($sformatf("stream %0d: %0d taken requests wait for selection", stream,
+                       taken_q[stream].size()));
     end
 
     // Lane results of the last step, then this step
