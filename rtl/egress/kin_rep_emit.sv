@@ -47,6 +47,7 @@ module kin_rep_emit
   logic                             beat_valid;
   kin_rread_beat_t                  beat;
   logic                             out_take;
+  logic                             room;
   logic                             load;
   logic            [BEAT_IDX_W-1:0] payload_index;
   logic                             payload_last;
@@ -65,14 +66,17 @@ module kin_rep_emit
   assign beat = i_rbeat[job.bank];
 
   assign out_take = out_valid_r && ((i_port_ready | ~out_mask_r) == '1);
-  assign load = i_job_valid && (!out_valid_r || out_take) && (header || beat_valid);
+  assign room = i_job_valid && (!out_valid_r || out_take);
+  assign load = room && (header || beat_valid);
 
   assign o_job_pop = load && round_last_beat && job_last_round;
   assign o_end = o_job_pop;
 
+  // Ready comes from the lane's own state and never waits for the bank's
+  // valid, which would chain the bank's read lane into the port FIFOs.
   always_comb begin
     o_rbeat_ready = '0;
-    if (load && !header) begin
+    if (room && !header) begin
       o_rbeat_ready[job.bank] = 1'b1;
     end
   end
@@ -217,6 +221,10 @@ module kin_rep_emit
 
   a_ack_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid && ack |-> header);
+
+  a_rbeat_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rbeat_ready & i_rbeat_valid) != '0 |-> load && !header);
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
