@@ -570,8 +570,11 @@ module kin_ingress_vc
       slot_landed_nxt[i_landed_tag] = 1'b1;
     end
 
+    // A parent's result keeps its landing register one cycle more, until its
+    // registered final event is raised, which the event queue bounds rely on.
     for (int slot = 0; slot < LAND_SLOTS; slot++) begin
-      if (slot_state_r[slot] == SLOT_LAND && slot_landed_nxt[slot] && !slot_late_nxt[slot]) begin
+      if (slot_state_r[slot] == SLOT_LAND && slot_landed_nxt[slot] && !slot_late_nxt[slot] &&
+          !(slot_over_r[slot] && !slot_landed_r[slot])) begin
         slot_state_nxt[slot] = SLOT_FREE;
       end
     end
@@ -619,8 +622,23 @@ module kin_ingress_vc
   end
 
   // A parent's result is final only when it landed with every beat written
-  assign o_final_valid = i_landed_valid && slot_over_r[i_landed_tag] && !slot_cut_r[i_landed_tag];
-  assign o_final_entry = slot_entry_r[i_landed_tag];
+  logic               final_valid_r;
+  logic [ENTRY_W-1:0] final_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      final_valid_r <= 1'b0;
+    end else begin
+      final_valid_r <= i_landed_valid && slot_over_r[i_landed_tag] && !slot_cut_r[i_landed_tag];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    final_entry_r <= slot_entry_r[i_landed_tag];
+  end
+
+  assign o_final_valid = final_valid_r;
+  assign o_final_entry = final_entry_r;
 
   assign o_idle = buffer_empty && !i_beat_valid && !parse_valid_r && !queue_valid &&
       (head_state_r == HEAD_IDLE) && !wr_valid_r && !event_valid_r;
@@ -644,6 +662,11 @@ module kin_ingress_vc
   a_landed_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_landed_valid |-> slot_state_r[i_landed_tag] == SLOT_LAND && !slot_landed_r[i_landed_tag]);
+
+  a_final_holds_landing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_landed_valid && slot_over_r[i_landed_tag] && !slot_late_r[i_landed_tag] |=>
+      slot_state_r[$past(i_landed_tag)] == SLOT_LAND);
 
   a_adm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -169,6 +169,9 @@ module tb_kin_ingress;
     end
   end
 
+  // Parent's results landed in the cycle before, whose final events are due
+  logic [P-1:0] landed_result_r = '0;
+
   // Admission, store and landed models
   always @(negedge clk) begin
     for (int port = 0; port < P; port++) begin
@@ -203,7 +206,8 @@ module tb_kin_ingress;
           credit[port][1] = RESULT_FIFO_DEPTH;
         end
         link_seen[port] = link_ready[port];
-        if (final_valid[port] != (landed_valid[port][1])) fail("final event missing or extra");
+        if (final_valid[port] != landed_result_r[port]) fail("final event missing or extra");
+        landed_result_r[port] = landed_valid[port][1];
         for (int side = 0; side < 2; side++) begin
           if (drop[port][side].valid && drop[port][side].reason != DROP_NONE)
             fail($sformatf("port %0d dropped a well-formed packet", port));

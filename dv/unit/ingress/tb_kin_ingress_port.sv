@@ -551,6 +551,12 @@ module tb_kin_ingress_port;
   int land_entry[2][LAND_SLOTS];
   bit land_late[2][LAND_SLOTS];
   bit land_done[2][LAND_SLOTS];
+  bit land_over[2][LAND_SLOTS];
+  bit land_hold[2][LAND_SLOTS];
+
+  // Final event registered from the landed cycle
+  bit final_due;
+  int final_due_entry;
 
   int last_store_cycle;
   int finals;
@@ -725,11 +731,11 @@ module tb_kin_ingress_port;
         end
       end
 
-      // Final events only for clean parent's results, in the landed cycle
-      if (final_valid != (landed_valid[1] && land_clean[1].size() > 0 && land_clean[1][0])) begin
+      // Final events only for clean parent's results, one cycle after landing
+      if (final_valid != final_due) begin
         fail("final event mismatch");
       end
-      if (final_valid && final_entry != 13'(land_entry[1][landed_tag[1]])) begin
+      if (final_valid && final_entry != 13'(final_due_entry)) begin
         fail("final event entry differs");
       end
       if (final_valid) finals++;
@@ -763,6 +769,7 @@ module tb_kin_ingress_port;
   endtask
 
   task automatic watch_landing();
+    final_due = 1'b0;
     if (rst_n) begin
       for (int vc = 0; vc < 2; vc++) begin
         if (rsp_valid[vc]) begin
@@ -774,6 +781,8 @@ module tb_kin_ingress_port;
             land_entry[vc][pkt.tag] = pkt.entry;
             land_late[vc][pkt.tag]  = 1'b0;
             land_done[vc][pkt.tag]  = 1'b0;
+            land_over[vc][pkt.tag]  = pkt.overwrite;
+            land_hold[vc][pkt.tag]  = 1'b0;
             store_expect[vc].push_back(pkt);
           end
         end
@@ -782,8 +791,13 @@ module tb_kin_ingress_port;
           tag = landed_tags[vc].pop_front();
           void'(landed_due[vc].pop_front());
           void'(land_pkt_ids[vc].pop_front());
+          if (vc == 1) begin
+            final_due       = land_clean[vc][0];
+            final_due_entry = land_entry[vc][tag];
+          end
           void'(land_clean[vc].pop_front());
           land_done[vc][tag] = 1'b1;
+          land_hold[vc][tag] = land_over[vc][tag];
         end
       end
 
@@ -794,12 +808,14 @@ module tb_kin_ingress_port;
         void'(stop_groups.pop_front());
       end
 
+      // A parent's result keeps its landing register for the cycle of its final event
       for (int vc = 0; vc < 2; vc++) begin
         for (int tag = 0; tag < LAND_SLOTS; tag++) begin
-          if (land_done[vc][tag] && !land_late[vc][tag]) begin
+          if (land_done[vc][tag] && !land_late[vc][tag] && !land_hold[vc][tag]) begin
             land_valid[vc][tag] = 1'b0;
             land_done[vc][tag]  = 1'b0;
           end
+          land_hold[vc][tag] = 1'b0;
         end
       end
     end
@@ -832,8 +848,11 @@ module tb_kin_ingress_port;
         land_valid[vc][tag] = 1'b0;
         land_late[vc][tag]  = 1'b0;
         land_done[vc][tag]  = 1'b0;
+        land_over[vc][tag]  = 1'b0;
+        land_hold[vc][tag]  = 1'b0;
       end
     end
+    final_due = 1'b0;
     stop_due.delete();
     stop_entries.delete();
     stop_groups.delete();
