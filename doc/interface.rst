@@ -229,6 +229,24 @@ beat unchanged, until ``i_tx_tready`` is high. The engine chooses between the tw
 beat, in round-robin order among the channels that have a beat and a credit, so a result never waits behind
 a contribution that has no credit.
 
+Each port buffers the beats it takes from the replicator in a FIFO of 2 beats per virtual channel and in an
+output register shared by both channels, which holds the beat on the bus. The replicator holds one more beat
+per virtual channel, which it hands to every port of a multicast round together. When a port stalls from the
+header of a packet onward with nothing else buffered, the packet's job therefore reads the number of result
+beats given below from the operand store and then stops. A job whose result is no longer than that reads its
+whole result and ends while the port stays stalled, and the job behind it on the same virtual channel reads
+nothing until the port moves.
+
+==============================================  ==============  ==========  ==================
+Stall                                           Port buffers    Replicator  Result beats read
+==============================================  ==============  ==========  ==================
+``i_tx_tready`` low, credit available           3 beats         1 beat      3
+No credit on the virtual channel                2 beats         1 beat      2
+==============================================  ==============  ==========  ==================
+
+The beats buffered in the port include the header. ``make test TESTS=egress_unit`` checks both rows with a
+multicast to one child, once for a result longer than the figure and once for a result equal to it.
+
 4.3 Link-ready
 --------------
 

@@ -446,6 +446,7 @@ module tb_kin_egress;
   } rbeat_t;
 
   read_t  reads          [K][2][$];
+  int     rbeats_read    [2];
   rbeat_t bank_out       [K][2][$];
   int     bank_stall_pct;
   int     bank_latency;
@@ -489,6 +490,7 @@ module tb_kin_egress;
 
           if (rbeat_valid[bank][lane] && rbeat_ready[bank][lane]) begin
             void'(bank_out[bank][lane].pop_front());
+            rbeats_read[lane]++;
           end
 
           // One beat per cycle, never past the written count
@@ -530,6 +532,7 @@ module tb_kin_egress;
   // ===========================================================================
   int                             allot        [P] [V];
   bit                             hold         [P] [V];
+  int                             stall_port;
   int                             credit_delay;
   int                             stretch_pct;
   int                             tready_pct;
@@ -764,7 +767,7 @@ module tb_kin_egress;
           tx_credit[port][vc] <= pulse;
         end
       end
-      tx_tready[port] <= ($urandom_range(0, 99) < tready_pct);
+      tx_tready[port] <= (port != stall_port) && ($urandom_range(0, 99) < tready_pct);
     end
   end
 
@@ -1493,6 +1496,54 @@ module tb_kin_egress;
         fastest);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Result beats read while port 0 takes nothing
+  // ---------------------------------------------------------------------------
+  // A multicast to one child on port 0 is followed by a one-beat multicast.
+  // With tready low the first job reads 3 payload beats, with no credit 2.
+  // It is done only if that is its whole result, and the job behind it reads
+  // nothing until the port moves.
+  task automatic port_depth_case(input int beats, input bit no_credit, input int want_read);
+    int first;
+    int read_from;
+    hold[0][1] = no_credit;
+    relink();
+    stall_port = no_credit ? -1 : 0;
+    wait_cycles(4);
+    first  = job_count;
+    read_from = rbeats_read[1];
+    queue_job(1, JOB_MULTICAST, 45, next_seq, beats * 32, int'(DT_FP32), 0, 3, beats);
+    queue_job(1, JOB_MULTICAST, 45, next_seq + 1, 32, int'(DT_FP32), 0, 4, 1);
+    next_seq += 2;
+    wait_cycles(200);
+    if (job_count != first + 2) fail("port depth: jobs not accepted");
+    if (rbeats_read[1] - read_from != want_read) begin
+      fail($sformatf("port depth: %0d of %0d beats read with %s, expected %0d",
+                     rbeats_read[1] - read_from, beats, no_credit ? "no credit" : "tready low",
+                     want_read));
+    end
+    if (jobs[first].dones != int'(beats <= want_read)) begin
+      fail($sformatf("port depth: %0d-beat job has %0d done events while stalled", beats,
+                     jobs[first].dones));
+    end
+    if (jobs[first+1].dones != 0) fail("port depth: job behind the stalled one done");
+    stall_port = -1;
+    hold[0][1] = 0;
+    drain();
+    check_jobs("port depth");
+  endtask
+
+  task automatic step_port_depth();
+    ctx_table[45] = make_ctx(1, 1);
+    set_core(4, 6, 100, 0);
+    bank_stall_pct = 0;
+    port_depth_case(32, 0, 3);
+    port_depth_case(3, 0, 3);
+    port_depth_case(32, 1, 2);
+    port_depth_case(2, 1, 2);
+    $display("step port depth: 3 payload beats read with tready low, 2 with no credit");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1517,6 +1568,8 @@ module tb_kin_egress;
     lossy_port     = -1;
     lossy_from     = 0;
     measure_from   = 0;
+    stall_port     = -1;
+    rbeats_read    = '{0, 0};
     set_core(4, 6, 80, 0);
     for (int port = 0; port < P; port++) begin
       first_beat[port] = -1;
@@ -1547,6 +1600,7 @@ module tb_kin_egress;
     step_prepared(105);
     set_core(4, 6, 80, 0);
     step_random(random_jobs);
+    step_port_depth();
 
     wait_cycles(10);
     for (int port = 0; port < P; port++) begin

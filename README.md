@@ -184,7 +184,7 @@ behind, and the other top-level figures from the run of `.ci/run` on the design 
   refusals (the throughput workloads) the model's counts of admissions and duplicates are not exact.
 * Several directed tests need a replicator job that is still reading its result while its port is stalled
   (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
-  that, because the depth of the egress buffers is not specified.
+  that, far above the 3 result beats that a job reads into a stalled port (`egress_unit`).
 * Latency is measured unloaded only, with every chunk taken by express issue (41 cycles, `top_latency`).
 * Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
   allocation and landing logic, and the chunk control block by 269 ps at its ingress ready outputs, where the
