@@ -83,7 +83,8 @@ after reset is the first cycle after reset ends when enable is already set.
 
 Every request takes a landing tag, one of four per virtual channel, in rotation. The tag's landing register
 is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
-beat or stop beat written. A header leaves the FIFO head only when its decision has arrived.
+beat or stop beat written. A parent's result keeps it one cycle longer, for its final event, which leaves the
+port from a register. A header leaves the FIFO head only when its decision has arrived.
 
 5. Group context table and slot allocator
 =========================================
@@ -657,10 +658,10 @@ which contains the partial combiner's 192 operators, meets with 92 ps on a path 
 combiner operator. Its write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory
 limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the environment. The chunk control block fails at
 its ingress ready outputs. The ready arrives near 1,680 ps, and about 1,000 ps of the path are buffer chains
-on two high-fanout admission nets. The ingress port has a path from ``i_landed_tag`` to ``o_final_entry`` with
-no register, and the egress block one from ``i_rbeat_valid`` to ``o_rbeat_ready`` through a replicator lane.
-Both pass with the port budgets, but with the driving and receiving blocks they are longer than the table
-shows.
+on two high-fanout admission nets. The rows of the ingress port and egress were measured before the paths in
+their worst-path rows were cut. The ingress port now registers its final event, and a parent's result keeps
+its landing register for one more cycle, until that event is raised. The replicator lane now gives its
+result-beat ready from its own state, without the bank's valid.
 
 11.3 Slot allocator
 -------------------

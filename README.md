@@ -191,8 +191,7 @@ behind, and the other top-level figures from the run of `.ci/run` on the design 
   free walker's state reaches the ready. The slot allocator meets 480 MHz by 22 ps before placement. Its charge
   answer leaves after its decisions and enters the chunk control block's write stage, a path across the two
   blocks that no block run times and that an estimate from the two runs puts several hundred picoseconds over
-  the cycle. The ingress port (`i_landed_tag` to `o_final_entry`) and egress (`i_rbeat_valid` to
-  `o_rbeat_ready`) have paths with no register. The scheduler and the crossbar did not finish synthesis in
+  the cycle. The scheduler and the crossbar did not finish synthesis in
   over 15 minutes each, and the eight ingress ports, the store as a whole, the standalone combiner, the
   full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. The paths
   added by the latency change (express pick to the descriptor RAM, the alignment, egress port and credit FIFO
