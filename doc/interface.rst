@@ -475,7 +475,7 @@ acknowledgement is dropped as ``DUPLICATE`` and any other as ``UNEXPECTED``.
 Two contributions of one child for one chunk that arrive within two cycles of each other are both counted
 against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. Every
 retransmission is dropped as ``REPLAY``. Its replay or resend is queued only while at least half of the job
-queue of its channel (8 of 16 places) is free and the group is not being aborted. Otherwise no job is queued,
+queue of its channel is free (section 10.4.4) and the group is not being aborted. Otherwise no job is queued,
 and the child's next retransmission asks again. A second result from the parent while the first is still
 landing is dropped as ``DUPLICATE``.
 
@@ -971,11 +971,23 @@ counted.
 10.4.4 Replicator jobs
 ~~~~~~~~~~~~~~~~~~~~~~
 
+Each virtual channel has a job queue of 16 places. Multicasts and replays use
+the result channel's queue, and send-ups, resends and acknowledgements up use
+the contribution channel's. A job takes a place when it is queued and holds it
+until the replicator has read its whole result from the operand store, in
+every round of a multicast, or until it is cancelled before it starts. An
+acknowledgement up holds its place until its header is formed. A job whose
+port stalls therefore keeps its place unless its result fits within the beats
+that the port and the replicator take (section 4.2). A job that a job prepared
+at issue has already served keeps its place until the prepared job has read
+its last beat.
+
 A multicast and a send up are never dropped, and the job queue keeps room for
 them. A replay is not queued while the multicast of the same result is still
 queued, or while a replay of the same result to the same child is queued. A
-replay or a resend is queued only while at least half of the job queue is
-free. Otherwise it is not queued, and the child's next retransmission asks
+replay or a resend is queued only while at least 8 of the 16 places are free,
+counting the places of the jobs admitted ahead of it in the same or earlier
+cycles. Otherwise it is not queued, and the child's next retransmission asks
 again. The contribution that asks for a replay is dropped and counted as a
 replay request in every case.
 

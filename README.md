@@ -175,9 +175,11 @@ behind, and the other top-level figures from the run of `.ci/run` on the design 
   present stops have not been traced. `top_stress_3` counts ten more admitted contributions on one port than
   the model (seed 133), not yet traced either. None of them reaches the pool check at the end.
 * `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
-  replay, against the half-free rule of the job queue. The test assumes that stalled multicasts stay in the
-  queue, which the specification does not state, and the unit test of the same rule (`track_replay_half`)
-  passes.
+  replay, against the half-free rule of the job queue. The specification counts a job's place until the job
+  has read its whole result, but the tracker returns the place when the job leaves its queue for the
+  replicator, which holds the stalled jobs. The unit test of the same rule (`track_replay_half`) passes. With
+  the tracker counting each job until its done, the test passed on a copy of the design
+  (`make test TESTS=top_replay_half`).
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
