@@ -232,11 +232,11 @@ behind, and the other top-level figures from the run of `.ci/run` on the design 
   datapath are not tested at unit level.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
-* The mutant table holds 36 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+* The mutant table holds 37 rows. Rows m08, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
   staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows
-  m35 to m39 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
-  of a parent's result under an upward job and discard slot sharing. The four mutants of the reduction block
-  (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them out and they run under
-  `make mutants` only. m12 and m27 have not been run to an outcome.
+  m35 to m40 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
+  of a parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of
+  the chunk four behind. The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the
+  full-size datapath, so CI leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * The coverage and pnr targets are not built and fail with "not built yet".
