@@ -60,15 +60,14 @@ endtask
 // one-beat chunks, mode 2 delays each child by a fixed random 0 to 800 cycles
 // after every result, mode 3 delays child 7 of every group by 800 cycles, and
 // mode 4 sends to 16 groups of 32 children. A seeded shuffle gives every port
-// the same number of children. With +ports=random each child draws its port
-// on its own instead, which leaves some ports short of work.
+// the same number of children.
 //
-// Offered and accepted beats count whole packets, header and payload. The
-// offered beats are those of the first transmissions whose header leaves in
-// the window, plus every cycle in which a port held a contribution for want
-// of credit. The accepted beats are those of the same packets that were not
-// dropped. Drops are read from the error log while the traffic runs, so that
-// each one is matched to its packet.
+// Every beat slot of the window on every port counts as offered, because a
+// port falls idle only while its children wait for results. The accepted
+// beats are every beat, header and payload, of the first transmissions whose
+// header leaves in the window and which were not dropped. Drops are read from
+// the error log while the traffic runs, so that each one is matched to its
+// packet.
 //
 // The chunk rate counts the first result of each chunk to child 0, from the
 // first result to the end of the window, so that the fill of the pipeline at
@@ -136,7 +135,7 @@ function automatic int perf_chunk_count(input int g, input int seq, input int mo
 endfunction
 
 // Port of every child, shuffled so that each port carries the same number
-function automatic void perf_draw_ports(input bit balanced);
+function automatic void perf_draw_ports();
   int ports[$];
   for (int i = 0; i < perf_groups * perf_children; i++) ports.push_back(i % NUM_PORTS);
   for (int i = ports.size() - 1; i > 0; i--) begin
@@ -149,7 +148,7 @@ function automatic void perf_draw_ports(input bit balanced);
   end
   for (int g = 0; g < perf_groups; g++) begin
     for (int c = 0; c < perf_children; c++) begin
-      perf_port[g][c] = balanced ? ports[g * perf_children + c] : $urandom_range(NUM_PORTS - 1);
+      perf_port[g][c] = ports[g * perf_children + c];
     end
   end
 endfunction
@@ -317,36 +316,45 @@ function automatic string perf_columns(input logic [31:0] value[$], input int fi
   return text;
 endfunction
 
-// Free and unfilled slots per bank, and NO_SPACE per port
-task automatic perf_sample(input longint chunks);
+// Free and unfilled slots per bank, NO_SPACE per port, and the result beats
+// each port sent since the line before
+task automatic perf_sample(input longint chunks, inout longint result_beats[NUM_PORTS]);
   logic [15:0] address[$];
   logic [31:0] value[$];
   int          response[$];
+  string       sent;
   for (int k = 0; k < NUM_BANKS; k++) address.push_back(host.REG_POOL + 16'(16 * k + 8));
   for (int k = 0; k < NUM_BANKS; k++) address.push_back(host.REG_POOL + 16'(16 * k + 4));
   for (int p = 0; p < NUM_PORTS; p++) address.push_back(host.REG_PORT_COUNT + 16'(64 * p + 4 * DROP_NO_SPACE));
   host.read_burst(address, value, response);
-  $display("%s pool: %7d %5d |%s |%s |%s", perf_name, cycle - perf_start, chunks, perf_columns(value, 0),
-           perf_columns(value, 8), perf_columns(value, 16));
+  sent = "";
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    sent            = {sent, $sformatf(" %5d", mon[p].beats[VC_RESULT] - result_beats[p])};
+    result_beats[p] = mon[p].beats[VC_RESULT];
+  end
+  $display("%s pool: %7d %5d |%s |%s |%s |%s", perf_name, cycle - perf_start, chunks, perf_columns(value, 0),
+           perf_columns(value, 8), perf_columns(value, 16), sent);
 endtask
 
 task automatic perf_watch();
   longint next_sample;
   longint chunks;
-  $display("%s pool: cycle, chunks done since the line before | free slots, banks 0 to 7 | unfilled slots, banks 0 to 7 | NO_SPACE drops, ports 0 to 7",
+  longint result_beats[NUM_PORTS];
+  $display("%s pool: cycle, chunks done since the line before | free slots, banks 0 to 7 | unfilled slots, banks 0 to 7 | NO_SPACE drops, ports 0 to 7 | result beats since the line before, ports 0 to 7",
            perf_name);
   next_sample = perf_start;
   chunks      = 0;
+  for (int p = 0; p < NUM_PORTS; p++) result_beats[p] = mon[p].beats[VC_RESULT];
   while (perf_watching) begin
     perf_read_log();
     if (cycle >= next_sample) begin
-      perf_sample(perf_completed - chunks);
+      perf_sample(perf_completed - chunks, result_beats);
       chunks      = perf_completed;
       next_sample = next_sample + SAMPLE_CYCLES;
     end
     @(posedge clk);
   end
-  perf_sample(perf_completed - chunks);
+  perf_sample(perf_completed - chunks, result_beats);
   perf_read_log();
   perf_watch_done = 1'b1;
 endtask
@@ -356,7 +364,6 @@ task automatic test_throughput(input int mode);
   longint      window_end;
   longint      steady;
   longint      slots;
-  longint      offered;
   longint      accepted;
   longint      sent;
   longint      stalls;
@@ -364,20 +371,17 @@ task automatic test_throughput(input int mode);
   longint      logged;
   longint      counted;
   longint      lost;
-  longint      port_offered[NUM_PORTS];
   longint      port_accepted[NUM_PORTS];
   longint      port_sent[NUM_PORTS];
   longint      port_stalls[NUM_PORTS];
   longint      first_drops[NUM_DROP_REASONS];
   int          port_children[NUM_PORTS];
   bit          drained;
-  bit          balanced;
   int          percent_x100;
   int          load_x100;
   int          chunks_x100;
   int          headers_x100;
   int          target;
-  string       ports_text;
   logic [31:0] value;
   case (mode)
     0:       perf_name = "throughput";
@@ -390,11 +394,7 @@ task automatic test_throughput(input int mode);
   perf_groups   = (mode == 4) ? 16 : 64;
   perf_children = (mode == 4) ? 32 : 8;
   window        = 200000;
-  ports_text    = "balanced";
   void'($value$plusargs("cycles=%d", window));
-  void'($value$plusargs("ports=%s", ports_text));
-  if (ports_text != "balanced" && ports_text != "random") kin_fail($sformatf("+ports=%s", ports_text));
-  balanced = (ports_text == "balanced");
   start_engine();
   for (int g = 0; g < perf_groups; g++) begin
     install(g, root_context(perf_children, $urandom_range(2), $urandom_range(5), 1, 0, 8), CST_OK);
@@ -408,7 +408,7 @@ task automatic test_throughput(input int mode);
       perf_result_seq[g][e] = -1;
     end
   end
-  perf_draw_ports(balanced);
+  perf_draw_ports();
   port_children = '{default: 0};
   for (int g = 0; g < perf_groups; g++) for (int c = 0; c < perf_children; c++) port_children[perf_port[g][c]]++;
   foreach (perf_ready_q[p]) perf_ready_q[p].delete();
@@ -476,7 +476,6 @@ task automatic test_throughput(input int mode);
   wait (perf_watch_done);
 
   // Drops of first transmissions, matched through the error log
-  port_offered  = port_stalls;
   port_accepted = '{default: 0};
   first_drops   = '{default: 0};
   foreach (perf_offers[i]) begin
@@ -484,16 +483,11 @@ task automatic test_throughput(input int mode);
     bit     dropped;
     key     = perf_offers[i].key;
     dropped = perf_dropped_at.exists(key) && (!perf_resent_at.exists(key) || perf_dropped_at[key] < perf_resent_at[key]);
-    port_offered[perf_offers[i].port] += perf_offers[i].beats;
     if (dropped) first_drops[perf_dropped_reason[key]]++;
     else port_accepted[perf_offers[i].port] += perf_offers[i].beats;
   end
-  offered  = 0;
   accepted = 0;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    offered  += port_offered[p];
-    accepted += port_accepted[p];
-  end
+  for (int p = 0; p < NUM_PORTS; p++) accepted += port_accepted[p];
 
   // Drops the log lost to overflow
   refused = 0;
@@ -510,16 +504,16 @@ task automatic test_throughput(input int mode);
   host.read(host.REG_IRQ_STATUS, value);
   lost = value[2] ? counted - logged : 0;
 
-  percent_x100 = (offered == 0) ? 0 : int'((accepted * 10000) / offered);
+  percent_x100 = int'((accepted * 10000) / slots);
   load_x100    = int'(((sent + stalls) * 10000) / slots);
   steady       = (perf_first_result < 0) ? 0 : window_end - perf_first_result;
   chunks_x100  = (steady <= 0) ? 0 : int'((perf_chunks * 100) / steady);
   headers_x100 = int'((perf_headers * 100) / window);
-  $display("%s: %0d groups of %0d children on %s ports, %0d cycles, %0d retransmissions, %0d packets refused for space, %0d credit stall cycles",
-           perf_name, perf_groups, perf_children, ports_text, window, perf_retransmits, refused, stalls);
+  $display("%s: %0d groups of %0d children, %0d cycles, %0d retransmissions, %0d packets refused for space, %0d credit stall cycles",
+           perf_name, perf_groups, perf_children, window, perf_retransmits, refused, stalls);
   for (int p = 0; p < NUM_PORTS; p++) begin
-    $display("%s: port %0d, %3d children, %7d beats sent, %6d stall cycles, %7d beats offered, %7d accepted",
-             perf_name, p, port_children[p], port_sent[p], port_stalls[p], port_offered[p], port_accepted[p]);
+    $display("%s: port %0d, %3d children, %7d beats sent, %6d stall cycles, %7d beats accepted", perf_name, p,
+             port_children[p], port_sent[p], port_stalls[p], port_accepted[p]);
   end
   for (int r = 0; r < NUM_DROP_REASONS; r++) begin
     if (first_drops[r] != 0 || perf_logged[r] != 0) begin
@@ -527,12 +521,16 @@ task automatic test_throughput(input int mode);
                drop_name(r), perf_logged[r]);
     end
   end
-  $display("%s: %0d of %0d offered beats accepted, ports busy in %0d.%02d%% of their beat slots", perf_name,
-           accepted, offered, load_x100 / 100, load_x100 % 100);
+  $display("%s: %0d of %0d beat slots accepted, ports busy in %0d.%02d%% of them", perf_name, accepted, slots,
+           load_x100 / 100, load_x100 % 100);
   $display("%s: %0d contributions in %0d cycles (%0d.%02d per cycle), %0d chunks in the %0d cycles after the first result",
            perf_name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
   $display("figure %s_percent %0d.%02d", perf_name, percent_x100 / 100, percent_x100 % 100);
   $display("figure %s_chunks_per_cycle %0d.%02d", perf_name, chunks_x100 / 100, chunks_x100 % 100);
+  if (lost != 0) begin
+    $display("%s: %0d drops lost to the error log, so %0d.%02d%% is an upper bound", perf_name, lost,
+             percent_x100 / 100, percent_x100 % 100);
+  end
   for (int k = 0; k < NUM_BANKS; k++) begin
     logic [31:0] free;
     logic [31:0] unfilled;
@@ -557,24 +555,14 @@ task automatic test_throughput(input int mode);
 
   // The error log overflowed, so some drops are not matched to a packet and
   // the accepted figure is only an upper bound
-  if (lost != 0) begin
-    $display("%s: %0d drops lost to the error log, so %0d.%02d%% is an upper bound", perf_name, lost,
-             percent_x100 / 100, percent_x100 % 100);
-    if ((mode == 0 || mode == 4) && percent_x100 >= target * 100) begin
-      kin_fail($sformatf("%s: %0d drops were not matched to a packet, so the figure is undecided", perf_name, lost));
-    end
+  if (lost != 0 && (mode == 0 || mode == 4) && percent_x100 >= target * 100) begin
+    kin_fail($sformatf("%s: %0d drops were not matched to a packet, so the figure is undecided", perf_name, lost));
   end
   case (mode)
     0, 4: begin
       if (percent_x100 < target * 100) begin
         kin_fail($sformatf("%s %0d.%02d%% of offered beats accepted, below the target of %0d%%", perf_name,
                            percent_x100 / 100, percent_x100 % 100, target));
-      end
-      // A port short of work offers less than full rate, and a low rate of
-      // accepted beats could then hide behind a high ratio
-      if (load_x100 < target * 100) begin
-        kin_fail($sformatf("%s: ports busy in %0d.%02d%% of their beat slots, so they did not offer full rate",
-                           perf_name, load_x100 / 100, load_x100 % 100));
       end
     end
     1: if (chunks_x100 < CHUNK_RATE_TARGET * 100) begin
