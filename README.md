@@ -119,8 +119,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. Offered beats are every header and payload beat of the first transmissions whose header leaves in the window, and every cycle in which a port held a contribution for want of credit. Accepted beats are those of the same packets that the engine did not drop | 81.04% of offered beats accepted, ports busy in 42.13% of their beat slots, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | 82.96% of offered beats accepted, ports busy in 99.99% of their beat slots | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 35.19% of the beat slots accepted (the error log lost some drops), ports busy in 43.76% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | 83.01% of the beat slots accepted, ports busy in 99.99% of them and waiting for credit in 17.04% | at least 75% | `make test TESTS=top_throughput32_ci` |
 | Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,058 refused for space, 36 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
 | Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.09 chunks per cycle (0.76 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
@@ -144,12 +144,14 @@ and the chunk control block by 269 ps. The other blocks and the whole engine wer
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
-below come from `make test` on the design before chunk issue waited for the release of the chunk four
-behind, and the other top-level figures from the run of `.ci/run` on the design with the latency path.
+below come from `make test` on the design in which chunk issue first waited for the release of the chunk four
+behind, before the ingress final event was registered. The other top-level figures come from the run of
+`.ci/run` on the design with the latency path.
 
 * The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
-  64 eight-child groups with 64 children on every port get 81.04% of the offered beats accepted against 95%,
-  and the ports are busy in only 42.13% of their beat slots (`top_throughput_ci`). Under 0 to 800 cycles of
+  64 eight-child groups with 64 children on every port get at most 35.19% of the beat slots accepted against
+  95%, and the ports are busy in only 43.76% of them (`top_throughput_ci`). The figure is an upper bound,
+  because the error log, through which each drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of
   skew per child, 5,058 packets are refused for space and 36 credit stall cycles counted, against none of
   either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 8,000 at full
   rate and by cycle 2,000 under skew. The missing contributions are then refused on each retransmission, and no
