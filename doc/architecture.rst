@@ -156,7 +156,7 @@ forced sweep and no idle sweep, in which case it takes the last slot.
 
 A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
 result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its
-bank and not yet reported done. Its candidate waits in a hold of 16 places beside the result free queue,
+bank and not yet reported done. Its candidate waits in a hold beside the result free queue,
 leaves on its lane's candidate port in a cycle with no new candidate, and is dropped by a withdraw of its
 entry or group. ``track_free_reuse`` runs one-child groups with slow result frees and checks that no result
 starts while a free of its entry is pending.
@@ -164,12 +164,13 @@ starts while a free of its entry is pending.
 A release takes a place in the result free queue, so it can wait in the release queue while that queue is full.
 The chunk that raised it must not be issued before it, or its result could reach the children first and their
 next chunk would find its entry still serving the released chunk. The tracker follows each lane's release
-queue in order, and the candidate of chunk s waits in the same hold until the release of chunk s - 4 has been
-selected into its lane. Held candidates have distinct entries, and each waits for a free of its own entry (at
-most 8 queued and 8 sent) or for a release in a lane's queue (at most 16 per lane), so the hold has 48 places
-and never fills. ``track_release_order`` fills the result free queue with results of other groups while a
-two-child group runs twelve chunks, and fails on any contribution within the window that is dropped as
-``OVERRUN``.
+queue in order, and the candidate of chunk s waits in the same hold until the cycle after the release of chunk
+s - 4 has been selected into its lane. The selection is taken from a register there, so that the arbitration
+does not reach the hold. Held candidates have distinct entries, and each waits for a free of its own entry (at
+most 8 queued and 8 sent) or for a followed release (at most 17 per lane, one more than the release queue).
+Lane 1 always writes the second empty place, so the hold has 51 places and never fills. ``track_release_order``
+fills the result free queue with results of other groups while a two-child group runs twelve chunks, and fails
+on any contribution within the window that is dropped as ``OVERRUN``.
 
 The internal event queues of admission and their bounds are listed below. No event is dropped. Each queue
 keeps its overflow assertion and an assertion on its bound, and the test named in the table drives the

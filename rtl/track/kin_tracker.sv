@@ -200,18 +200,34 @@ module kin_tracker
   // Releases on their way to the lanes
   // ---------------------------------------------------------------------------
   // Each lane's release queue is followed here in order, from the decision
-  // that raised a release to the cycle the release is selected into its lane.
-  localparam int REL_PTR_W = $clog2(RELEASE_DEPTH);
+  // that raised a release to the cycle after the release is selected into its
+  // lane. The selection is taken from a register, which keeps the arbitration
+  // off the hold, so a release stays here one cycle longer than in its queue
+  // and each lane needs one more place.
+  localparam int REL_SLOTS = RELEASE_DEPTH + 1;
+  localparam int REL_PTR_W = $clog2(REL_SLOTS);
+  localparam logic [REL_PTR_W-1:0] REL_LAST = REL_PTR_W'(REL_SLOTS - 1);
 
-  logic [1:0][RELEASE_DEPTH-1:0]              rel_valid_r;
-  logic [1:0][RELEASE_DEPTH-1:0][ENTRY_W-1:0] rel_entry_r;
-  logic [1:0][    REL_PTR_W-1:0]              rel_head_r;
-  logic [1:0][    REL_PTR_W-1:0]              rel_tail_r;
-  logic [1:0]                                 rel_pop;
+  logic [1:0][REL_SLOTS-1:0]              rel_valid_r;
+  logic [1:0][REL_SLOTS-1:0][ENTRY_W-1:0] rel_entry_r;
+  logic [1:0][REL_PTR_W-1:0]              rel_head_r;
+  logic [1:0][REL_PTR_W-1:0]              rel_tail_r;
+  logic [1:0]                             rel_pop_r;
+  logic [1:0][  ENTRY_W-1:0]              rel_pop_entry_r;
 
-  always_comb begin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_pop_r <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        rel_pop_r[lane] <= i_op_valid[lane] && (i_op[lane].op == LOP_RELEASE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      rel_pop[lane] = i_op_valid[lane] && (i_op[lane].op == LOP_RELEASE);
+      rel_pop_entry_r[lane] <= i_op[lane].entry;
     end
   end
 
@@ -222,13 +238,13 @@ module kin_tracker
       rel_tail_r  <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (rel_pop[lane]) begin
+        if (rel_pop_r[lane]) begin
           rel_valid_r[lane][rel_head_r[lane]] <= 1'b0;
-          rel_head_r[lane]                    <= rel_head_r[lane] + REL_PTR_W'(1);
+          rel_head_r[lane] <= (rel_head_r[lane] == REL_LAST) ? '0 : rel_head_r[lane] + REL_PTR_W'(1);
         end
         if (o_release_valid[lane]) begin
           rel_valid_r[lane][rel_tail_r[lane]] <= 1'b1;
-          rel_tail_r[lane]                    <= rel_tail_r[lane] + REL_PTR_W'(1);
+          rel_tail_r[lane] <= (rel_tail_r[lane] == REL_LAST) ? '0 : rel_tail_r[lane] + REL_PTR_W'(1);
         end
       end
     end
@@ -247,22 +263,22 @@ module kin_tracker
     return {entry[ENTRY_W-1:3], ~entry[2], entry[1:0]};
   endfunction
 
-  // A release selected in this cycle has entered its lane
+  // A release selected in the last cycle has entered its lane
   function automatic logic release_entering(input logic [ENTRY_W-1:0] entry,
                                             input logic [1:0] pop,
-                                            input kin_lane_op_t [1:0] ops);
-    return (pop[0] && ops[0].entry == entry) || (pop[1] && ops[1].entry == entry);
+                                            input logic [1:0][ENTRY_W-1:0] popped);
+    return (pop[0] && popped[0] == entry) || (pop[1] && popped[1] == entry);
   endfunction
 
   function automatic logic release_waiting(
-      input logic [ENTRY_W-1:0] entry, input logic [1:0][RELEASE_DEPTH-1:0] valid,
-      input logic [1:0][RELEASE_DEPTH-1:0][ENTRY_W-1:0] entries, input logic [1:0] push,
+      input logic [ENTRY_W-1:0] entry, input logic [1:0][REL_SLOTS-1:0] valid,
+      input logic [1:0][REL_SLOTS-1:0][ENTRY_W-1:0] entries, input logic [1:0] push,
       input kin_int_op_t [1:0] pushed);
     logic hit;
     hit = 1'b0;
     for (int lane = 0; lane < 2; lane++) begin
       hit |= push[lane] && (pushed[lane].entry == entry);
-      for (int slot = 0; slot < RELEASE_DEPTH; slot++) begin
+      for (int slot = 0; slot < REL_SLOTS; slot++) begin
         hit |= valid[lane][slot] && (entries[lane][slot] == entry);
       end
     end
@@ -279,10 +295,11 @@ module kin_tracker
   // result of s could reach the children before the release, and their chunk
   // s + 4 would find the entry still serving s - 4 and be dropped as an
   // overrun. Held candidates have distinct entries, and each has a free of
-  // its own entry queued or sent (at most 2 x FREE_DEPTH) or a release in a
-  // lane's queue (at most RELEASE_DEPTH per lane), so HOLD_DEPTH places never
-  // fill.
-  localparam int HOLD_DEPTH = 2 * FREE_DEPTH + 2 * RELEASE_DEPTH;
+  // its own entry queued or sent (at most 2 x FREE_DEPTH) or a release
+  // followed above (at most REL_SLOTS per lane). Lane 1 always writes the
+  // second empty place, which keeps the hold's write enables off the checks,
+  // so the hold has one place more than it can keep.
+  localparam int HOLD_DEPTH = 2 * FREE_DEPTH + 2 * REL_SLOTS + 1;
 
   logic       [ FREE_DEPTH-1:0]              sent_valid_r;
   logic       [ FREE_DEPTH-1:0][ENTRY_W-1:0] sent_entry_r;
@@ -367,13 +384,13 @@ module kin_tracker
       cand_release[lane] = lane_cand_valid[lane] &&
           release_waiting(behind(lane_cand[lane].entry), rel_valid_r, rel_entry_r,
                           o_release_valid, o_release) &&
-          !release_entering(behind(lane_cand[lane].entry), rel_pop, i_op);
+          !release_entering(behind(lane_cand[lane].entry), rel_pop_r, rel_pop_entry_r);
       cand_blocked[lane] = cand_release[lane] || (lane_cand_valid[lane] &&
           (pending_for(lane_cand[lane].entry, queue_pend_valid, queue_pend_entry) ||
            pending_for(lane_cand[lane].entry, sent_valid_r, sent_entry_r)));
     end
     for (int slot = 0; slot < HOLD_DEPTH; slot++) begin
-      hold_released[slot] = release_entering(behind(hold_r[slot].entry), rel_pop, i_op);
+      hold_released[slot] = release_entering(behind(hold_r[slot].entry), rel_pop_r, rel_pop_entry_r);
       hold_blocked[slot]   = hold_release_r[slot] ||
           pending_for(hold_r[slot].entry, queue_pend_valid, queue_pend_entry) ||
           pending_for(hold_r[slot].entry, sent_valid_r, sent_entry_r);
@@ -450,7 +467,7 @@ module kin_tracker
         hold_valid_r[hold_first_index] <= 1'b1;
       end
       if (cand_blocked[1]) begin
-        hold_valid_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= 1'b1;
+        hold_valid_r[hold_second_index] <= 1'b1;
       end
     end
   end
@@ -468,17 +485,18 @@ module kin_tracker
         hold_release_r[hold_first_index] <= cand_release[0];
       end
       if (cand_blocked[1]) begin
-        hold_release_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= cand_release[1];
+        hold_release_r[hold_second_index] <= cand_release[1];
       end
     end
   end
 
+  // Empty places take every candidate, and only the valid bit says it is held
   always_ff @(posedge i_clk) begin
-    if (cand_blocked[0]) begin
+    if (lane_cand_valid[0]) begin
       hold_r[hold_first_index] <= lane_cand[0];
     end
-    if (cand_blocked[1]) begin
-      hold_r[cand_blocked[0] ? hold_second_index : hold_first_index] <= lane_cand[1];
+    if (lane_cand_valid[1]) begin
+      hold_r[hold_second_index] <= lane_cand[1];
     end
   end
 
@@ -487,20 +505,19 @@ module kin_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_blocked[0] |-> hold_first_found);
 
   a_hold_room_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cand_blocked[1] |-> (cand_blocked[0] ? hold_second_found : hold_first_found));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_blocked[1] |-> hold_second_found);
 
   // Releases leave their queue in the order they were raised
   for (genvar lane = 0; lane < 2; lane++) begin : g_release_order
     a_release_followed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rel_pop[lane] |-> rel_valid_r[lane][rel_head_r[lane]] &&
-                          rel_entry_r[lane][rel_head_r[lane]] == i_op[lane].entry);
+        rel_pop_r[lane] |-> rel_valid_r[lane][rel_head_r[lane]] &&
+                            rel_entry_r[lane][rel_head_r[lane]] == rel_pop_entry_r[lane]);
 
     a_release_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_release_valid[lane] |-> !rel_valid_r[lane][rel_tail_r[lane]] ||
-                                  (rel_pop[lane] && rel_head_r[lane] == rel_tail_r[lane]));
+                                  (rel_pop_r[lane] && rel_head_r[lane] == rel_tail_r[lane]));
   end
 
   // No candidate leaves while the release of the chunk four behind is queued
@@ -509,7 +526,7 @@ module kin_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_cand_valid[lane] && release_waiting(behind(o_cand[lane].entry), rel_valid_r, rel_entry_r,
                                               o_release_valid, o_release) |->
-        release_entering(behind(o_cand[lane].entry), rel_pop, i_op));
+        release_entering(behind(o_cand[lane].entry), rel_pop_r, rel_pop_entry_r));
   end
 `endif
 

@@ -61,15 +61,24 @@ module kin_tracker_free
   logic           [INDEX_W-1:0] cancel_index;
   logic                         free_found;
   logic           [INDEX_W-1:0] free_index;
-  logic           [  OCC_W-1:0] count;
+  logic           [  OCC_W-1:0] count_r;
 
   always_comb begin
-    count = '0;
     for (int slot = 0; slot < DEPTH; slot++) begin
       empty_vec[slot]  = (state_r[slot] == SLOT_EMPTY);
       cancel_vec[slot] = (state_r[slot] == SLOT_CANCEL);
       free_vec[slot]   = (state_r[slot] == SLOT_FREE);
-      count            = count + OCC_W'(state_r[slot] != SLOT_EMPTY);
+    end
+  end
+
+  // Occupancy kept as a register, because admission's resource checks start
+  // from it. A slot leaves only by its free and enters only by an alloc.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_r + OCC_W'(i_alloc_valid[0]) + OCC_W'(i_alloc_valid[1]) -
+          OCC_W'(free_found && i_free_grant);
     end
   end
 
@@ -110,7 +119,7 @@ module kin_tracker_free
       .o_index(free_index)
   );
 
-  assign o_count        = count;
+  assign o_count        = count_r;
   assign o_cancel_valid = cancel_found;
   assign o_cancel_entry = slot_r[cancel_index].entry;
   assign o_free_valid   = free_found;
@@ -190,6 +199,10 @@ module kin_tracker_free
   a_room_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid[1] |-> (i_alloc_valid[0] ? second_found : first_found));
+
+  a_count_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(count_r) == DEPTH - $countones(empty_vec));
 
   a_free_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
