@@ -55,12 +55,12 @@ module kin_rep_queue
   assign push = i_push_valid && o_push_ready;
   assign push_match = i_cancel_valid && job_matches(i_push_job, i_cancel_group, i_cancel_entry);
 
-  // A cancel in the cycle of the pop still removes the head job
+  // Any cancel holds the head for a cycle, whatever its entry, so that the
+  // entry compare stays off the path from the cancel input to the lookup.
+  // The mark it leaves removes a matching head job from the next cycle on.
   assign o_head_valid = valid_r[head_r];
   assign o_head_job = job_r[head_r];
-  assign o_head_cancelled = cancel_r[head_r] || (i_cancel_valid && job_matches(
-      job_r[head_r], i_cancel_group, i_cancel_entry
-  ));
+  assign o_head_cancelled = cancel_r[head_r] || i_cancel_valid;
 
   assign hole = (used_r != '0) && !valid_r[head_r];
   assign head_step = i_pop || hole;
@@ -142,6 +142,10 @@ module kin_rep_queue
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid && !o_head_cancelled);
+
+  a_pop_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop |-> !(i_cancel_valid && job_matches(job_r[head_r], i_cancel_group, i_cancel_entry)));
 
   a_cancel_only_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cancel_r & ~valid_r) == '0);
