@@ -615,7 +615,7 @@ Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    No
 ======================  =========  ======  ==========  ==========  =========  =====================================
 kin_slot_alloc          72,582     208     67,401      +22         0
 kin_chunk_control       121,882    128     52,014      -269        44
-kin_ingress_port        59,434     52      14,208      +592        0
+kin_ingress_port        63,160     52      14,809      +611        0
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
@@ -624,9 +624,9 @@ kin_lane_op (FP8)       1,668      0       205         +758        0          Wi
 kin_bank                157,423    56      75,107      -1,189      5,049
 kin_sequencer           1,044,583  0       133,029     +92         0          ``SYNTH_MEMORY_MAX_BITS=32768`` set
 kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
-kin_gct                 43,419     160     50,242      +855        0          Not rerun on this revision
-kin_csr                 51,830     0       6,816       +877        0          Not rerun on this revision
-kin_egress              258,838    0       39,319      +380        0
+kin_gct                 40,706     160     49,928      +807        0
+kin_csr                 51,830     0       6,816       +877        0
+kin_egress              323,899    0       45,567      +385        0          ``SYN_STAGES`` in the text
 ======================  =========  ======  ==========  ==========  =========  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
@@ -637,7 +637,7 @@ Block                   Start                                          End      
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +22         46 (15)
 kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
-kin_ingress_port        Input ``i_landed_tag``                         Output ``o_final_entry``            +592        7 (4)
+kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
@@ -646,9 +646,9 @@ kin_lane_op (FP8)       Input ``i_b``, widened                         Classify 
 kin_bank                Input ``i_wr_beat`` (header of beat 0)         Output ``o_land_pop``               -1,189      64 (37)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +92         36 (13)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
-kin_gct                 Input ``i_grp_status``                         Context RAM write enable            +855
-kin_csr                 Input ``i_error``                              Error log entry register            +877
-kin_egress              Input ``i_rbeat_valid``                        Output ``o_rbeat_ready``            +380        11 (5)
+kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
+kin_csr                 Input ``i_error``                              Error log entry register            +877        13 (6)
+kin_egress              Input ``i_job`` (result lane)                  Emit FIFO of the lane               +385        28 (14)
 ======================  =============================================  ==================================  ==========  ==========
 
 The bank fails by 1,189 ps at 5,049 endpoints. Its worst path runs from the header of write beat 0 through the
@@ -659,10 +659,29 @@ which contains the partial combiner's 192 operators, meets with 92 ps on a path 
 combiner operator. Its write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory
 limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the environment. The chunk control block fails at
 its ingress ready outputs. The ready arrives near 1,680 ps, and about 1,000 ps of the path are buffer chains
-on two high-fanout admission nets. The rows of the ingress port and egress were measured before the paths in
-their worst-path rows were cut. The ingress port now registers its final event, and a parent's result keeps
-its landing register for one more cycle, until that event is raised. The replicator lane now gives its
-result-beat ready from its own state, without the bank's valid.
+on two high-fanout admission nets.
+
+The ingress port registers its final event, and a parent's result keeps its landing register for one more
+cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone. Its
+worst path now runs from the crossbar's ready through the head of the result channel into the credit FIFO's
+output register, which the bypass of section 4 also writes, and from register to register the port has 944 ps
+to spare.
+
+The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
+holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
+lookup output. Its worst path runs from the tracker's job through the prepared jobs' absorb check into the emit
+FIFO. One path from an input to an output is left, from ``i_cancel_valid`` through the queue head's start to
+``o_ctx_group``, with 386 ps of logic (397 ps of slack with the port budgets), which a report from inputs to
+outputs on the netlist of the same run gave after the same buffering. The cancel leaves the chunk
+control block without a register and the group goes to the context table's RAM address, so this path is
+longer than either block run shows. The run was made with
+``SYN_STAGES="g_port*.u_port/o_tx_t*"``, and the worst path into the egress ports' output registers, which the
+bypass of section 9 writes straight from the replicator lane, arrives at 1,059 ps (964 ps of slack). The
+earlier row of this block, 258,838 cells and 380 ps of slack at ``i_rbeat_valid`` to ``o_rbeat_ready``, was
+taken on an earlier revision.
+
+The context table's worst path runs from the command copy's read row register through the command's checks
+into the write data of every copy. The register block's row is the same as on the earlier revision.
 
 11.3 Slot allocator
 -------------------

@@ -197,10 +197,10 @@ behind, before the ingress final event was registered. The other top-level figur
   blocks that no block run times and that an estimate from the two runs puts several hundred picoseconds over
   the cycle. The scheduler and the crossbar did not finish synthesis in
   over 15 minutes each, and the eight ingress ports, the store as a whole, the standalone combiner, the
-  full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. The paths
-  added by the latency change (express pick to the descriptor RAM, the alignment, egress port and credit FIFO
-  bypasses) and by the late-error priority and the candidate hold of the chunk control block have not been
-  synthesized either.
+  full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. Of the
+  paths added by the latency change, the egress port and credit FIFO bypasses were timed in the egress and
+  ingress port runs with 964 and 611 ps of slack. The express pick to the descriptor RAM and the alignment, and
+  the late-error priority and the candidate hold of the chunk control block, have not been synthesized.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
