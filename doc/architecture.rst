@@ -760,9 +760,17 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 
 The following blocks have not been synthesized on this revision: ``kin_ingress`` (the eight ports),
 ``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
-combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC
-on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2 million gates), to
-free the machine's synthesis slot for the other blocks.
+combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped
+after 15 minutes in ABC on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2
+million gates), to free the machine's synthesis slot for the other blocks.
+
+A run of the engine with the datapath and the combiner as black boxes and the rest mapped was considered, using
+the flow's ``SYNTH_BLACKBOXES``. The flow's hierarchical synthesis refuses a black box. A trial on ``kin_egress``
+with ``SYNTH_BLACKBOXES=kin_egress_port`` in the environment stopped in Yosys at the hierarchy step with
+"Missing cost information on instanced blackbox kin_egress_port". Each black box would need an area figure
+there, and the timing step reads the netlist with the platform's LEFs, so each would also need a LEF and a
+timing view. None of these has been written, and ``kin_top`` was not run.
+
 Nothing here shows that the engine closes at 480 MHz.
 
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
