@@ -97,7 +97,7 @@ epoch incremented before the group operation is offered to the chunk control blo
 
 The slot allocator keeps, per bank, the slots charged to each group in RAM copies with a read-modify-write
 pipeline, and per bank the available slots and the unfilled reservations in flops. A charge in cycle t is
-answered in t+2, and two charges in one cycle are decided in lane order. Slots returned by a bank reach the
+decided in t+2 and answered from a register in t+3, and two charges in one cycle are decided in lane order. Slots returned by a bank reach the
 decisions one cycle later. After reset the account RAMs are swept for 1,024 cycles, during which reservation
 claims wait.
 
@@ -119,7 +119,7 @@ and ``a_place_taken`` and ``a_place_kept`` check that a header taken and not sel
 until it is selected. A stream whose header waits is not ready, so a stream moves one header per cycle only
 while selection picks each header as it arrives.
 
-The lane pipeline has eight stages, listed below. A header selected in cycle t is answered in t+7, with no
+The lane pipeline has nine stages, listed below. A header selected in cycle t is answered in t+8, with no
 stall, so decisions leave in request order.
 
 =====  =====================================================================
@@ -131,16 +131,17 @@ s2     Tracker word
 s3     Context checks
 s4     Classification and slot charge
 s5     Wait for the charge answer
-s6     Charge answer and tracker RAM write
-s7     Decision, candidate, jobs, frees and counters, registered
+s6     Wait for the charge answer
+s7     Charge answer and tracker RAM write
+s8     Decision, candidate, jobs, frees and counters, registered
 =====  =====================================================================
 
-Every stage from s1 to s5 forwards the write made to the same entry in that cycle, and s4 takes the
-decisions of the two older operations on the same entry still in flight. A contribution decided while a
+Every stage from s1 to s6 forwards the write made to the same entry in that cycle, and s4 takes the
+decisions of the three older operations on the same entry still in flight. A contribution decided while a
 charge for the same entry and child is still unanswered is a duplicate even if that charge fails.
 
 A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
-against the upward jobs of the three older operations still in flight, so a result never lands while an
+against the upward jobs of the four older operations still in flight, so a result never lands while an
 upward job of its entry can read the partial.
 
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
@@ -216,7 +217,9 @@ Before the event queue changes   76,205  45,102      -40.7             -1,273
 
 The failing paths run from the slot allocator's charge answer (``i_charge_ok``, with 625 ps of input delay)
 through the write stage's completion check into the stored bitmap, whose bit net drives 37 loads with no
-buffering before placement. They are listed as a known issue until the charge answer is registered.
+buffering before placement. The answer now leaves the slot allocator from a register about 100 ps after the
+clock (section 11.3), so the input delay of this run overstates its arrival by about 500 ps. The block was not
+synthesized again after that change.
 
 7. Operand store
 ================
@@ -613,7 +616,7 @@ after buffering, and the area includes the macros.
 ======================  =========  ======  ==========  ==========  =========  =====================================
 Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =========  ======  ==========  ==========  =========  =====================================
-kin_slot_alloc          72,582     208     67,401      +22         0
+kin_slot_alloc          72,794     208     67,414      +58         0
 kin_chunk_control       121,882    128     52,014      -269        44
 kin_ingress_port        63,160     52      14,809      +611        0
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
@@ -635,7 +638,7 @@ buffers among them.
 ======================  =============================================  ==================================  ==========  ==========
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
-kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +22         46 (15)
+kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +58         48 (18)
 kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
 kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
@@ -697,16 +700,18 @@ Four changes keep fanout off the decision. Each bank selects its credit variant 
 decisions, each lane selects its account variant with its own copy, and each lane reads the free count and
 fairness limit of its bank through a one-hot bank register instead of ``ch2_bank_r``. The charged and unfilled
 deltas are summed in stage 3 from registered parts, so that the decisions select only the free count delta,
-which the next decisions need. Each charge answer leaves through its own copy of the final gate. The copies
-differ from the internal decision only outside the reachable states, so that synthesis does not merge them,
-and ``a_charge_ok_copy`` checks that they are equal.
+which the next decisions need.
 
-The block now meets 480 MHz before placement with 22 ps to spare, on the path from a lane charge through both
-decisions to the free count delta. Placement is likely to take more than that margin. The charge answer
-``o_charge_ok`` leaves the block after the decisions, about 1.4 ns into the cycle, and the chunk control block
-takes it into its write stage. That path across the two blocks was not timed. An earlier run of the chunk
-control block alone found about 1.4 ns of logic behind ``i_charge_ok``, so the two together are expected to
-fail by several hundred picoseconds until the answer is registered.
+The charge answer ``o_charge_ok`` used to leave the block after the decisions, about 1.4 ns into the cycle,
+and the chunk control block has about 1.4 ns of logic behind ``i_charge_ok``, so the path across the two
+blocks was about 2.8 ns. The answer is now taken from the stage 3 register of the decisions, one cycle later,
+and the chunk control block consumes it one stage later (section 6).
+
+The block meets 480 MHz before placement with 58 ps to spare, on the path from a lane charge through both
+decisions to the free count delta. Placement is likely to take more than that margin. The charge answer leaves
+its register 99 ps after the clock, with 1,309 ps of slack against the output budget, so the path across the
+two blocks is estimated at about 1.5 ns. That estimate adds the two block runs, and no run times the two blocks
+together.
 
 11.4 Lane operators and datapath
 --------------------------------

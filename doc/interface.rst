@@ -472,7 +472,7 @@ dropped as ``UNEXPECTED``, or as ``COUNT`` when only the count differs.
 An acknowledgement for chunk ``s`` is taken when the entry serves ``s`` and holds a final result. A repeated
 acknowledgement is dropped as ``DUPLICATE`` and any other as ``UNEXPECTED``.
 
-Two contributions of one child for one chunk that arrive within two cycles of each other are both counted
+Two contributions of one child for one chunk that arrive within three cycles of each other are both counted
 against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. Every
 retransmission is dropped as ``REPLAY``. Its replay or resend is queued only while at least half of the job
 queue of its channel is free (section 10.4.4) and the group is not being aborted. Otherwise no job is queued,
@@ -1132,7 +1132,10 @@ The pipeline model sends chunks 2 to 4 only, allows one extra header
 (retransmission, stale copy or repeated ACK) and one discard from the sweep,
 and takes a chunk as ready when every child is stored, without the ports'
 landing registers. It does not model abort, the non-root states or slot
-accounting.
+accounting. A request in the model sees the writes of the two requests
+ahead of it that are still in flight, while the engine's lanes hold three
+between the decision and the write, because the charge answer is
+registered.
 
 The non-root model leaves out these cases:
 

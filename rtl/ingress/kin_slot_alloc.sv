@@ -33,8 +33,6 @@ module kin_slot_alloc
     output logic        [NUM_BANKS-1:0][ACCOUNT_W-1:0] o_unfilled
 );
 
-  localparam int ALLOC_LATENCY = 2;
-
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
@@ -711,15 +709,6 @@ module kin_slot_alloc
     lane_ok[1] = ch2_valid_r[1] && (lane_ok[0] ? lane1_after_taken.ok : lane1_after_refused.ok);
   end
 
-  // The answers leave through their own copies, ahead of the buffering of
-  // lane_ok. Each copy differs from lane_ok outside the reachable states, so
-  // that synthesis does not merge the two. Lane 0 takes its one-hot bank for
-  // its valid, and lane 1 leaves out the lane 0 valid because both lane 1
-  // decisions are equal without a lane 0 charge.
-  assign o_charge_ok[0] = (pick_hot_r[0] != '0) && lane0.ok;
-  assign o_charge_ok[1] = ch2_valid_r[1] &&
-      (lane0.ok ? lane1_after_taken.ok : lane1_after_refused.ok);
-
   // ---------------------------------------------------------------------------
   // Counter writes
   // ---------------------------------------------------------------------------
@@ -889,6 +878,10 @@ module kin_slot_alloc
     end
   end
 
+  // The answer leaves from a register, a cycle after the decision, because the
+  // chunk control block has most of a cycle of logic behind it
+  assign o_charge_ok = lane_ok_r;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       step_charged[bank]  = ev_charged_r[bank];
@@ -1027,9 +1020,6 @@ module kin_slot_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_latency :
-  assert property (@(posedge i_clk) ALLOC_LATENCY == 2);
-
   // The stage 1 credit account leaves the sweep writes out
   a_no_event_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1089,9 +1079,6 @@ module kin_slot_alloc
   ) - widen(
       ch2_reserve_r[1]
   ));
-
-  a_charge_ok_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_charge_ok == lane_ok);
 
   a_one_acct_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acct_valid |-> !acct_pending_r);

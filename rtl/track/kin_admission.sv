@@ -186,8 +186,8 @@ module kin_admission
   // A lane takes a reservation at selection, or a job slot at its decision
   // stage, only when enough is left for everything else that may take one in
   // the same cycle: lane 0 one and lane 1 two. A replay or resend also needs
-  // half the queue free. The lanes give every reservation back one cycle
-  // after their write.
+  // half the queue free. The lanes give a used reservation back one cycle
+  // after their write, and an unused one a cycle earlier.
   localparam int EXTRA_FREE = (JOB_QUEUE_DEPTH / 2 > 3) ? JOB_QUEUE_DEPTH / 2 : 3;
   localparam int IDLE_SWEEP_FREE = 2;
 

@@ -57,8 +57,8 @@ module kin_tracker_lane
   // Stage registers
   // ---------------------------------------------------------------------------
   // s1 reads, s2 has the RAM word, s3 the context, s4 decides and charges,
-  // s6 has the charge answer and writes, s7 holds the results.
-  localparam int LAST = 6;
+  // s7 has the charge answer and writes, s8 holds the results.
+  localparam int LAST = 7;
 
   logic                            valid_r            [1:LAST];
   kin_lane_op_t                    op_r               [1:LAST];
@@ -97,9 +97,10 @@ module kin_tracker_lane
   logic         [   ACCOUNT_W-1:0] reserve_r;
   logic                            hit_near_r;
   logic                            hit_far_r;
+  logic                            hit_last_r;
   logic                            up_busy_r;
 
-  // s4 decision, kept to s6
+  // s4 decision, kept to the write stage
   kin_entry_t                      decided_r          [5:LAST];
   logic                            charge_r           [5:LAST];
   kin_drop_e                       reason_r           [5:LAST];
@@ -262,6 +263,7 @@ module kin_tracker_lane
     end
     hit_near_r <= valid_r[4] && (op_r[4].entry == op_r[3].entry);
     hit_far_r <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
+    hit_last_r <= valid_r[6] && (op_r[6].entry == op_r[3].entry);
     up_busy_r  <= i_up_query_busy || (o_job_valid[0] && o_job[0].entry == op_r[3].entry) ||
         (valid_r[LAST] && job_valid_r[LAST][0] && op_r[LAST].entry == op_r[3].entry);
     for (int stage = 5; stage <= LAST; stage++) begin
@@ -278,7 +280,7 @@ module kin_tracker_lane
   // ---------------------------------------------------------------------------
   // s4: decide and charge
   // ---------------------------------------------------------------------------
-  // Younger operations see the decided word of the two older ones still in
+  // Younger operations see the decided word of the three older ones still in
   // flight, with their charges taken as granted.
   kin_entry_t              view;
   kin_entry_t              decided;
@@ -307,12 +309,13 @@ module kin_tracker_lane
   logic                    up_busy;
   kin_job_t   [       1:0] job;
 
-  assign view = hit_near_r ? decided_r[5] : hit_far_r ? decided_r[6] : carry_r[4];
+  assign view = hit_near_r ? decided_r[5] : hit_far_r ? decided_r[6] :
+      hit_last_r ? decided_r[7] : carry_r[4];
   assign aborting = i_abort_active && (op_r[4].entry[ENTRY_W-1-:GROUP_W] == i_abort_group);
 
-  // Upward jobs that the query missed are still in the two stages ahead
+  // Upward jobs that the query missed are still in the three stages ahead
   assign up_busy  = up_busy_r || (hit_near_r && job_valid_r[5][0]) ||
-      (hit_far_r && job_valid_r[6][0]);
+      (hit_far_r && job_valid_r[6][0]) || (hit_last_r && job_valid_r[7][0]);
 
   kin_tracker_classify u_classify (
       .i_op               (op_r[4]),
@@ -399,31 +402,33 @@ module kin_tracker_lane
     anomaly_r[5]     <= anomaly;
     extra_r[5]       <= valid_r[4] ? extra_take : '0;
 
-    decided_r[6]     <= decided_r[5];
-    charge_r[6]      <= charge_r[5];
-    reason_r[6]      <= reason_r[5];
-    write_r[6]       <= write_r[5];
-    overwrite_r[6]   <= overwrite_r[5];
-    bank_r[6]        <= bank_r[5];
-    state_wr_r[6]    <= state_wr_r[5];
-    stored_wr_r[6]   <= stored_wr_r[5];
-    count_wr_r[6]    <= count_wr_r[5];
-    own_set_r[6]     <= own_set_r[5];
-    job_valid_r[6]   <= job_valid_r[5];
-    job_r[6]         <= job_r[5];
-    free_r[6]        <= free_r[5];
-    discard_r[6]     <= discard_r[5];
-    stop_only_r[6]   <= stop_only_r[5];
-    release_r[6]     <= release_r[5];
-    final_r[6]       <= final_r[5];
-    timeout_hit_r[6] <= timeout_hit_r[5];
-    probe_busy_r[6]  <= probe_busy_r[5];
-    anomaly_r[6]     <= anomaly_r[5];
-    extra_r[6]       <= extra_r[5];
+    for (int stage = 6; stage <= LAST; stage++) begin
+      decided_r[stage]     <= decided_r[stage-1];
+      charge_r[stage]      <= charge_r[stage-1];
+      reason_r[stage]      <= reason_r[stage-1];
+      write_r[stage]       <= write_r[stage-1];
+      overwrite_r[stage]   <= overwrite_r[stage-1];
+      bank_r[stage]        <= bank_r[stage-1];
+      state_wr_r[stage]    <= state_wr_r[stage-1];
+      stored_wr_r[stage]   <= stored_wr_r[stage-1];
+      count_wr_r[stage]    <= count_wr_r[stage-1];
+      own_set_r[stage]     <= own_set_r[stage-1];
+      job_valid_r[stage]   <= job_valid_r[stage-1];
+      job_r[stage]         <= job_r[stage-1];
+      free_r[stage]        <= free_r[stage-1];
+      discard_r[stage]     <= discard_r[stage-1];
+      stop_only_r[stage]   <= stop_only_r[stage-1];
+      release_r[stage]     <= release_r[stage-1];
+      final_r[stage]       <= final_r[stage-1];
+      timeout_hit_r[stage] <= timeout_hit_r[stage-1];
+      probe_busy_r[stage]  <= probe_busy_r[stage-1];
+      anomaly_r[stage]     <= anomaly_r[stage-1];
+      extra_r[stage]       <= extra_r[stage-1];
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // s6: charge answer and write
+  // s7: charge answer and write
   // ---------------------------------------------------------------------------
   // Fields that a charge answer or an older completion can still change come
   // from the followed word, the rest from the decision.
@@ -468,13 +473,52 @@ module kin_tracker_lane
   assign reason6  = (charge_r[LAST] && !i_charge_ok) ? DROP_NO_SPACE : reason_r[LAST];
 
   // ---------------------------------------------------------------------------
-  // s7: results
+  // s8: results
   // ---------------------------------------------------------------------------
   logic is_port6;
   logic logged6;
 
   assign is_port6 = valid_r[LAST] && (op6.op == LOP_PORT);
   assign logged6  = (reason6 >= DROP_UNKNOWN_GROUP) && (reason6 <= DROP_UNEXPECTED);
+
+  // Reservation returns
+  // A reservation that the decision left unused goes back from the stage
+  // before the write, so that it is held as long as before the charge answer
+  // was registered. A forced sweep comes every 8 cycles per lane, and a hold
+  // of 9 would keep a second discard slot taken. An early return that meets
+  // a return of the same kind waits one cycle.
+  logic [NUM_RES-1:0] resv_early;
+  logic [NUM_RES-1:0] resv_late;
+  logic [NUM_RES-1:0] resv_waiting_r;
+
+  always_comb begin
+    logic [NUM_RES-1:0] held_early;
+    logic [NUM_RES-1:0] held_late;
+    logic [NUM_RES-1:0] used_early;
+    logic [NUM_RES-1:0] used_late;
+    held_early           = op_r[LAST-1].resv | NUM_RES'(extra_r[LAST-1]);
+    held_late            = op6.resv | NUM_RES'(extra_r[LAST]);
+    used_early           = '0;
+    used_early[RES_JOB0] = job_valid_r[LAST-1][0];
+    used_early[RES_JOB1] = job_valid_r[LAST-1][1];
+    used_early[RES_FREE] = free_r[LAST-1];
+    used_early[RES_DISC] = discard_r[LAST-1];
+    used_late            = '0;
+    used_late[RES_JOB0]  = job_valid_r[LAST][0];
+    used_late[RES_JOB1]  = job_valid_r[LAST][1];
+    used_late[RES_FREE]  = free_r[LAST];
+    used_late[RES_DISC]  = discard_r[LAST];
+    resv_early           = valid_r[LAST-1] ? (held_early & ~used_early) : '0;
+    resv_late            = valid_r[LAST] ? (held_late & used_late) : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_waiting_r <= '0;
+    end else begin
+      resv_waiting_r <= resv_early & (resv_late | resv_waiting_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -504,7 +548,7 @@ module kin_tracker_lane
       o_result_final <= valid_r[LAST] && final_r[LAST];
       o_timeout <= valid_r[LAST] && timeout_hit_r[LAST];
       o_probe_valid <= valid_r[LAST] && (op6.op == LOP_PROBE);
-      o_resv_return <= valid_r[LAST] ? (op6.resv | NUM_RES'(extra_r[LAST])) : '0;
+      o_resv_return <= resv_late | resv_waiting_r | (resv_early & ~(resv_late | resv_waiting_r));
     end
   end
 

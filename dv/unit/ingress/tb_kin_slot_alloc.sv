@@ -134,7 +134,7 @@ module tb_kin_slot_alloc;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Charge bookkeeping: answers two edges after the request
+  // Charge bookkeeping: answers three edges after the request
   // ---------------------------------------------------------------------------
   typedef struct {
     bit valid;
@@ -146,6 +146,8 @@ module tb_kin_slot_alloc;
 
   charge_t stage1             [2];
   charge_t stage2             [2];
+  charge_t stage3             [2];
+  kin_credit_t [BANKS-1:0] credit_last;
   bit      exact_mode;
   int      admitted;
   int      refused;
@@ -153,34 +155,42 @@ module tb_kin_slot_alloc;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Answers for the charges two edges back
+      // The answers were decided a cycle before they are seen, so the credits
+      // of the last edge are taken out while they are checked
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (credit_last[bank].valid) begin
+          account[bank][credit_last[bank].group] += int'(credit_last[bank].count);
+        end
+      end
+
+      // Answers for the charges three edges back
       for (int lane = 0; lane < 2; lane++) begin
-        if (stage2[lane].valid) begin
+        if (stage3[lane].valid) begin
           int r;
           int after;
-          r     = resv_in(stage2[lane].group, stage2[lane].bank);
-          after = account[stage2[lane].bank][stage2[lane].group] + stage2[lane].beats;
+          r     = resv_in(stage3[lane].group, stage3[lane].bank);
+          after = account[stage3[lane].bank][stage3[lane].group] + stage3[lane].beats;
           if (after <= r && !charge_ok[lane]) fail("charge within the reservation refused");
           if (charge_ok[lane]) begin
             int free;
-            free = shared_free(stage2[lane].bank);
-            if (max_i(after, r) - max_i(after - stage2[lane].beats, r) > free) begin
+            free = shared_free(stage3[lane].bank);
+            if (max_i(after, r) - max_i(after - stage3[lane].beats, r) > free) begin
               fail("charge admitted beyond the free shared slots");
             end
           end
-          if (stage2[lane].want >= 0 && charge_ok[lane] != stage2[lane].want[0]) begin
+          if (stage3[lane].want >= 0 && charge_ok[lane] != stage3[lane].want[0]) begin
             fail($sformatf(
                  "lane %0d charge answered %0b, model %0d (bank %0d group %0d beats %0d)",
                  lane,
                  charge_ok[lane],
-                 stage2[lane].want,
-                 stage2[lane].bank,
-                 stage2[lane].group,
-                 stage2[lane].beats
+                 stage3[lane].want,
+                 stage3[lane].bank,
+                 stage3[lane].group,
+                 stage3[lane].beats
                  ));
           end
           if (charge_ok[lane]) begin
-            account[stage2[lane].bank][stage2[lane].group] += stage2[lane].beats;
+            account[stage3[lane].bank][stage3[lane].group] += stage3[lane].beats;
             admitted++;
           end else begin
             refused++;
@@ -190,7 +200,14 @@ module tb_kin_slot_alloc;
         end
       end
 
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (credit_last[bank].valid) begin
+          account[bank][credit_last[bank].group] -= int'(credit_last[bank].count);
+        end
+      end
+
       // Credits apply as they are given
+      credit_last = credit;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (credit[bank].valid) begin
           account[bank][credit[bank].group] -= int'(credit[bank].count);
@@ -198,6 +215,7 @@ module tb_kin_slot_alloc;
         end
       end
 
+      stage3 = stage2;
       stage2 = stage1;
       for (int lane = 0; lane < 2; lane++) begin
         stage1[lane].valid = charge_valid[lane];
@@ -427,6 +445,8 @@ module tb_kin_slot_alloc;
     stage1[0].valid = 0;
     stage1[1].valid = 0;
     stage2 = stage1;
+    stage3 = stage1;
+    credit_last = '0;
 
     repeat (4) @(posedge clk);
     @(negedge clk);

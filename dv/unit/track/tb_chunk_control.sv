@@ -278,8 +278,8 @@ module tb_chunk_control;
   // ===========================================================================
   // Context lookups answer two cycles updated the request
   logic [1:0][GROUP_W-1:0] lookup_d1, lookup_d2;
-  // Charge answers two cycles updated the charge
-  logic [1:0] charge_d1, charge_d2;
+  // Charge answers three cycles after the charge
+  logic [1:0] charge_d1, charge_d2, charge_d3;
   // Sequencer: chunks given, start and done times
   typedef struct {
     int unsigned entry;
@@ -400,8 +400,8 @@ module tb_chunk_control;
     m_entry_t           v0;
     int unsigned        entry;
 
-    op = op_hist[lane][6];
-    ctx = ctx_hist[lane][3];
+    op = op_hist[lane][7];
+    ctx = ctx_hist[lane][4];
     out_pending_valid[lane] = 0;
     if (!op.valid) return;
 
@@ -419,9 +419,9 @@ module tb_chunk_control;
       };
     end
     prior = resolved[entry];
-    // Operations two cycles apart on one entry see the older decision with its
-    // charge taken as granted
-    if (last_time.exists(entry) && (cycle - last_time[entry]) <= 2) view = last_view[entry];
+    // Operations up to three cycles apart on one entry see the older decision
+    // with its charge taken as granted
+    if (last_time.exists(entry) && (cycle - last_time[entry]) <= 3) view = last_view[entry];
     else view = prior;
 
     v0 = view;
@@ -433,10 +433,10 @@ module tb_chunk_control;
         ctx,
         entry / 8,
         entry % 8,
-        now_hist[2],
-        abort_hist[2] && (abort_group_hist[2] == entry / 8),
-        room_hist[lane][2],
-        up_busy_hist[lane][2],
+        now_hist[3],
+        abort_hist[3] && (abort_group_hist[3] == entry / 8),
+        room_hist[lane][3],
+        up_busy_hist[lane][3],
         op.disc_slot,
         op.due,
         view
@@ -444,7 +444,7 @@ module tb_chunk_control;
     last_view[entry] = view;
     last_time[entry] = cycle;
 
-    if (out.charge != charge_hist[lane][2]) fail($sformatf("lane %0d charge mismatch", lane));
+    if (out.charge != charge_hist[lane][3]) fail($sformatf("lane %0d charge mismatch", lane));
 
     own = 32'd1 << op.req.child;
     mask = m_mask(ctx.children);
@@ -767,7 +767,7 @@ module tb_chunk_control;
     end
     for (int lane = 0; lane < 2; lane++) begin
       lookup_ctx[lane] = ctx_table[lookup_d2[lane]];
-      charge_ok[lane]  = charge_d2[lane];
+      charge_ok[lane]  = charge_d3[lane];
     end
 
     res_start_valid = 1'b0;
@@ -1150,10 +1150,11 @@ module tb_chunk_control;
       last_refused = grp_refused;
     end
 
-    // Context lookups and charges answered two cycles later
+    // Context lookups answered two cycles later, charges three
     for (int lane = 0; lane < 2; lane++) begin
       lookup_d2[lane] = lookup_d1[lane];
       lookup_d1[lane] = lookup_group[lane];
+      charge_d3[lane] = charge_d2[lane];
       charge_d2[lane] = charge_d1[lane];
       charge_d1[lane] = charge_valid[lane] && ($urandom_range(0, 99) < charge_ok_pct);
     end
@@ -1934,6 +1935,7 @@ module tb_chunk_control;
       lookup_d2[lane] = '0;
       charge_d1[lane] = 1'b0;
       charge_d2[lane] = 1'b0;
+      charge_d3[lane] = 1'b0;
       for (int age = 0; age < 8; age++) op_hist[lane][age] = '{default: 0};
       out_pending_valid[lane] = 0;
     end
