@@ -379,8 +379,29 @@ module kin_tracker_lane
     end
   end
 
+  // A refused charge leaves the decided words of the younger operations on its
+  // entry, so that it is taken as granted for three cycles only and not passed
+  // along from one younger operation to the next.
+  logic                    refused_now;
+  logic [MAX_CHILDREN-1:0] refused_own;
+
+  assign refused_now = valid_r[LAST] && charge_r[LAST] && !i_charge_ok;
+  assign refused_own = {{(MAX_CHILDREN - 1) {1'b0}}, 1'b1} << op_r[LAST].req.child;
+
   always_ff @(posedge i_clk) begin
-    decided_r[5]     <= decided;
+    decided_r[5] <= decided;
+    if (refused_now && op_r[4].entry == op_r[LAST].entry) begin
+      decided_r[5].stored <= decided.stored & ~refused_own;
+    end
+    for (int stage = 6; stage <= LAST; stage++) begin
+      decided_r[stage] <= decided_r[stage-1];
+      if (refused_now && op_r[stage-1].entry == op_r[LAST].entry) begin
+        decided_r[stage].stored <= decided_r[stage-1].stored & ~refused_own;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     charge_r[5]      <= valid_r[4] && charge;
     reason_r[5]      <= reason;
     write_r[5]       <= write;
@@ -403,7 +424,6 @@ module kin_tracker_lane
     extra_r[5]       <= valid_r[4] ? extra_take : '0;
 
     for (int stage = 6; stage <= LAST; stage++) begin
-      decided_r[stage]     <= decided_r[stage-1];
       charge_r[stage]      <= charge_r[stage-1];
       reason_r[stage]      <= reason_r[stage-1];
       write_r[stage]       <= write_r[stage-1];

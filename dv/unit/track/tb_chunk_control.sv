@@ -194,6 +194,8 @@ module tb_chunk_control;
   // Reference tracker
   m_entry_t     resolved                 [int];
   m_entry_t     last_view                [int];
+  // Refused charges per entry, by the cycle their answer was taken
+  bit    [31:0] refused_bits             [int][int];
   int           last_time                [int];
 
   // Counts
@@ -441,6 +443,16 @@ module tb_chunk_control;
         op.due,
         view
     );
+    // A refusal answered while this operation was in flight is taken out of
+    // the word that younger operations see
+    if (refused_bits.exists(entry)) begin
+      int stale[$];
+      foreach (refused_bits[entry][at]) begin
+        if (cycle - at <= 3) view.stored &= ~refused_bits[entry][at];
+        else stale.push_back(at);
+      end
+      foreach (stale[index]) refused_bits[entry].delete(stale[index]);
+    end
     last_view[entry] = view;
     last_time[entry] = cycle;
 
@@ -449,6 +461,7 @@ module tb_chunk_control;
     own = 32'd1 << op.req.child;
     mask = m_mask(ctx.children);
     granted = out.charge && ok;
+    if (out.charge && !ok) refused_bits[entry][cycle] = own;
     own_set = out.charge || (m_op_e'(op.op) == MOP_PORT && op.req.kind == 2'(KIND_ACK) &&
                              out.reason == DROP_NONE);
     advanced = m_op_e'(op.op) == MOP_RELEASE && v0.seq == op.seq &&
