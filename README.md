@@ -136,7 +136,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
-allocator (by 22 ps), the ingress port, the lane operators, the datapath at a quarter of its width, the
+allocator (by 58 ps), the ingress port, the lane operators, the datapath at a quarter of its width, the
 sequencer, the context table, the register block and egress have positive slack. The bank fails by 1,189 ps
 and the chunk control block by 269 ps. The other blocks and the whole engine were not synthesized.
 
@@ -192,15 +192,16 @@ behind, before the ingress final event was registered. The other top-level figur
 * Latency is measured unloaded only, with every chunk taken by express issue (41 cycles, `top_latency`).
 * Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
   allocation and landing logic, and the chunk control block by 269 ps at its ingress ready outputs, where the
-  free walker's state reaches the ready. The slot allocator meets 480 MHz by 22 ps before placement. Its charge
-  answer leaves after its decisions and enters the chunk control block's write stage, a path across the two
-  blocks that no block run times and that an estimate from the two runs puts several hundred picoseconds over
-  the cycle. The scheduler and the crossbar did not finish synthesis in
-  over 15 minutes each, and the eight ingress ports, the store as a whole, the standalone combiner, the
-  full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. Of the
-  paths added by the latency change, the egress port and credit FIFO bypasses were timed in the egress and
-  ingress port runs with 964 and 611 ps of slack. The express pick to the descriptor RAM and the alignment, and
-  the late-error priority and the candidate hold of the chunk control block, have not been synthesized.
+  free walker's state reaches the ready. The slot allocator meets 480 MHz by 58 ps before placement. Its charge
+  answer now leaves from a register 99 ps after the clock and is taken one stage later in the chunk control
+  block, so the path across the two blocks is estimated at about 1.5 ns from the two block runs. No run times
+  the two blocks together, and the chunk control block was not synthesized again after the change. The
+  scheduler and the crossbar did not finish synthesis in over 15 minutes each, and the eight ingress ports,
+  the store as a whole, the standalone combiner, the full-width datapath and the whole engine were not
+  synthesized, so timing at 480 MHz is not shown. Of the paths added by the latency change, the egress port
+  and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 611 ps of slack. The
+  express pick to the descriptor RAM and the alignment, and the late-error priority and the candidate hold of
+  the chunk control block, have not been synthesized.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
