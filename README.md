@@ -110,7 +110,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Directed top-level tests on their fixed seeds, self-checking against the reference model | 42 of 43 pass, `top_replay_half` fails | every test passes | `make test` |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 41 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10 | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
 | Store acceptance, eight ports at full rate, random bank per packet | 97.8% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
@@ -189,7 +189,7 @@ behind, before the ingress final event was registered. The other top-level figur
 * Several directed tests need a replicator job that is still reading its result while its port is stalled
   (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
   that, far above the 3 result beats that a job reads into a stalled port (`egress_unit`).
-* Latency is measured unloaded only, with every chunk taken by express issue (41 cycles, `top_latency`).
+* Latency is measured unloaded only, with every chunk taken by express issue (42 to 43 cycles, `top_latency`).
 * Synthesis: the bank fails by 1,189 ps at 5,049 endpoints, from the write beat header through the write,
   allocation and landing logic, and the chunk control block by 269 ps at its ingress ready outputs, where the
   free walker's state reaches the ready. The slot allocator meets 480 MHz by 58 ps before placement. Its charge
