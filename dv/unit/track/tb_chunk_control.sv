@@ -1731,6 +1731,10 @@ module tb_chunk_control;
     install(170, 2, 1, 0, 1, 0, 0);
     late_every_port = 4;
     late_early_port = 4;
+    // A forced sweep takes each lane every 8 cycles. The headers start at a
+    // fixed phase of the sweep interval, so that no sweep falls in the cycles
+    // in which the last headers before the port closes are selected.
+    while (u_dut.u_recovery.interval_r != '0) step();
     for (int index = 0; index < 12; index++) begin
       send(make_req(170, 0, 0, KIND_CONTRIB, 50, 4 * V));
       send(make_req(170, 1, 1, KIND_CONTRIB, 50, 4 * V + 1));
