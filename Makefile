@@ -355,7 +355,7 @@ synth-reset:
 # properties are concurrent assertions in formal/bind, and the same files are
 # bound into the Verilator runs of FORMAL_SIMS. A failing or undecided proof,
 # an unreached cover, a failing run or a missing tool fails the target.
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 600
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 
 FORMAL_PROOFS := \
@@ -363,12 +363,16 @@ FORMAL_PROOFS := \
     kin_bypass_fifo.prove_depth2 kin_bypass_fifo.prove_depth3 kin_bypass_fifo.cover_depth3 \
     kin_rr_arb.prove_n4 kin_rr_arb.prove_n5 kin_rr_arb.cover_n5 \
     kin_rr_arb2.prove_2x2 kin_rr_arb2.prove_4x2 kin_rr_arb2.cover_4x2 \
-    kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 kin_ingress_buffer.cover_depth4
+    kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 kin_ingress_buffer.cover_depth4 \
+    kin_ingress_port.prove kin_ingress_port.cover kin_egress_port.prove kin_egress_port.cover \
+    kin_bank_alloc.prove_slots kin_bank_alloc.prove_counts kin_bank_alloc.bmc_slots kin_bank_alloc.bmc_counts \
+    kin_bank_alloc.cover
 
 # Unit testbenches and formal/sim harnesses run with the bound properties
 FORMAL_BIND := formal/bind
 FORMAL_SIMS := common_fifo common_fifo_depth1 common_fifo_depth32 common_rr_arb common_rr_arb_16 \
-               common_rr_arb2 common_rr_arb2_full ingress_buffer ingress_buffer_16 formal_bypass_fifo
+               common_rr_arb2 common_rr_arb2_full ingress_buffer ingress_buffer_16 formal_bypass_fifo \
+               ingress_port egress_unit egress_random store_bank
 
 formal_binds_common_fifo         := $(FORMAL_BIND)/kin_fifo_props.sv
 formal_binds_common_fifo_depth1  := $(FORMAL_BIND)/kin_fifo_props.sv
@@ -380,6 +384,13 @@ formal_binds_common_rr_arb2_full := $(FORMAL_BIND)/kin_rr_arb2_props.sv
 formal_binds_ingress_buffer      := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
 formal_binds_ingress_buffer_16   := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
 formal_binds_formal_bypass_fifo  := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_bypass_fifo_props.sv
+formal_binds_ingress_port        := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_ingress_buffer_props.sv \
+                                    $(FORMAL_BIND)/kin_ingress_port_props.sv
+formal_binds_egress_unit         := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
+                                    $(FORMAL_BIND)/kin_egress_port_props.sv
+formal_binds_egress_random       := $(formal_binds_egress_unit)
+formal_binds_store_bank          := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
+                                    $(FORMAL_BIND)/kin_bank_alloc_props.sv
 
 formal_bypass_fifo_TOP       := tb_kin_bypass_fifo
 formal_bypass_fifo_FILELISTS := rtl/common/common.f
@@ -405,9 +416,66 @@ endef
 $(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
 
 # -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL from the unit tests, each built with
+# Verilator's --coverage-line into its own folder, merged by verilator_coverage
+# and reported per unit by formal/coverage/report.py against the exclusions
+# of formal/coverage/exclusions.txt. Of the full-size builds only
+# reduce_control runs, because it is the one unit test of the reduction
+# block's control. The target fails below 90% of line or branch points, or
+# when a unit has no points.
+COVERAGE_DIR   := $(abspath $(BUILD))/coverage
+# The coverage counters split signals that Verilator then reports as circular
+COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT
+COVERAGE_SKIP  := datapath_model
+COVERAGE_LARGE := reduce_control
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
+                    $(if $(filter $($(name)_TOP),$(LARGE_TOPS)),,$(name)))) $(COVERAGE_LARGE)
+
+.PHONY: coverage
+coverage: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status)
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
+	@data=$$(for name in $(COVERAGE_TESTS); do \
+	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] && echo $(COVERAGE_DIR)/run/$$name/coverage.dat; done); \
+	 for name in $(COVERAGE_TESTS); do \
+	   status=$$(cat $(COVERAGE_DIR)/run/$$name/status 2> /dev/null || echo "FAIL no status written"); \
+	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] || echo "coverage: $$name wrote no coverage data ($$status)"; \
+	   [ "$$status" = PASS ] || echo "coverage: $$name did not pass ($$status), its coverage data is counted if written"; \
+	 done; \
+	 [ -n "$$data" ] || { echo "coverage: no coverage data"; exit 1; }; \
+	 verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data > $(COVERAGE_DIR)/merge.log 2>&1 || \
+	   { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }; \
+	 rm -rf $(COVERAGE_DIR)/annotated; \
+	 verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null 2>&1; \
+	 $(PYTHON) formal/coverage/report.py $(COVERAGE_DIR)/merged.dat formal/coverage/exclusions.txt \
+	   --missed $(COVERAGE_DIR)/missed.txt; status=$$?; \
+	 echo "coverage: $(words $(COVERAGE_TESTS)) tests, missed points in $(COVERAGE_DIR)/missed.txt," \
+	      "annotated sources in $(COVERAGE_DIR)/annotated"; \
+	 exit $$status
+
+define coverage_build_rule
+$(COVERAGE_DIR)/build/$($(1)_KEY)/status: FORCE
+	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $$(@D) $(call build_args,$(1)) $(COVERAGE_VFLAGS)
+endef
+
+$(foreach name,$(COVERAGE_TESTS),$(if $(COVERAGE_BUILT_$($(name)_KEY)),,\
+  $(eval COVERAGE_BUILT_$($(name)_KEY) := 1)$(eval $(call coverage_build_rule,$(name)))))
+
+define coverage_run_rule
+$(COVERAGE_DIR)/run/$(1)/status: $(COVERAGE_DIR)/build/$($(1)_KEY)/status
+	@rm -f $$(@D)/coverage.dat
+	@scripts/run_test.sh run $$(@D) $(COVERAGE_DIR)/build/$($(1)_KEY) $($(1)_SEED) $(TEST_TIMEOUT) \
+	  $($(1)_PLUSARGS) +verilator+coverage+file+$$(@D)/coverage.dat
+endef
+
+$(foreach name,$(COVERAGE_TESTS),$(eval $(call coverage_run_rule,$(name))))
+
+# -----------------------------------------------------------------------------
 # Targets not built yet
 # -----------------------------------------------------------------------------
-pnr coverage:
+pnr:
 	@echo "make $@: not built yet"
 	@exit 1
 

@@ -22,6 +22,6 @@ depth3: read_slang -D SYNTHESIS -D FORMAL --top kin_ingress_buffer -G WIDTH=4 -G
 prep -top kin_ingress_buffer
 
 [files]
-../rtl/common/kin_ram_1r1w.sv
+model/kin_ram_1r1w.sv
 ../rtl/ingress/kin_ingress_buffer.sv
 bind/kin_ingress_buffer_props.sv

@@ -37,6 +37,7 @@ option() {
 }
 mode=$(option mode)
 depth=$(option depth)
+engine=$(awk '/^\[/ { inside = ($0 == "[engines]") } inside && NF && !/^\[/ { print $1, $2; exit }' <<< "$config")
 [ -n "$mode" ] && [ -n "$depth" ] || status "FAIL $sby_file task $task sets no mode or depth"
 
 # -----------------------------------------------------------------------------
@@ -58,10 +59,14 @@ case "$mode" in
   prove)
     if [ $rc -eq 0 ] && grep -q "successful proof by k-induction" "$log"; then
       status "PASS unbounded, k-induction of depth $depth, $seconds s"
+    elif [ $rc -eq 0 ] && [ "$engine" = "abc pdr" ] && grep -q "DONE (PASS" "$log"; then
+      status "PASS unbounded, property-directed reachability (abc pdr), $seconds s"
     elif [ -n "$failed" ] && grep -q "returned FAIL for basecase" "$log"; then
       status "FAIL counterexample within $depth cycles, $failed, see $log"
-    elif [ -n "$failed" ]; then
+    elif [ -n "$failed" ] && [ "$engine" != "abc pdr" ]; then
       status "FAIL undecided, induction of depth $depth fails on $failed, see $log"
+    elif [ -n "$failed" ]; then
+      status "FAIL counterexample, $failed, see $log"
     fi
     ;;
   bmc)

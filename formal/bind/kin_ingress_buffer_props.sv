@@ -188,9 +188,5 @@ bind kin_ingress_buffer kin_ingress_buffer_props #(
     .FILL_W   (FILL_W)
 ) u_buffer_props (
     .*,
-`ifdef SYNTHESIS
-    .ram_mem(u_ram.g_flops.mem_r)
-`else
     .ram_mem(u_ram.mem_r)
-`endif
 );

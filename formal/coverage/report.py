@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : per-unit line and branch coverage from a merged coverage file
+# =============================================================================
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+TARGET = 90.0
+
+
+# -----------------------------------------------------------------------------
+# Inputs
+# -----------------------------------------------------------------------------
+def read_points(path):
+    """Verilator points of the RTL, merged over instances and tests."""
+    points = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as data:
+        for line in data:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                if line.startswith("C "):
+                    sys.exit(f"coverage: unparsed line in {path}: {line[:80]}")
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if "\x02" in item:
+                    key, value = item.split("\x02", 1)
+                    fields[key] = value
+            kind = fields.get("t")
+            source = fields.get("f", "")
+            if kind not in ("line", "branch") or not source.startswith("rtl/"):
+                continue
+            key = (kind, source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            points[key] = max(points.get(key, 0), int(match.group(2)))
+    return points
+
+
+def read_rules(path):
+    rules = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t")
+        if len(parts) != 4 or not parts[3].strip():
+            sys.exit(f"coverage: {path}:{number} needs kind, pattern, argument and reason")
+        rules.append((number, *parts))
+    return rules
+
+
+def excluded_lines(source, rules, root):
+    """Lines of one RTL file that a rule leaves out, with the rule that does."""
+    lines = {}
+    text = (root / source).read_text().splitlines()
+    for number, kind, pattern, argument, _reason in rules:
+        if not fnmatch.fnmatch(source, pattern):
+            continue
+        if kind == "file":
+            span = range(1, len(text) + 1)
+        elif kind == "lines":
+            first, last = (int(value) for value in argument.split("-"))
+            span = range(first, last + 1)
+        elif kind == "section":
+            title = next((index for index, body in enumerate(text, 1)
+                          if re.fullmatch(rf"\s*// {re.escape(argument)}", body)), None)
+            if title is None:
+                continue
+            end = next((index for index in range(title, len(text) + 1)
+                        if text[index - 1].startswith("endmodule")), len(text))
+            span = range(title, end + 1)
+        else:
+            sys.exit(f"coverage: unknown rule kind {kind} on line {number}")
+        for index in span:
+            lines.setdefault(index, number)
+    return lines
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("merged")
+    parser.add_argument("exclusions")
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--missed", help="file for the list of missed points")
+    args = parser.parse_args()
+    root = Path(args.root)
+
+    points = read_points(args.merged)
+    if not points:
+        sys.exit("coverage: no RTL points in the merged coverage")
+    rules = read_rules(args.exclusions)
+
+    sources = sorted(str(path.relative_to(root)) for path in root.glob("rtl/**/*.sv"))
+    unit_of = {source: (source.split("/")[1] if source.count("/") > 1 else "top") for source in sources}
+    exclusions = {source: excluded_lines(source, rules, root) for source in sources}
+
+    totals = defaultdict(lambda: [0, 0, 0, 0, 0])
+    missed = []
+    for (kind, source, line, column, comment), count in sorted(points.items()):
+        if source not in unit_of:
+            continue
+        unit = unit_of[source]
+        if line in exclusions[source]:
+            totals[unit][4] += 1
+            continue
+        slot = 0 if kind == "line" else 2
+        totals[unit][slot + 1] += 1
+        if count > 0:
+            totals[unit][slot] += 1
+        else:
+            missed.append(f"{source}:{line} {kind} {comment}")
+
+    units_with_rtl = sorted(set(unit_of.values()))
+    print(f"{'unit':<10} {'lines':>16} {'branches':>16} {'excluded':>9}")
+    grand = [0, 0, 0, 0, 0]
+    unmeasured = []
+    for unit in units_with_rtl:
+        line_hit, line_all, branch_hit, branch_all, skipped = totals[unit]
+        whole = all(len(exclusions[source]) >= len((root / source).read_text().splitlines())
+                    for source in sources if unit_of[source] == unit)
+        if line_all + branch_all == 0:
+            if skipped or whole:
+                print(f"{unit:<10} {'excluded':>16} {'excluded':>16} {skipped:>9}")
+            else:
+                print(f"{unit:<10} {'not measured':>16} {'not measured':>16} {0:>9}")
+                unmeasured.append(unit)
+            continue
+        for index, value in enumerate(totals[unit]):
+            grand[index] += value
+        flag = "" if min(percent(line_hit, line_all), percent(branch_hit, branch_all)) >= TARGET else "  below 90%"
+        print(f"{unit:<10} {percent(line_hit, line_all):6.1f}% {line_hit:>4}/{line_all:<4} "
+              f"{percent(branch_hit, branch_all):6.1f}% {branch_hit:>4}/{branch_all:<4} {skipped:>9}{flag}")
+    line_total = percent(grand[0], grand[1])
+    branch_total = percent(grand[2], grand[3])
+    print(f"{'all':<10} {line_total:6.1f}% {grand[0]:>4}/{grand[1]:<4} "
+          f"{branch_total:6.1f}% {grand[2]:>4}/{grand[3]:<4} {grand[4]:>9}")
+
+    if args.missed:
+        Path(args.missed).write_text("\n".join(missed) + "\n")
+
+    failed = False
+    if unmeasured:
+        print(f"coverage: no points for {' '.join(unmeasured)}")
+        failed = True
+    if line_total < TARGET or branch_total < TARGET:
+        print(f"coverage: below the 90% target, {line_total:.1f}% of line points and "
+              f"{branch_total:.1f}% of branch points")
+        failed = True
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

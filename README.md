@@ -34,7 +34,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 | rtl/ | SystemVerilog of the engine, one folder per block, with .f file lists (rtl/kin_top.f is the whole design) |
 | dv/ | Unit testbenches (dv/unit), top-level testbench (dv/top), bus-functional models (dv/common), reference model (dv/model), vector generator (dv/scripts), test inputs (dv/tests) |
 | model/ | rumur models of the chunk protocol and of the admission pipeline |
-| formal/ | SymbiYosys proofs (one .sby file per block), their properties as bound concurrent assertions (formal/bind), harnesses that run those properties in Verilator (formal/sim), and the run and summary scripts |
+| formal/ | SymbiYosys proofs (one .sby file per block), their properties as bound concurrent assertions (formal/bind), stand-ins read by the proofs (formal/model), a harness that runs the bypass FIFO properties in Verilator (formal/sim), and the coverage report with its exclusions (formal/coverage) |
 | syn/ | OpenROAD flow configuration for ASAP7 |
 | scripts/ | Elaboration check and test runner scripts |
 | doc/ | Specification, microarchitecture and design review |
@@ -63,12 +63,45 @@ of the same make. A survivor without a waiver, a build error or a time-out fails
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
 outside CI.
 
-`make formal` proves properties of the common cells and the ingress credit FIFO with SymbiYosys at small
-sizes, on the RTL as read for synthesis, and runs the same properties in Verilator by binding them into the
-unit testbenches. Each proof is either unbounded (k-induction, with the depth of the induction step) or bounded
-(a number of cycles from reset), and each cover task must reach every cover point. Every line of its summary
-says which of these it is. A counterexample, an undecided induction, an unreached cover or a time-out
-(`FORMAL_TIMEOUT`, 900 s per task) fails the target.
+`make formal` runs SymbiYosys on the blocks below and then runs the same properties in Verilator, bound into
+the unit testbenches (and, for the bypass FIFO, into a small harness in formal/sim). The RTL is read as for
+synthesis, with the RAM wrapper replaced by a model whose read data is free except in the cycle after a clean
+read. Each proof is unbounded (k-induction, with the depth of the induction step) or bounded (cycles from
+reset), and each cover task must reach every cover point. A counterexample, an undecided induction, an
+unreached cover, a failing Verilator run or a time-out (`FORMAL_TIMEOUT`, 600 s per task) fails the target.
+The target runs outside CI, because it took 744 s with two jobs (`make formal JOBS=2`), far over the three
+minutes CI can give it, and because it fails on the two undecided proofs given under Known issues.
+
+The blocks and their properties are listed in the following table.
+
+| Block | Sizes | Properties |
+| --- | --- | --- |
+| `kin_fifo` | depths 1, 3 and 4 | every push leaves at the pop its place in line gives, with its data; count, ready and valid follow the handshakes; head stable while stalled |
+| `kin_bypass_fifo` | depths 2 and 3 | as the FIFO, and a beat meeting an empty queue and a ready reader leaves in the same cycle |
+| `kin_rr_arb` | 4 and 5 requesters | one-hot grant, only to a requester, valid with any request, a held request taken before N - 1 other takes |
+| `kin_rr_arb2` | 2 x 2 and 4 x 2 | grant only to a requester, a held request taken before N - 1 other takes, at most BLOCKS cycles in a row without a grant while a request is held |
+| `kin_ingress_buffer` | 3 and 4 credits, 4-entry RAM | order as the FIFO, count and empty flag, no RAM read and write of one address together, head shown after two cycles with entries and no pop |
+| `kin_ingress_port` | full size | a beat is taken exactly when the sender has credit, the credit counter equals the sender's, credits outstanding stay within the FIFO depth, and counter, FIFO, beat in flight and credit pulse add up to the allotment |
+| `kin_egress_port` | full size | nothing sent without credit, the counter equals the receiver's grants less the beats received and the loaded beat, zero after link-ready falls, every beat carries the VC whose credit it took |
+| `kin_bank_alloc` | full size (1,024 slots) | free count plus slots handed out is 1,024, free count equals the map and pools, a watched slot is in exactly one of map, pool or handed out, and is never handed out twice |
+
+The ports and the allocator take their sizes from the package, so they are proven at full size. In the
+ingress port proof each virtual channel is a stand-in (formal/model) that keeps only what the credit FIFO
+proof shows, and the egress port is read inside a wrapper that leaves its data outputs open, so that the data
+path is removed. Assumptions stand for the callers' rules that the RTL asserts on its inputs (no push into a
+full FIFO, a take only with a grant, a free only of a slot handed out, a sender within its credits). In the
+Verilator runs every assumption is checked as an assertion. The properties are concurrent assertions of one
+Boolean expression each, with `$past` where needed, because that is the form Yosys reads. The RTL's own
+assertions use implications and are restated in that form in formal/bind.
+
+`make coverage` builds each unit test with Verilator's line coverage, runs it, merges the results with
+verilator_coverage and prints a table of line and branch points per RTL folder. Line points are Verilator's,
+one per block of statements, and branch points are one per arm of each if and case. The rules of
+formal/coverage/exclusions.txt leave out the assertion sections, the lane operator checker and the top-level
+wiring, each with its reason. Of the full-size testbenches only `reduce_control` runs, through a build slot,
+because it is the one unit test of the reduction block's control. The target fails below 90% of line or branch
+points over the measured RTL, or when an RTL folder has no points. It runs outside CI, because it rebuilds
+about 30 testbenches and one full-size build.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
@@ -131,7 +164,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
-| Formal proofs of the FIFO, the bypass FIFO, both round-robin arbiters and the ingress credit FIFO, 11 proofs and 5 cover tasks at small sizes, and 10 Verilator runs with the same properties | all unbounded by k-induction, every cover reached, 1 to 5 s each | every proof passes | `make formal` |
+| Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 13 unbounded proofs pass (k-induction), `kin_bank_alloc` holds for 12 cycles (slots) and 5 cycles (counts) from reset and its two unbounded proofs are undecided after 600 s, 8 cover tasks reach every cover, 14 runs pass, 744 s on a loaded 8-core machine | every proof passes | `make formal` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
@@ -242,4 +275,15 @@ behind, before the ingress final event was registered. The other top-level figur
   of a parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of
   the chunk four behind. The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the
   full-size datapath, so CI leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
-* The coverage and pnr targets are not built and fail with "not built yet".
+* `make formal` fails on the two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots`
+  and `kin_bank_alloc.prove_counts`), whose induction over the 1,024-slot map did not finish within 600 s (nor
+  within 900 s in an earlier run). The same properties hold for 12 and 5 cycles from reset (`bmc_slots`,
+  `bmc_counts`) and in the Verilator run of `store_bank`. The allocator takes its sizes from the packages, so
+  it cannot be proven at a smaller size without a parameter in the RTL.
+* In the Yosys model a watched slot chosen with `anyconst` gave counterexamples to the allocator's slot
+  property that the same slot in Verilator does not show, so the slot is taken from a free input in the first
+  cycle and held. The cause was not found.
+* The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
+  the induction undecided after 15 minutes. The full channel runs with the port's properties only in
+  Verilator (`ingress_port`).
+* The pnr target is not built and fails with "not built yet".
