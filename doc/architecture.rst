@@ -233,9 +233,15 @@ word holds the next slot of the chain, and also the entry and beat, which only a
 one access per cycle, data and link together.
 
 Quarter accesses are granted in this order: reserved chain reads and the reserved landing of a parent's result,
-result writes, the free walker, and the two payload lanes. To follow a chain at one beat per cycle, the
-quarter of the next beat is reserved one cycle ahead, from the known slot or from the rotation guess, so the
-link RAM output only drives the reserved quarter's address. A guess that proves wrong costs one cycle.
+payload writes, result writes and the free walker. To follow a chain at one beat per cycle, the quarter of the
+next beat is reserved one cycle ahead, from the known slot or from the rotation guess, so the link RAM output
+only drives the reserved quarter's address. A guess that proves wrong costs one cycle.
+
+A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
+made from the write register of its lane. A write that finds its quarter reserved waits one cycle. The
+reservations and payload decisions of that cycle leave its quarter free, so no write waits twice. A result
+write or a walker read that is refused keeps the next payload decision out of its quarter, so it waits at most
+two cycles for payload writes.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -267,15 +273,21 @@ order.
 7.3 Payload writes
 ------------------
 
-The bank writes up to two payload beats per cycle in order. A first beat takes a slot and the next beat's
-slot from the quarters' candidate pools, which a 256-bit find-first-set per quarter refills from the free map
-each cycle, so the search is off the allocation path.
+The bank takes up to two beats per cycle from the head of its payload staging into four held registers. The
+take depends only on the count held at the start of the cycle, and four places keep two beats per cycle
+moving. The two oldest held beats are decoded and written in order. A beat with index 0 opens its packet,
+because a stream's packets close in order. A first beat takes a slot and the next beat's slot from the
+quarters' candidate pools, which a 256-bit find-first-set per quarter refills from the free map each cycle, so
+the search is off the allocation path. The quarter write follows one cycle after the decision (section 7.1).
 
 A parent's result lands over the retained partial through its own landing engine, at one beat per cycle. It
+takes result beats into three held registers, so that the beat after the head is known a cycle ahead. It
 looks up the kept head slot, then writes beat b into the chain while reading the link word of that slot, and
 reserves the quarter of beat b + 1 one cycle ahead, like a reader. The landing never uses the payload lanes or
 the payload staging, so contributions to other streams of the bank go on beside it. A stop beat on a result
-stream ends the landing, which frees nothing because the chain stays retained.
+stream ends the landing, which frees nothing because the chain stays retained. A landing's commit waits one
+cycle in its own register and then goes ahead of the payload commits, so that neither waits on the other's
+decision.
 
 7.4 Tables and read engines
 ---------------------------
@@ -306,25 +318,26 @@ staging mean is the range over the eight banks.
 ===================================  ===============  ============  =============  ============================
 Bank choice                          Beats accepted   Staging peak  Staging mean   Quarter accesses per bank
 ===================================  ===============  ============  =============  ============================
-Bank equal to port                   100.0%           5             1.26 to 1.28   1.89 per cycle
-Random bank per packet               97.8%            128           9.9 to 20.4    1.84 per cycle
+Bank equal to port                   100.0%           1             0.94           1.89 per cycle
+Random bank per packet               98.6%            128           7.95 to 13.28  1.85 per cycle
 ===================================  ===============  ============  =============  ============================
 
-The occupancy of the payload staging per quarter is the mean number of staged beats that are written in that
-quarter. It is found from the wait of every beat between its grant and its write, divided by the window, and
-is given below as the range over the eight banks for the same two runs.
+The staging figures leave out the four beats a bank holds. The occupancy per quarter is the mean number of
+staged or held beats that are written in that quarter. It is found from the wait of every beat between its
+grant and the decision of its write, divided by the window, and is given below as the range over the eight
+banks for the same two runs.
 
 ===================================  ============  ============  ============  ============
 Bank choice                          Quarter 0     Quarter 1     Quarter 2     Quarter 3
 ===================================  ============  ============  ============  ============
-Bank equal to port                   0.31 to 0.32  0.31 to 0.32  0.31 to 0.32  0.31 to 0.32
-Random bank per packet               2.50 to 5.09  2.52 to 5.11  2.50 to 5.11  2.49 to 5.09
+Bank equal to port                   0.49          0.49 to 0.50  0.49          0.49
+Random bank per packet               2.35 to 3.73  2.32 to 3.73  2.35 to 3.74  2.35 to 3.73
 ===================================  ============  ============  ============  ============
 
 With a random bank per packet, the second payload lane stands idle on a quarter conflict in about a fifth of
 all cycles, which is the main limit on the bank's drain. ``make test TESTS=store_traffic_hot_banks`` sends every
 packet to one of two banks. It has no acceptance floor and checks data, order and slot counts with the
-staging full, where a bank drains about 0.74 beats per cycle beside its row reads.
+staging full, where a bank drains about 0.67 beats per cycle beside its row reads.
 
 The result read and landing figures below come from ``make test TESTS=store_bank``, with the reader always
 ready.
@@ -369,13 +382,13 @@ bank workload of section 7.5 (seed 63). The first is the staging as built.
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 Staging of one bank       Grants  Macro              Macro size (um)  Macros  Area (um2)  Accepted  Measured by
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
-Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       97.8%     ``make test TESTS=store_traffic``
-Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.8%     ``make test TESTS=store_traffic_two_columns``
+Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       98.6%     ``make test TESTS=store_traffic``
+Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.7%     ``make test TESTS=store_traffic_two_columns``
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 
 The eight banks hold 768 staging macros with an area of 78,447 um2. A staged beat is 1,065 bits wide, which
 takes 24 macros of 46 bits or 17 of 64 bits in each column. The deeper and narrower staging saves 19% of the
-area, but it accepts 88.8% of beats, below the 95% floor, and its staging never held more than 70 beats. The
+area, but it accepts 88.7% of beats, below the 95% floor, and its staging never held more than 91 beats. The
 grants per cycle set the limit, not the capacity. Three grants need three columns written in one cycle, the
 column count is a power of two, and 32 beats is the shallowest register-file macro, so the staging keeps four
 columns of 32 beats. No area budget holds the staging yet.

@@ -14,7 +14,6 @@ module kin_bank
     output logic            [          1:0] o_wr_pop,
     // staged beats of a parent's result
     input  logic                            i_land_valid,
-    input  logic                            i_land_more,
     input  kin_wbeat_t                      i_land_beat,
     output logic                            o_land_pop,
     output logic                            o_landed_valid,
@@ -74,7 +73,13 @@ module kin_bank
   logic             [           1:0][   SLOT_W-1:0] lane_slot;
   logic             [           1:0]                lane_grant;
   logic             [           1:0]                lane_go;
-  logic             [           1:0][   LINK_W-1:0] lane_wlink;
+  logic             [           1:0]                lane_stall;
+  logic             [           1:0]                lane_write;
+  logic             [           1:0][   SLOT_W-1:0] lane_write_slot;
+  logic             [           1:0][   BEAT_W-1:0] lane_write_data;
+  logic             [           1:0][   LINK_W-1:0] lane_write_link;
+  logic             [           1:0][QUARTER_W-1:0] write_quarter;
+  logic             [  QUARTERS-1:0]                stalled;
 
   logic             [     HREQS-1:0]                hreq_valid;
   kin_head_req_t    [     HREQS-1:0]                hreq;
@@ -94,12 +99,16 @@ module kin_bank
   logic                                             commit_ready;
   kin_commit_t                                      commit;
   logic                                             write_commit_valid;
+  logic                                             write_commit_ready;
   kin_commit_t                                      write_commit;
   logic                                             land_commit_valid;
   logic                                             land_commit_ready;
   kin_commit_t                                      land_commit;
   logic                                             land_write;
   logic             [   INDEX_W-1:0]                land_index;
+  logic             [    BEAT_W-1:0]                land_data;
+  logic                                             land_held_r;
+  kin_commit_t                                      land_held_commit_r;
   logic                                             landed_push;
   logic                                             landed_room;
   kin_landed_t                                      landed_item;
@@ -158,14 +167,27 @@ module kin_bank
   // ---------------------------------------------------------------------------
   // Reservations for the next cycle
   // ---------------------------------------------------------------------------
-  // The row reader goes first. The two result lanes swap priority every cycle.
+  assign write_quarter[0] = quarter_of(lane_write_slot[0]);
+  assign write_quarter[1] = quarter_of(lane_write_slot[1]);
+
+  always_comb begin
+    stalled = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_stall[lane]) begin
+        stalled[write_quarter[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // A payload write held back by a reservation has its quarter next. Then the
+  // row reader goes first, and the two result lanes swap priority every cycle.
   always_comb begin
     logic [QUARTERS-1:0] claimed;
     int                  first;
     int                  second;
-    claimed    = '0;
+    claimed    = stalled;
     plan_grant = '0;
-    if (plan_valid[READER_ROW]) begin
+    if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
       plan_grant[READER_ROW]            = 1'b1;
       claimed[plan_quarter[READER_ROW]] = 1'b1;
     end
@@ -195,11 +217,20 @@ module kin_bank
   // ---------------------------------------------------------------------------
   // Quarter arbitration
   // ---------------------------------------------------------------------------
+  // Payload writes are decided a cycle ahead and made from registers. The
+  // decision sees only registered state, and a write that meets a reader's
+  // reservation waits a cycle.
   logic [ QUARTERS-1:0]                reserved;
+  logic [ QUARTERS-1:0]                written;
+  logic [ QUARTERS-1:0]                waiting;
   logic [QUARTER_W-1:0]                rwrite_quarter;
   logic                                rwrite_go;
   logic [QUARTER_W-1:0]                walker_quarter;
   logic [          1:0][QUARTER_W-1:0] lane_quarter;
+  logic                                rwrite_wait_r;
+  logic [QUARTER_W-1:0]                rwrite_wait_quarter_r;
+  logic                                walker_wait_r;
+  logic [QUARTER_W-1:0]                walker_wait_quarter_r;
 
   always_comb begin
     reserved = '0;
@@ -210,71 +241,95 @@ module kin_bank
     end
   end
 
+  always_comb begin
+    written = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_write[lane]) begin
+        written[write_quarter[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Result writes and the walker come after the payload writes of the cycle.
+  // One that was refused keeps the payload out of its quarter in the next
+  // decision, so it waits two cycles at most for payload.
   assign rwrite_quarter = quarter_of(i_rwrite.slot);
-  assign rwrite_go = i_rwrite_valid && !reserved[rwrite_quarter];
-  assign o_rwrite_ready = !reserved[rwrite_quarter];
+  assign o_rwrite_ready = !reserved[rwrite_quarter] && !written[rwrite_quarter];
+  assign rwrite_go = i_rwrite_valid && o_rwrite_ready;
+
+  assign walker_quarter = quarter_of(walker_slot);
+  assign walker_grant = walker_request && !reserved[walker_quarter] &&
+      !written[walker_quarter] && !(rwrite_go && rwrite_quarter == walker_quarter);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rwrite_wait_r <= 1'b0;
+      walker_wait_r <= 1'b0;
+    end else begin
+      rwrite_wait_r <= i_rwrite_valid && !rwrite_go;
+      walker_wait_r <= walker_request && !walker_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rwrite_wait_quarter_r <= rwrite_quarter;
+    walker_wait_quarter_r <= walker_quarter;
+  end
+
+  always_comb begin
+    waiting = '0;
+    if (rwrite_wait_r) begin
+      waiting[rwrite_wait_quarter_r] = 1'b1;
+    end
+    if (walker_wait_r) begin
+      waiting[walker_wait_quarter_r] = 1'b1;
+    end
+  end
 
   assign lane_quarter[0] = quarter_of(lane_slot[0]);
   assign lane_quarter[1] = quarter_of(lane_slot[1]);
-  assign walker_quarter = quarter_of(walker_slot);
 
-  assign walker_grant = walker_request && !reserved[walker_quarter] &&
-      !(rwrite_go && rwrite_quarter == walker_quarter);
+  // A held write goes next cycle, so new writes keep out of its quarter
+  assign lane_grant[0] = lane_request[0] && !lane_stall[0] && !stalled[lane_quarter[0]] &&
+      !waiting[lane_quarter[0]];
 
-  assign lane_grant[0] = lane_request[0] && !reserved[lane_quarter[0]] &&
-      !(rwrite_go && rwrite_quarter == lane_quarter[0]) &&
-      !(walker_grant && walker_quarter == lane_quarter[0]);
+  assign lane_grant[1] = lane_request[1] && !lane_stall[1] && !stalled[lane_quarter[1]] &&
+      !waiting[lane_quarter[1]] && !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
 
-  assign lane_grant[1] = lane_request[1] && !reserved[lane_quarter[1]] &&
-      !(rwrite_go && rwrite_quarter == lane_quarter[1]) &&
-      !(walker_grant && walker_quarter == lane_quarter[1]) &&
-      !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
-
+  // Quarter ports
   always_comb begin
     for (int q = 0; q < QUARTERS; q++) begin
       q_data_en[q] = 1'b0;
       q_data_we[q] = 1'b0;
       q_link_en[q] = 1'b0;
       q_link_we[q] = 1'b0;
-      q_addr[q]    = index_of(lane_slot[0]);
-      q_wdata[q]   = i_wr_beat[0].data;
-      q_wlink[q]   = lane_wlink[0];
-
-      if (lane_go[1] && lane_quarter[1] == QUARTER_W'(q)) begin
-        q_data_en[q] = 1'b1;
-        q_data_we[q] = 1'b1;
-        q_link_en[q] = 1'b1;
-        q_link_we[q] = 1'b1;
-        q_addr[q]    = index_of(lane_slot[1]);
-        q_wdata[q]   = i_wr_beat[1].data;
-        q_wlink[q]   = lane_wlink[1];
-      end
+      q_addr[q]    = index_of(lane_write_slot[0]);
+      q_wdata[q]   = lane_write_data[0];
+      q_wlink[q]   = lane_write_link[0];
 
       if (walker_grant && walker_quarter == QUARTER_W'(q)) begin
-        q_data_en[q] = 1'b0;
-        q_data_we[q] = 1'b0;
         q_link_en[q] = 1'b1;
-        q_link_we[q] = 1'b0;
         q_addr[q]    = index_of(walker_slot);
-      end
-
-      if (lane_go[0] && lane_quarter[0] == QUARTER_W'(q)) begin
-        q_data_en[q] = 1'b1;
-        q_data_we[q] = 1'b1;
-        q_link_en[q] = 1'b1;
-        q_link_we[q] = 1'b1;
-        q_addr[q]    = index_of(lane_slot[0]);
-        q_wdata[q]   = i_wr_beat[0].data;
-        q_wlink[q]   = lane_wlink[0];
       end
 
       if (rwrite_go && rwrite_quarter == QUARTER_W'(q)) begin
         q_data_en[q] = 1'b1;
         q_data_we[q] = 1'b1;
         q_link_en[q] = 1'b0;
-        q_link_we[q] = 1'b0;
         q_addr[q]    = index_of(i_rwrite.slot);
         q_wdata[q]   = i_rwrite.data;
+      end
+
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_write[lane] && write_quarter[lane] == QUARTER_W'(q)) begin
+          q_data_en[q] = 1'b1;
+          q_data_we[q] = 1'b1;
+          q_link_en[q] = 1'b1;
+          q_link_we[q] = 1'b1;
+          q_addr[q]    = index_of(lane_write_slot[lane]);
+          q_wdata[q]   = lane_write_data[lane];
+          q_wlink[q]   = lane_write_link[lane];
+        end
       end
 
       // The landing writes data and reads the link word that leads on
@@ -284,7 +339,7 @@ module kin_bank
         q_link_en[q] = 1'b1;
         q_link_we[q] = 1'b0;
         q_addr[q]    = land_index;
-        q_wdata[q]   = i_land_beat.data;
+        q_wdata[q]   = land_data;
       end
 
       for (int reader = 0; reader < READER_LAND; reader++) begin
@@ -333,11 +388,16 @@ module kin_bank
       .o_request_slot(lane_slot),
       .i_grant       (lane_grant),
       .o_go          (lane_go),
-      .o_wlink       (lane_wlink),
+      .i_reserved    (reserved),
+      .o_stall       (lane_stall),
+      .o_write       (lane_write),
+      .o_write_slot  (lane_write_slot),
+      .o_write_data  (lane_write_data),
+      .o_write_link  (lane_write_link),
       .o_free_valid  (free_valid[FREE_STOP]),
       .o_free_slot   (free_slot[FREE_STOP]),
       .o_commit_valid(write_commit_valid),
-      .i_commit_ready(commit_ready),
+      .i_commit_ready(write_commit_ready),
       .o_commit      (write_commit)
   );
 
@@ -348,7 +408,6 @@ module kin_bank
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_valid           (i_land_valid),
-      .i_more            (i_land_more),
       .i_beat            (i_land_beat),
       .o_pop             (o_land_pop),
       .o_hreq_valid      (hreq_valid[HREQ_OWOPEN]),
@@ -363,6 +422,7 @@ module kin_bank
       .o_reserved_quarter(reader_quarter[READER_LAND]),
       .o_write           (land_write),
       .o_write_index     (land_index),
+      .o_write_data      (land_data),
       .i_rlink           (q_rlink),
       .o_commit_valid    (land_commit_valid),
       .i_commit_ready    (land_commit_ready),
@@ -372,10 +432,28 @@ module kin_bank
   assign reader_read[READER_LAND] = land_write;
   assign reader_index[READER_LAND] = land_index;
 
-  // Payload commits go first, the landing waits a cycle
-  assign land_commit_ready = commit_ready && !write_commit_valid;
-  assign commit_valid = write_commit_valid || land_commit_valid;
-  assign commit = write_commit_valid ? write_commit : land_commit;
+  // A landing's commit waits a cycle in its own register and then goes ahead
+  // of the payload's, so neither side waits on the other's decision
+  assign land_commit_ready = !land_held_r || commit_ready;
+  assign write_commit_ready = commit_ready && !land_held_r;
+  assign commit_valid = land_held_r || write_commit_valid;
+  assign commit = land_held_r ? land_held_commit_r : write_commit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_held_r <= 1'b0;
+    end else if (land_commit_valid && land_commit_ready) begin
+      land_held_r <= 1'b1;
+    end else if (commit_ready) begin
+      land_held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (land_commit_valid && land_commit_ready) begin
+      land_held_commit_r <= land_commit;
+    end
+  end
 
   kin_bank_commit u_commit (
       .i_clk         (i_clk),
@@ -726,11 +804,12 @@ module kin_bank
                     reader_read[2] && reader_quarter[2] == QUARTER_W'(q),
                     reader_read[3] && reader_quarter[3] == QUARTER_W'(q),
                     rwrite_go && rwrite_quarter == QUARTER_W'(q),
-                    lane_go[0] && lane_quarter[0] == QUARTER_W'(q),
-                    lane_go[1] && lane_quarter[1] == QUARTER_W'(q),
+                    lane_write[0] && write_quarter[0] == QUARTER_W'(q),
+                    lane_write[1] && write_quarter[1] == QUARTER_W'(q),
                     walker_grant && walker_quarter == QUARTER_W'(q)}
     ) <= 1);
   end
+
 
   a_reserved_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

@@ -10,7 +10,6 @@ module kin_bank_land
     input  logic                                      i_rst_n,
     // staged result beats
     input  logic                                      i_valid,
-    input  logic                                      i_more,
     input  kin_wbeat_t                                i_beat,
     output logic                                      o_pop,
     // kept head slot of the retained chain
@@ -28,6 +27,7 @@ module kin_bank_land
     // data write and link read in the reserved quarter
     output logic                                      o_write,
     output logic          [  INDEX_W-1:0]             o_write_index,
+    output logic          [   BEAT_W-1:0]             o_write_data,
     input  logic          [ QUARTERS-1:0][LINK_W-1:0] i_rlink,
     // closed packets
     output logic                                      o_commit_valid,
@@ -37,6 +37,8 @@ module kin_bank_land
 
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
   localparam int STREAM_W = $clog2(STREAMS);
+  localparam int HELD = 3;
+  localparam int HELD_W = $clog2(HELD);
 
   // ---------------------------------------------------------------------------
   // State
@@ -56,6 +58,9 @@ module kin_bank_land
   logic      [ QUARTER_W-1:0]             reserved_quarter_r;
 
   logic      [  STREAM_W-1:0]             stream;
+  kin_wbeat_t                             beat;
+  logic                                   beat_valid;
+  logic                                   more;
   kin_link_t                              link;
   logic                                   from_link;
   logic                                   target_ready;
@@ -65,7 +70,54 @@ module kin_bank_land
   logic                                   close;
   logic                                   pop;
 
-  assign stream = {i_beat.port, i_beat.vc};
+  // ---------------------------------------------------------------------------
+  // Held beats
+  // ---------------------------------------------------------------------------
+  // Beats are taken from the result staging into three registers, judged on
+  // the count held before this cycle's write, so the staging pop leaves from
+  // registers. With three places the beat after the head is known a cycle
+  // ahead at one beat per cycle.
+  kin_wbeat_t [  HELD-1:0] held_r;
+  logic       [HELD_W-1:0] read_r;
+  logic       [HELD_W-1:0] fill_r;
+  logic       [HELD_W-1:0] count_r;
+  logic                    accept;
+
+  function automatic logic [HELD_W-1:0] next_place(input logic [HELD_W-1:0] place);
+    return (place == HELD_W'(HELD - 1)) ? '0 : place + HELD_W'(1);
+  endfunction
+
+  assign accept = i_valid && (count_r != HELD_W'(HELD));
+  assign o_pop = accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r  <= '0;
+      fill_r  <= '0;
+      count_r <= '0;
+    end else begin
+      if (pop) begin
+        read_r <= next_place(read_r);
+      end
+      if (accept) begin
+        fill_r <= next_place(fill_r);
+      end
+      count_r <= count_r + HELD_W'(accept) - HELD_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int place = 0; place < HELD; place++) begin
+      if (accept && fill_r == HELD_W'(place)) begin
+        held_r[place] <= i_beat;
+      end
+    end
+  end
+
+  assign beat_valid = (count_r != '0);
+  assign more = (count_r >= HELD_W'(2));
+  assign beat = held_r[read_r];
+  assign stream = {beat.port, beat.vc};
   assign link = kin_link_t'(i_rlink[return_quarter_r]);
 
   // ---------------------------------------------------------------------------
@@ -77,26 +129,26 @@ module kin_bank_land
   assign from_link = return_r && (return_stream_r == stream);
   assign target = from_link ? link.next : slot_r[stream];
   assign target_ready = from_link || known_r[stream];
-  assign data_beat = i_valid && !i_beat.stop;
+  assign data_beat = beat_valid && !beat.stop;
 
   assign write = data_beat && target_ready && reserved_r && (quarter_of(
       target
-  ) == reserved_quarter_r) && (!i_beat.last || i_commit_ready);
-  assign close = i_valid && (i_beat.stop ? i_commit_ready : (write && i_beat.last));
-  assign pop = write || (i_valid && i_beat.stop && i_commit_ready);
+  ) == reserved_quarter_r) && (!beat.last || i_commit_ready);
+  assign close = beat_valid && (beat.stop ? i_commit_ready : (write && beat.last));
+  assign pop = write || (beat_valid && beat.stop && i_commit_ready);
 
-  assign o_pop = pop;
   assign o_write = write;
   assign o_write_index = index_of(target);
+  assign o_write_data = beat.data;
   assign o_reserved = reserved_r;
   assign o_reserved_quarter = reserved_quarter_r;
 
   // ---------------------------------------------------------------------------
   // Head lookup at the first beat
   // ---------------------------------------------------------------------------
-  assign o_hreq_valid = data_beat && (i_beat.beat == '0) && !target_ready && !lookup_r;
+  assign o_hreq_valid = data_beat && (beat.beat == '0) && !target_ready && !lookup_r;
   assign o_hreq.op = HOP_READ;
-  assign o_hreq.entry = i_beat.entry;
+  assign o_hreq.entry = beat.entry;
   assign o_hreq.slot = '0;
 
   // ---------------------------------------------------------------------------
@@ -108,7 +160,7 @@ module kin_bank_land
     o_plan_valid   = 1'b0;
     o_plan_quarter = quarter_of(target) + QUARTER_W'(1);
     if (write) begin
-      o_plan_valid = !i_beat.last && i_more;
+      o_plan_valid = !beat.last && more;
     end else if (data_beat && target_ready) begin
       o_plan_valid   = 1'b1;
       o_plan_quarter = quarter_of(target);
@@ -149,7 +201,7 @@ module kin_bank_land
     end else begin
       known_r    <= known_nxt;
       lookup_r   <= o_hreq_valid && i_hreq_grant;
-      return_r   <= write && !i_beat.last;
+      return_r   <= write && !beat.last;
       reserved_r <= o_plan_valid && i_plan_grant;
     end
   end
@@ -164,8 +216,8 @@ module kin_bank_land
     if (write) begin
       return_stream_r  <= stream;
       return_quarter_r <= quarter_of(target);
-      return_beat_r    <= i_beat.beat;
-      return_entry_r   <= i_beat.entry;
+      return_beat_r    <= beat.beat;
+      return_entry_r   <= beat.entry;
     end
   end
 
@@ -175,14 +227,14 @@ module kin_bank_land
   always_comb begin
     o_commit        = '0;
     o_commit.chain  = 1'b0;
-    o_commit.entry  = i_beat.entry;
-    o_commit.child  = i_beat.child;
+    o_commit.entry  = beat.entry;
+    o_commit.child  = beat.child;
     o_commit.head   = target;
     o_commit.slots  = '0;
     o_commit.credit = '0;
-    o_commit.port   = i_beat.port;
-    o_commit.vc     = i_beat.vc;
-    o_commit.tag    = i_beat.tag;
+    o_commit.port   = beat.port;
+    o_commit.vc     = beat.vc;
+    o_commit.tag    = beat.tag;
   end
 
   assign o_commit_valid = close;
@@ -192,7 +244,10 @@ module kin_bank_land
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_only_results :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_beat.overwrite);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid |-> beat.overwrite);
+
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= HELD);
 
   a_kept_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -203,14 +258,14 @@ module kin_bank_land
 
   a_first_beat_looked_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_beat && i_beat.beat != '0 |-> known_r[stream] || from_link);
+      data_beat && beat.beat != '0 |-> known_r[stream] || from_link);
 
   a_chain_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       return_r |-> link.entry == return_entry_r && link.beat == return_beat_r);
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> beat_valid);
 `endif
 
 endmodule

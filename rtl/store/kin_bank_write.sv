@@ -18,12 +18,18 @@ module kin_bank_write
     input  logic        [       1:0]                i_got,
     input  logic        [       1:0][   SLOT_W-1:0] i_got_slot,
     output logic        [       1:0]                o_take,
-    // quarter access: request, grant, and the access made
+    // quarter request and grant for the next cycle
     output logic        [       1:0]                o_request,
     output logic        [       1:0][   SLOT_W-1:0] o_request_slot,
     input  logic        [       1:0]                i_grant,
     output logic        [       1:0]                o_go,
-    output logic        [       1:0][   LINK_W-1:0] o_wlink,
+    // quarter writes decided earlier, held while a reader has the quarter
+    input  logic        [  QUARTERS-1:0]            i_reserved,
+    output logic        [       1:0]                o_stall,
+    output logic        [       1:0]                o_write,
+    output logic        [       1:0][   SLOT_W-1:0] o_write_slot,
+    output logic        [       1:0][   BEAT_W-1:0] o_write_data,
+    output logic        [       1:0][   LINK_W-1:0] o_write_link,
     // pre-allocated slot of a stopped packet
     output logic                                    o_free_valid,
     output logic        [SLOT_W-1:0]                o_free_slot,
@@ -35,6 +41,8 @@ module kin_bank_write
 
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
   localparam int STREAM_W = $clog2(STREAMS);
+  localparam int HELD = 4;
+  localparam int HELD_W = $clog2(HELD);
 
   // ---------------------------------------------------------------------------
   // Stream contexts
@@ -51,6 +59,8 @@ module kin_bank_write
   logic        [          1:0][STREAM_W-1:0] stream;
   kin_wbeat_t                                beat0;
   kin_wbeat_t                                beat1;
+  logic                                      lane0_valid;
+  logic                                      lane1_valid;
   logic                                      lane0_stop;
   logic                                      lane0_open;
   logic                                      lane0_write;
@@ -62,20 +72,66 @@ module kin_bank_write
   logic        [   SLOT_W-1:0]               lane1_slot;
   logic                                      lane1_go;
   logic                                      lane1_commit;
+  logic        [          1:0][  LINK_W-1:0] lane_link;
   kin_commit_t                               commit0;
   kin_commit_t                               commit1;
 
-  assign beat0 = i_beat[0];
-  assign beat1 = i_beat[1];
+  // ---------------------------------------------------------------------------
+  // Held beats
+  // ---------------------------------------------------------------------------
+  // Beats are taken from the staging into four registers before any decode.
+  // The take is judged on the count held before this cycle's writes, so that
+  // the staging pop leaves from registers, and four places keep two beats a
+  // cycle moving.
+  kin_wbeat_t [  HELD-1:0] held_r;
+  logic       [HELD_W-1:0] read_r;
+  logic       [HELD_W-1:0] fill_r;
+  logic       [  HELD_W:0] count_r;
+  logic       [       1:0] accept;
+  logic       [       1:0] taken;
+
+  assign accept[0] = i_valid[0] && (count_r != (HELD_W + 1)'(HELD));
+  assign accept[1] = i_valid[1] && (count_r <= (HELD_W + 1)'(HELD - 2));
+  assign o_pop = accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r  <= '0;
+      fill_r  <= '0;
+      count_r <= '0;
+    end else begin
+      read_r  <= read_r + HELD_W'(taken[0]) + HELD_W'(taken[1]);
+      fill_r  <= fill_r + HELD_W'(accept[0]) + HELD_W'(accept[1]);
+      count_r <= count_r + (HELD_W + 1)'(accept[0]) + (HELD_W + 1)'(accept[1]) -
+          (HELD_W + 1)'(taken[0]) - (HELD_W + 1)'(taken[1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int place = 0; place < HELD; place++) begin
+      if (accept[0] && fill_r == HELD_W'(place)) begin
+        held_r[place] <= i_beat[0];
+      end else if (accept[1] && fill_r + HELD_W'(1) == HELD_W'(place)) begin
+        held_r[place] <= i_beat[1];
+      end
+    end
+  end
+
+  assign lane0_valid = (count_r != '0);
+  assign lane1_valid = (count_r >= (HELD_W + 1)'(2));
+  assign beat0 = held_r[read_r];
+  assign beat1 = held_r[read_r+HELD_W'(1)];
   assign stream[0] = {beat0.port, beat0.vc};
   assign stream[1] = {beat1.port, beat1.vc};
 
   // ---------------------------------------------------------------------------
   // Lane 0: every kind of beat
   // ---------------------------------------------------------------------------
-  assign lane0_stop = i_valid[0] && beat0.stop;
-  assign lane0_open = i_valid[0] && !beat0.stop && !slot_valid_r[stream[0]];
-  assign lane0_write = i_valid[0] && !beat0.stop && slot_valid_r[stream[0]];
+  // A stream's beats arrive in order and each packet closes before the next
+  // opens, so beat 0 alone tells an opening beat
+  assign lane0_stop = lane0_valid && beat0.stop;
+  assign lane0_open = lane0_valid && !beat0.stop && (beat0.beat == '0);
+  assign lane0_write = lane0_valid && !beat0.stop && (beat0.beat != '0);
 
   assign lane0_commit = (lane0_stop || ((lane0_write || lane0_open) && beat0.last));
   assign lane0_slot = lane0_open ? i_got_slot[0] : slot_r[stream[0]];
@@ -97,17 +153,17 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // The next beat of the lane 0 chain goes in the slot lane 0 allocates now,
   // so a backlog of one stream still drains two beats a cycle.
-  assign lane1_follow = i_valid[1] && (stream[1] == stream[0]) && lane0_write && !beat0.last &&
+  assign lane1_follow = lane1_valid && (stream[1] == stream[0]) && lane0_write && !beat0.last &&
       i_got[0] && !beat1.stop;
   assign lane1_slot = lane1_follow ? i_got_slot[0] : slot_r[stream[1]];
-  assign lane1_write = !lane0_open && (lane1_follow || (i_valid[1] && !beat1.stop &&
-      slot_valid_r[stream[1]] && (stream[1] != stream[0])));
+  assign lane1_write = !lane0_open && (lane1_follow || (lane1_valid && !beat1.stop &&
+      (beat1.beat != '0) && (stream[1] != stream[0])));
   assign lane1_commit = lane1_write && beat1.last;
 
   assign lane1_go = lane0_go && lane1_write && i_grant[1] &&
       (beat1.last ? (i_commit_ready && !lane0_commit) : i_got[1]);
 
-  assign o_pop = {lane1_go, lane0_go};
+  assign taken = {lane1_go, lane0_go};
 
   // ---------------------------------------------------------------------------
   // Slot offers and quarter requests
@@ -140,9 +196,54 @@ module kin_bank_write
     link1.beat  = beat1.beat;
     link1.entry = beat1.entry;
     link1.next  = beat1.last ? '0 : i_got_slot[1];
-    o_wlink[0]  = link0;
-    o_wlink[1]  = link1;
+    lane_link[0] = link0;
+    lane_link[1] = link1;
   end
+
+  // ---------------------------------------------------------------------------
+  // Quarter writes, from the cycle after the decision
+  // ---------------------------------------------------------------------------
+  // A write whose quarter a reader has reserved waits one cycle. The bank
+  // keeps the next reservations out of that quarter, so it never waits two.
+  logic [1:0]             pending_r;
+  logic [1:0][SLOT_W-1:0] write_slot_r;
+  logic [1:0][LINK_W-1:0] write_link_r;
+  logic [1:0][BEAT_W-1:0] write_data_r;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      o_stall[lane] = pending_r[lane] && i_reserved[quarter_of(write_slot_r[lane])];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= o_stall | o_go;
+    end
+  end
+
+  // Datapath registers qualified by pending_r
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!o_stall[lane]) begin
+        write_slot_r[lane] <= o_request_slot[lane];
+        write_link_r[lane] <= lane_link[lane];
+      end
+    end
+    if (!o_stall[0]) begin
+      write_data_r[0] <= beat0.data;
+    end
+    if (!o_stall[1]) begin
+      write_data_r[1] <= beat1.data;
+    end
+  end
+
+  assign o_write      = pending_r & ~o_stall;
+  assign o_write_slot = write_slot_r;
+  assign o_write_link = write_link_r;
+  assign o_write_data = write_data_r;
 
   assign o_free_valid = lane0_go && lane0_stop && (beat0.beat != '0);
   assign o_free_slot  = slot_r[stream[0]];
@@ -236,25 +337,40 @@ module kin_bank_write
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_pop_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop[1] |-> o_pop[0]);
+  a_take_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taken[1] |-> taken[0]);
 
   a_valid_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[1] |-> i_valid[0]);
 
+  a_stall_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_stall & $past(o_stall)) == '0);
+
+  a_go_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_go & o_stall) == '0);
+
+  a_held_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= HELD);
+
   a_open_at_first_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane0_open |-> beat0.beat == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane0_valid && !beat0.stop |-> slot_valid_r[stream[0]] == (beat0.beat != '0));
+
+  a_lane1_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane1_valid && !beat1.stop && stream[1] != stream[0] |->
+      slot_valid_r[stream[1]] == (beat1.beat != '0));
 
   a_stop_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       lane0_stop && beat0.beat != '0 |-> slot_valid_r[stream[0]]);
 
   a_no_results :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[0] |-> !beat0.overwrite);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane0_valid |-> !beat0.overwrite);
 
   a_beat_in_packet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid[0] && !beat0.stop |-> BEATS_W'(beat0.beat) < beat0.beats);
+      lane0_valid && !beat0.stop |-> BEATS_W'(beat0.beat) < beat0.beats);
 
 `endif
 

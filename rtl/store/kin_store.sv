@@ -50,7 +50,6 @@ module kin_store
   kin_wbeat_t  [NUM_BANKS-1:0][1:0] bank_beat;
   logic        [NUM_BANKS-1:0][1:0] bank_pop;
   logic        [NUM_BANKS-1:0]      land_valid;
-  logic        [NUM_BANKS-1:0]      land_more;
   kin_wbeat_t  [NUM_BANKS-1:0]      land_beat;
   logic        [NUM_BANKS-1:0]      land_pop;
   logic        [NUM_BANKS-1:0]      landed_valid;
@@ -73,7 +72,6 @@ module kin_store
       .o_bank_beat   (bank_beat),
       .i_bank_pop    (bank_pop),
       .o_land_valid  (land_valid),
-      .o_land_more   (land_more),
       .o_land_beat   (land_beat),
       .i_land_pop    (land_pop),
       .i_landed_valid(landed_valid),
@@ -89,7 +87,6 @@ module kin_store
         .i_wr_beat        (bank_beat[bank]),
         .o_wr_pop         (bank_pop[bank]),
         .i_land_valid     (land_valid[bank]),
-        .i_land_more      (land_more[bank]),
         .i_land_beat      (land_beat[bank]),
         .o_land_pop       (land_pop[bank]),
         .o_landed_valid   (landed_valid[bank]),

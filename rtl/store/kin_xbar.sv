@@ -22,7 +22,6 @@ module kin_xbar
     output kin_wbeat_t  [NUM_BANKS-1:0][        1:0]                 o_bank_beat,
     input  logic        [NUM_BANKS-1:0][        1:0]                 i_bank_pop,
     output logic        [NUM_BANKS-1:0]                              o_land_valid,
-    output logic        [NUM_BANKS-1:0]                              o_land_more,
     output kin_wbeat_t  [NUM_BANKS-1:0]                              o_land_beat,
     input  logic        [NUM_BANKS-1:0]                              i_land_pop,
     input  logic        [NUM_BANKS-1:0]                              i_landed_valid,
@@ -38,7 +37,6 @@ module kin_xbar
   localparam int RANK_W = $clog2(PUSHES + 1);
   localparam int SPANS = $clog2(STREAMS);
   localparam int LAND_DEPTH = 3;
-  localparam int LAND_COUNT_W = $clog2(LAND_DEPTH + 1);
 
   logic       [STREAMS-1:0] stream_valid;
   kin_wbeat_t [STREAMS-1:0] stream_beat;
@@ -195,7 +193,6 @@ module kin_xbar
     logic [    STREAM_W-1:0] land_index;
     logic                    land_room;
     logic                    land_take;
-    logic [LAND_COUNT_W-1:0] land_count;
 
     always_comb begin
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -231,10 +228,9 @@ module kin_xbar
         .o_valid(o_land_valid[bank]),
         .i_ready(i_land_pop[bank]),
         .o_data (o_land_beat[bank]),
-        .o_count(land_count)
+        .o_count()
     );
 
-    assign o_land_more[bank] = (land_count >= LAND_COUNT_W'(2));
 
 `ifndef SYNTHESIS
     a_grants_counted :

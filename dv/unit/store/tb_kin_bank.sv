@@ -56,7 +56,6 @@ module tb_kin_bank;
   kin_wbeat_t      [          1:0] wr_beat;
   logic            [          1:0] wr_pop;
   logic                            land_valid;
-  logic                            land_more;
   kin_wbeat_t                      land_beat;
   logic                            land_pop;
   logic                            landed_valid;
@@ -92,7 +91,6 @@ module tb_kin_bank;
       .i_wr_beat        (wr_beat),
       .o_wr_pop         (wr_pop),
       .i_land_valid     (land_valid),
-      .i_land_more      (land_more),
       .i_land_beat      (land_beat),
       .o_land_pop       (land_pop),
       .o_landed_valid   (landed_valid),
@@ -173,6 +171,7 @@ module tb_kin_bank;
   kin_wbeat_t stage_q               [      $];
   kin_wbeat_t land_q                [      $];
   int         land_pops;
+  int         land_writes;
   int         land_last_stream = -1;
   int         land_switches;
   int         payload_pops;
@@ -266,17 +265,20 @@ module tb_kin_bank;
         void'(stage_q.pop_front());
       end
       payload_pops += popped;
-      if (wr_valid[0] && !wr_pop[0]) begin
-        if (!u_dut.lane_grant[0] && u_dut.lane_request[0] && u_dut.reserved[u_dut.lane_quarter[0]])
+      // Lane 0 of the bank's held beats, where the write is decided
+      if (u_dut.u_write.lane0_valid && !u_dut.lane_go[0] && !u_dut.u_write.lane0_stop) begin
+        if (!u_dut.lane_grant[0] && u_dut.lane_request[0] &&
+            (u_dut.lane_stall[0] || u_dut.stalled[u_dut.lane_quarter[0]]))
           payload_wait_reserved++;
         else if (!u_dut.lane_request[0]) payload_wait_slot++;
         else payload_wait_other++;
       end
-      if (wr_valid[0]) payload_offered++;
+      if (u_dut.u_write.lane0_valid) payload_offered++;
       if (land_pop) begin
         void'(land_q.pop_front());
         land_pops++;
       end
+      if (u_dut.land_write) land_writes++;
       // Results of several streams interleave beat by beat, as the
       // round-robin of the result staging passes them
       if (land_q.size() < LAND_DEPTH) begin
@@ -320,7 +322,6 @@ module tb_kin_bank;
     wr_beat[0]  <= (stage_q.size() > 0) ? stage_q[0] : '0;
     wr_beat[1]  <= (stage_q.size() > 1) ? stage_q[1] : '0;
     land_valid  <= (land_q.size() > 0);
-    land_more   <= (land_q.size() > 1);
     land_beat   <= (land_q.size() > 0) ? land_q[0] : '0;
   end
 
@@ -763,7 +764,7 @@ module tb_kin_bank;
     foreach (kept[index]) begin
       packet_c packet;
       int      start_cycle;
-      int      start_pops;
+      int      start_writes;
       int      start_payload;
       int      taken;
       send_chunk(busy[index]);
@@ -775,16 +776,16 @@ module tb_kin_bank;
       packet.overwrite = 1'b1;
       packet.stop_at   = -1;
       for (int beat = 0; beat < packet.beats; beat++) packet.data.push_back(random_beat());
-      start_pops = land_pops;
+      start_writes = land_writes;
       send_packet(packet);
-      while (land_pops == start_pops) @(posedge clk);
+      while (land_writes == start_writes) @(posedge clk);
       start_cycle = cycle - 1;
       start_payload = payload_pops;
       payload_offered = 0;
       payload_wait_reserved = 0;
       payload_wait_slot = 0;
       payload_wait_other = 0;
-      while (land_pops - start_pops < packet.beats) @(posedge clk);
+      while (land_writes - start_writes < packet.beats) @(posedge clk);
       taken = cycle - start_cycle;
       $display("result of %0d beats landed in %0d cycles beside %0d payload beats", packet.beats,
                taken, payload_pops - start_payload);
@@ -1092,9 +1093,9 @@ module tb_kin_bank;
     wr_valid      = '0;
     wr_beat       = '0;
     land_valid    = 1'b0;
-    land_more     = 1'b0;
     land_beat     = '0;
     land_pops     = 0;
+    land_writes   = 0;
     payload_pops  = 0;
     row_req_valid = 1'b0;
     row_req       = '0;

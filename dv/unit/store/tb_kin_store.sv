@@ -355,11 +355,12 @@ module tb_kin_store #(
     always @(posedge clk) begin
       if (rst_n) begin
         for (int lane = 0; lane < 2; lane++) begin
-          if (u_dut.g_bank[bank].u_bank.o_wr_pop[lane]) begin
+          if (u_dut.g_bank[bank].u_bank.u_write.taken[lane]) begin
             kin_wbeat_t beat;
             int         quarter;
             longint     granted;
-            beat = u_dut.g_bank[bank].u_bank.i_wr_beat[lane];
+            beat = (lane == 0) ? u_dut.g_bank[bank].u_bank.u_write.beat0 :
+                u_dut.g_bank[bank].u_bank.u_write.beat1;
             if (grant_cycle_q[bank][{beat.port, beat.vc}].size() == 0) begin
               fail($sformatf("bank %0d wrote a beat it was never given", bank));
             end
@@ -385,17 +386,17 @@ module tb_kin_store #(
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_stalls
     always @(posedge clk) begin
-      if (rst_n && measuring && u_dut.g_bank[bank].u_bank.i_wr_valid[0]) begin
-        if (u_dut.g_bank[bank].u_bank.o_wr_pop[1]) lane_two[bank]++;
-        else if (u_dut.g_bank[bank].u_bank.o_wr_pop[0]) lane_one[bank]++;
-        if (!u_dut.g_bank[bank].u_bank.o_wr_pop[0]) begin
+      if (rst_n && measuring && u_dut.g_bank[bank].u_bank.u_write.lane0_valid) begin
+        if (u_dut.g_bank[bank].u_bank.u_write.taken[1]) lane_two[bank]++;
+        else if (u_dut.g_bank[bank].u_bank.u_write.taken[0]) lane_one[bank]++;
+        if (!u_dut.g_bank[bank].u_bank.u_write.taken[0]) begin
           if (u_dut.g_bank[bank].u_bank.u_write.lane0_open &&
               !(u_dut.g_bank[bank].u_bank.alloc_got == 2'b11))
             lane0_idle_open[bank]++;
           else if (!u_dut.g_bank[bank].u_bank.lane_grant[0]) lane0_idle_grant[bank]++;
           else lane0_idle_other[bank]++;
-        end else if (u_dut.g_bank[bank].u_bank.i_wr_valid[1] &&
-                     !u_dut.g_bank[bank].u_bank.o_wr_pop[1]) begin
+        end else if (u_dut.g_bank[bank].u_bank.u_write.lane1_valid &&
+                     !u_dut.g_bank[bank].u_bank.u_write.taken[1]) begin
           if (u_dut.g_bank[bank].u_bank.u_write.lane0_open) lane1_idle_first[bank]++;
           else if (!u_dut.g_bank[bank].u_bank.u_write.lane1_write) lane1_idle_same[bank]++;
           else if (!u_dut.g_bank[bank].u_bank.lane_grant[1]) lane1_idle_quarter[bank]++;

@@ -146,7 +146,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10 | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
-| Store acceptance, eight ports at full rate, random bank per packet | 97.8% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
+| Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Store acceptance, eight ports at full rate, bank equal to port | 100.0% of beats | at least 95% | `make test TESTS=store_traffic_port_banks` (unit) |
 | Back-to-back one-beat result reads on one lane | 16 beats in 22 cycles | one request per cycle | `make test TESTS=store_bank` (unit) |
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
@@ -194,7 +194,7 @@ behind, before the ingress final event was registered. The other top-level figur
   configured, each run ends when no result has come for two retransmission rounds. An admission rule that keeps
   room for each group's oldest chunk would be needed, which is a change of the specification. This is the
   second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
-  alone shows at 97.8%, `store_traffic`). The 32-child workload does not fill the banks and passes its window
+  alone shows at 98.6%, `store_traffic`). The 32-child workload does not fill the banks and passes its window
   (`top_throughput32_ci`). The 200,000-cycle runs of the failing windows were not made, and
   `top_throughput_release` is the same run as `top_throughput_ci`.
 * Back-to-back one-beat chunks reach 0.09 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
@@ -241,7 +241,7 @@ behind, before the ingress final event was registered. The other top-level figur
   each before every lane was built for its types. Layout at a reduced size has not been tried.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
-  but its two grants per bank accept 88.8% of beats (`make test TESTS=store_traffic_two_columns`, unit).
+  but its two grants per bank accept 88.7% of beats (`make test TESTS=store_traffic_two_columns`, unit).
 * The sequencer's write-back queue (20 entries of 1,056 bits) is built of flip-flops, above the flow's limit for
   inferred memories, and synthesizes only with `SYNTH_MEMORY_MAX_BITS=32768`.
 * Engine simulation: 1,338 cycles per second with a 2,000-cycle window (`make speed`). Hierarchical
@@ -268,13 +268,14 @@ behind, before the ingress final event was registered. The other top-level figur
   datapath are not tested at unit level.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
-* The mutant table holds 37 rows. Rows m08, m23 and m25 left it because the store and datapath changes
+* The mutant table holds 37 rows. Rows m08, m09, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
-  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows
-  m35 to m40 were written by hand for the chunk control block's release queue bound, half-free rule, refusal
-  of a parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of
-  the chunk four behind. The four mutants of the reduction block (m11, m12, m26, m27) each rebuild the
-  full-size datapath, so CI leaves them out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
+  staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows m35
+  to m40 were written by hand for the chunk control block's release queue bound, half-free rule, refusal of a
+  parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of the
+  chunk four behind, and m41 for the free walker's link reads beside the bank's payload writes. The four
+  mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them
+  out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
 * `make formal` fails on the two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots`
   and `kin_bank_alloc.prove_counts`), whose induction over the 1,024-slot map did not finish within 600 s (nor
   within 900 s in an earlier run). The same properties hold for 12 and 5 cycles from reset (`bmc_slots`,
