@@ -31,12 +31,6 @@ module kin_xbar
 
   localparam int STREAMS = NUM_PORTS * NUM_VCS;
   localparam int STREAM_W = $clog2(STREAMS);
-  localparam int CAPACITY = COLUMNS * COL_DEPTH;
-  localparam int ROOM_W = $clog2(CAPACITY + 1);
-  localparam int COLUMN_W = $clog2(COLUMNS);
-  localparam int RANK_W = $clog2(PUSHES + 1);
-  localparam int SPANS = $clog2(STREAMS);
-  localparam int LAND_DEPTH = 3;
 
   logic       [STREAMS-1:0] stream_valid;
   kin_wbeat_t [STREAMS-1:0] stream_beat;
@@ -51,13 +45,6 @@ module kin_xbar
       end
     end
   end
-
-  function automatic logic [RANK_W-1:0] add_saturated(input logic [RANK_W-1:0] left,
-                                                      input logic [RANK_W-1:0] right);
-    logic [RANK_W:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    return (sum > (RANK_W + 1)'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(sum);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Up to PUSHES grants per bank per cycle into its staging
@@ -89,158 +76,27 @@ module kin_xbar
     end
   end
 
-  function automatic logic [STREAMS-1:0][RANK_W-1:0] prefix_count(input logic [STREAMS-1:0] bits);
-    logic [STREAMS-1:0][RANK_W-1:0] level;
-    for (int position = 0; position < STREAMS; position++) begin
-      level[position] = RANK_W'(bits[position]);
-    end
-    for (int span = 0; span < SPANS; span++) begin
-      for (int position = STREAMS - 1; position >= (1 << span); position--) begin
-        level[position] = add_saturated(level[position], level[position-(1<<span)]);
-      end
-    end
-    return level;
-  endfunction
-
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
-    logic       [ STREAMS-1:0]              request;
-    logic       [ STREAMS-1:0][ RANK_W-1:0] upper_prefix;
-    logic       [ STREAMS-1:0][ RANK_W-1:0] lower_prefix;
-    logic       [  RANK_W-1:0]              total;
-    logic       [ STREAMS-1:0][ RANK_W-1:0] rank;
-    logic       [ STREAMS-1:0]              grant;
-    logic       [  RANK_W-1:0]              limit;
-    logic       [  RANK_W-1:0]              count;
-    logic       [  ROOM_W-1:0]              room;
-    logic       [COLUMN_W-1:0]              base;
-    logic       [ COLUMNS-1:0][STREAMS-1:0] select;
-    kin_wbeat_t [ COLUMNS-1:0]              column_beat;
-
-    always_comb begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        request[stream] = stream_valid[stream] && (stream_beat[stream].bank == BANK_W'(bank)) &&
-            !stream_beat[stream].overwrite;
-      end
-    end
-
-    // Ranks: the upper half first, then the lower half behind its total
-    assign upper_prefix = prefix_count(request & upper_r);
-    assign lower_prefix = prefix_count(request & ~upper_r);
-    assign total = add_saturated(upper_prefix[STREAMS-1], lower_prefix[STREAMS-1]);
-
-    always_comb begin
-      rank[0] = upper_r[0] ? '0 : upper_prefix[STREAMS-1];
-      for (int stream = 1; stream < STREAMS; stream++) begin
-        rank[stream] = upper_r[stream] ? upper_prefix[stream-1] :
-            add_saturated(upper_prefix[STREAMS-1], lower_prefix[stream-1]);
-      end
-    end
-
-    assign limit = (room >= ROOM_W'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(room);
-    assign count = (total < limit) ? total : limit;
-
-    always_comb begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        grant[stream] = request[stream] && (rank[stream] < limit);
-      end
-    end
-
-    // Column of each granted beat, and the column multiplexers
-    always_comb begin
-      for (int column = 0; column < COLUMNS; column++) begin
-        for (int stream = 0; stream < STREAMS; stream++) begin
-          select[column][stream] = grant[stream] &&
-              ((int'(base) + int'(rank[stream])) % COLUMNS == column);
-        end
-      end
-    end
-
-    always_comb begin
-      for (int column = 0; column < COLUMNS; column++) begin
-        column_beat[column] = '0;
-        for (int stream = 0; stream < STREAMS; stream++) begin
-          column_beat[column] |= select[column][stream] ? stream_beat[stream] : '0;
-        end
-      end
-    end
-
-    assign bank_ready[bank] = grant;
-
-    kin_xbar_stage #(
-        .WIDTH    ($bits(kin_wbeat_t)),
+    kin_xbar_bank #(
         .PUSHES   (PUSHES),
         .COLUMNS  (COLUMNS),
         .COL_DEPTH(COL_DEPTH)
-    ) u_stage (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .o_base (base),
-        .o_room (room),
-        .i_count(count),
-        .i_data (column_beat),
-        .o_valid(o_bank_valid[bank]),
-        .o_data (o_bank_beat[bank]),
-        .i_pop  (i_bank_pop[bank]),
-        .o_count()
+    ) u_bank (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_bank      (BANK_W'(bank)),
+        .i_valid     (stream_valid),
+        .i_beat      (stream_beat),
+        .i_upper     (upper_r),
+        .o_grant     (bank_ready[bank]),
+        .o_land_grant(land_ready[bank]),
+        .o_bank_valid(o_bank_valid[bank]),
+        .o_bank_beat (o_bank_beat[bank]),
+        .i_bank_pop  (i_bank_pop[bank]),
+        .o_land_valid(o_land_valid[bank]),
+        .o_land_beat (o_land_beat[bank]),
+        .i_land_pop  (i_land_pop[bank])
     );
-
-    // -------------------------------------------------------------------------
-    // Parent's results, one stream per cycle into their own staging
-    // -------------------------------------------------------------------------
-    logic [     STREAMS-1:0] land_request;
-    logic                    land_any;
-    logic [     STREAMS-1:0] land_grant;
-    logic [    STREAM_W-1:0] land_index;
-    logic                    land_room;
-    logic                    land_take;
-
-    always_comb begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        land_request[stream] = stream_valid[stream] &&
-            (stream_beat[stream].bank == BANK_W'(bank)) && stream_beat[stream].overwrite;
-      end
-    end
-
-    kin_rr_arb #(
-        .N(STREAMS)
-    ) u_land_arb (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_req  (land_request),
-        .i_take (land_take),
-        .o_valid(land_any),
-        .o_grant(land_grant),
-        .o_index(land_index)
-    );
-
-    assign land_take        = land_any && land_room;
-    assign land_ready[bank] = land_take ? land_grant : '0;
-
-    kin_fifo #(
-        .WIDTH($bits(kin_wbeat_t)),
-        .DEPTH(LAND_DEPTH)
-    ) u_land (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(land_take),
-        .o_ready(land_room),
-        .i_data (stream_beat[land_index]),
-        .o_valid(o_land_valid[bank]),
-        .i_ready(i_land_pop[bank]),
-        .o_data (o_land_beat[bank]),
-        .o_count()
-    );
-
-
-`ifndef SYNTHESIS
-    a_grants_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) == int'(count));
-
-    for (genvar column = 0; column < COLUMNS; column++) begin : g_column_checks
-      a_one_beat_per_column :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(select[column]) <= 1);
-    end
-`endif
   end
 
   always_comb begin

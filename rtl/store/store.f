@@ -12,5 +12,7 @@ rtl/store/kin_bank_walker.sv
 rtl/store/kin_bank_credit.sv
 rtl/store/kin_bank.sv
 rtl/store/kin_xbar_stage.sv
+rtl/store/kin_xbar_select.sv
+rtl/store/kin_xbar_bank.sv
 rtl/store/kin_xbar.sv
 rtl/store/kin_store.sv

@@ -319,7 +319,7 @@ module tb_kin_store #(
     always @(posedge clk) begin
       if (rst_n && measuring) begin
         int count;
-        count = int'(u_dut.u_xbar.g_bank[bank].u_stage.o_count);
+        count = int'(u_dut.u_xbar.g_bank[bank].u_bank.u_stage.o_count);
         stage_sum[bank] += longint'(count);
         if (count > stage_peak[bank]) stage_peak[bank] = count;
       end

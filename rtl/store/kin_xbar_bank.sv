@@ -1,0 +1,218 @@
+// =============================================================================
+// kin_xbar_bank.sv : grants and staging of one bank
+// =============================================================================
+
+// The bank number is a port rather than a parameter, so that every bank is the
+// same module and synthesis maps it once.
+module kin_xbar_bank
+  import kin_pkg::*;
+#(
+    parameter int PUSHES    = 3,
+    parameter int COLUMNS   = 4,
+    parameter int COL_DEPTH = 32
+) (
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic       [       BANK_W-1:0]                i_bank,
+    // port-VC streams and the rotating priority
+    input  logic       [NUM_PORTS*NUM_VCS-1:0]            i_valid,
+    input  kin_wbeat_t [NUM_PORTS*NUM_VCS-1:0]            i_beat,
+    input  logic       [NUM_PORTS*NUM_VCS-1:0]            i_upper,
+    output logic       [NUM_PORTS*NUM_VCS-1:0]            o_grant,
+    output logic       [NUM_PORTS*NUM_VCS-1:0]            o_land_grant,
+    // payload staging to the bank
+    output logic       [                1:0]              o_bank_valid,
+    output kin_wbeat_t [                1:0]              o_bank_beat,
+    input  logic       [                1:0]              i_bank_pop,
+    // result staging to the bank
+    output logic                                          o_land_valid,
+    output kin_wbeat_t                                    o_land_beat,
+    input  logic                                          i_land_pop
+);
+
+  localparam int STREAMS = NUM_PORTS * NUM_VCS;
+  localparam int STREAM_W = $clog2(STREAMS);
+  localparam int CAPACITY = COLUMNS * COL_DEPTH;
+  localparam int ROOM_W = $clog2(CAPACITY + 1);
+  localparam int COLUMN_W = $clog2(COLUMNS);
+  localparam int RANK_W = $clog2(PUSHES + 1);
+  localparam int SPANS = $clog2(STREAMS);
+  localparam int LAND_DEPTH = 3;
+
+  function automatic logic [RANK_W-1:0] add_saturated(input logic [RANK_W-1:0] left,
+                                                      input logic [RANK_W-1:0] right);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, left} + {1'b0, right};
+    return (sum > (RANK_W + 1)'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(sum);
+  endfunction
+
+  function automatic logic [STREAMS-1:0][RANK_W-1:0] prefix_count(input logic [STREAMS-1:0] bits);
+    logic [STREAMS-1:0][RANK_W-1:0] level;
+    for (int position = 0; position < STREAMS; position++) begin
+      level[position] = RANK_W'(bits[position]);
+    end
+    for (int span = 0; span < SPANS; span++) begin
+      for (int position = STREAMS - 1; position >= (1 << span); position--) begin
+        level[position] = add_saturated(level[position], level[position-(1<<span)]);
+      end
+    end
+    return level;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Payload grants
+  // ---------------------------------------------------------------------------
+  logic       [ STREAMS-1:0]              request;
+  logic       [ STREAMS-1:0][ RANK_W-1:0] upper_prefix;
+  logic       [ STREAMS-1:0][ RANK_W-1:0] lower_prefix;
+  logic       [  RANK_W-1:0]              total;
+  logic       [ STREAMS-1:0][ RANK_W-1:0] rank;
+  logic       [ STREAMS-1:0]              grant;
+  logic       [  RANK_W-1:0]              limit;
+  logic       [  RANK_W-1:0]              count;
+  logic       [  ROOM_W-1:0]              room;
+  logic       [COLUMN_W-1:0]              base;
+  logic       [ COLUMNS-1:0][STREAMS-1:0] select;
+  kin_wbeat_t [ COLUMNS-1:0]              column_beat;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      request[stream] = i_valid[stream] && (i_beat[stream].bank == i_bank) &&
+          !i_beat[stream].overwrite;
+    end
+  end
+
+  // Ranks: the upper half first, then the lower half behind its total
+  assign upper_prefix = prefix_count(request & i_upper);
+  assign lower_prefix = prefix_count(request & ~i_upper);
+  assign total = add_saturated(upper_prefix[STREAMS-1], lower_prefix[STREAMS-1]);
+
+  always_comb begin
+    rank[0] = i_upper[0] ? '0 : upper_prefix[STREAMS-1];
+    for (int stream = 1; stream < STREAMS; stream++) begin
+      rank[stream] = i_upper[stream] ? upper_prefix[stream-1] :
+          add_saturated(upper_prefix[STREAMS-1], lower_prefix[stream-1]);
+    end
+  end
+
+  assign limit = (room >= ROOM_W'(PUSHES)) ? RANK_W'(PUSHES) : RANK_W'(room);
+  assign count = (total < limit) ? total : limit;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      grant[stream] = request[stream] && (rank[stream] < limit);
+    end
+  end
+
+  assign o_grant = grant;
+
+  // ---------------------------------------------------------------------------
+  // Columns
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int column = 0; column < COLUMNS; column++) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        select[column][stream] = grant[stream] &&
+            ((int'(base) + int'(rank[stream])) % COLUMNS == column);
+      end
+    end
+  end
+
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+    kin_xbar_select u_select (
+        .i_select(select[column]),
+        .i_beat  (i_beat),
+        .o_beat  (column_beat[column])
+    );
+  end
+
+  kin_xbar_stage #(
+      .WIDTH    ($bits(kin_wbeat_t)),
+      .PUSHES   (PUSHES),
+      .COLUMNS  (COLUMNS),
+      .COL_DEPTH(COL_DEPTH)
+  ) u_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_base (base),
+      .o_room (room),
+      .i_count(count),
+      .i_data (column_beat),
+      .o_valid(o_bank_valid),
+      .o_data (o_bank_beat),
+      .i_pop  (i_bank_pop),
+      .o_count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Parent's results, one stream per cycle into their own staging
+  // ---------------------------------------------------------------------------
+  logic       [ STREAMS-1:0] land_request;
+  logic                      land_any;
+  logic       [ STREAMS-1:0] land_grant;
+  logic       [STREAM_W-1:0] land_index;
+  logic                      land_room;
+  logic                      land_take;
+  kin_wbeat_t                land_beat;
+
+  always_comb begin
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      land_request[stream] = i_valid[stream] && (i_beat[stream].bank == i_bank) &&
+          i_beat[stream].overwrite;
+    end
+  end
+
+  kin_rr_arb #(
+      .N(STREAMS)
+  ) u_land_arb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (land_request),
+      .i_take (land_take),
+      .o_valid(land_any),
+      .o_grant(land_grant),
+      .o_index(land_index)
+  );
+
+  assign land_take    = land_any && land_room;
+  assign o_land_grant = land_take ? land_grant : '0;
+
+  kin_xbar_select u_land_select (
+      .i_select(land_grant),
+      .i_beat  (i_beat),
+      .o_beat  (land_beat)
+  );
+
+  kin_fifo #(
+      .WIDTH($bits(kin_wbeat_t)),
+      .DEPTH(LAND_DEPTH)
+  ) u_land (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(land_take),
+      .o_ready(land_room),
+      .i_data (land_beat),
+      .o_valid(o_land_valid),
+      .i_ready(i_land_pop),
+      .o_data (o_land_beat),
+      .o_count()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_grants_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(grant) == int'(count));
+
+  for (genvar column = 0; column < COLUMNS; column++) begin : g_column_checks
+    a_one_beat_per_column :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(select[column]) <= 1);
+  end
+
+  a_land_one_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      land_any |-> $onehot(land_grant) && land_grant[land_index]);
+`endif
+
+endmodule
