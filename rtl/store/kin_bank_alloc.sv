@@ -30,6 +30,8 @@ module kin_bank_alloc
   logic [QUARTERS-1:0][POOL_CNT_W-1:0] pool_count_nxt;
   logic [ACCOUNT_W-1:0] free_count_r;
   logic [ACCOUNT_W-1:0] free_count_nxt;
+  logic [ACCOUNT_W-1:0] free_count_base;
+  logic [3:0][ACCOUNT_W-1:0] free_count_step;
 
   logic [QUARTERS-1:0] avail0;
   logic [QUARTERS-1:0] avail1;
@@ -108,14 +110,9 @@ module kin_bank_alloc
     logic                  keep_first;
     logic                  keep_second;
     logic [POOL_CNT_W-1:0] kept;
-    int                    takes;
-    int                    frees;
-
     map_nxt        = map_r;
     pool_nxt       = pool_r;
     pool_count_nxt = pool_count_r;
-    takes          = 0;
-    frees          = 0;
 
     for (int q = 0; q < QUARTERS; q++) begin
       take_first  = (i_take[0] && quarter0 == QUARTER_W'(q)) ||
@@ -141,17 +138,36 @@ module kin_bank_alloc
     for (int port = 0; port < FREES; port++) begin
       if (i_free_valid[port]) begin
         map_nxt[quarter_of(i_free_slot[port])][index_of(i_free_slot[port])] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free count
+  // ---------------------------------------------------------------------------
+  // The takes and the stop's free come last in the cycle, so the count is
+  // formed for each of their four outcomes and only selected by them
+  always_comb begin
+    int frees;
+    frees = 0;
+    for (int port = 0; port < FREES; port++) begin
+      if (i_free_valid[port] && port != FREE_STOP) begin
         frees++;
       end
     end
+    free_count_base = free_count_r + ACCOUNT_W'(frees);
+  end
 
-    for (int lane = 0; lane < 2; lane++) begin
-      if (i_take[lane]) begin
-        takes++;
-      end
+  always_comb begin
+    for (int step = 0; step < 4; step++) begin
+      free_count_step[step] = free_count_base - ACCOUNT_W'(step) + ACCOUNT_W'(1);
     end
+  end
 
-    free_count_nxt = free_count_r + ACCOUNT_W'(frees) - ACCOUNT_W'(takes);
+  always_comb begin
+    int step;
+    step = 1 + int'(i_take[0]) + int'(i_take[1]) - int'(i_free_valid[FREE_STOP]);
+    free_count_nxt = free_count_step[step[1:0]];
   end
 
   always_ff @(posedge i_clk) begin

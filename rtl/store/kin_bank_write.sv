@@ -117,6 +117,33 @@ module kin_bank_write
     end
   end
 
+  // The data multiplexers select with a one-hot copy of the read place, so
+  // their fanout stays off the read place that the decode uses
+  logic [HELD-1:0]             data_place_r;
+  logic [   1:0][BEAT_W-1:0] held_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_place_r <= HELD'(1);
+    end else if (taken[1]) begin
+      data_place_r <= {data_place_r[HELD-3:0], data_place_r[HELD-1:HELD-2]};
+    end else if (taken[0]) begin
+      data_place_r <= {data_place_r[HELD-2:0], data_place_r[HELD-1]};
+    end
+  end
+
+  always_comb begin
+    held_data = '0;
+    for (int place = 0; place < HELD; place++) begin
+      if (data_place_r[place]) begin
+        held_data[0] |= held_r[place].data;
+      end
+      if (data_place_r[(place+HELD-1)%HELD]) begin
+        held_data[1] |= held_r[place].data;
+      end
+    end
+  end
+
   assign lane0_valid = (count_r != '0);
   assign lane1_valid = (count_r >= (HELD_W + 1)'(2));
   assign beat0 = held_r[read_r];
@@ -232,11 +259,10 @@ module kin_bank_write
         write_link_r[lane] <= lane_link[lane];
       end
     end
-    if (!o_stall[0]) begin
-      write_data_r[0] <= beat0.data;
-    end
-    if (!o_stall[1]) begin
-      write_data_r[1] <= beat1.data;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!o_stall[lane]) begin
+        write_data_r[lane] <= held_data[lane];
+      end
     end
   end
 
@@ -348,6 +374,9 @@ module kin_bank_write
 
   a_go_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_go & o_stall) == '0);
+
+  a_data_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_place_r == HELD'(1) << read_r);
 
   a_held_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= HELD);
