@@ -289,6 +289,11 @@ stream ends the landing, which frees nothing because the chain stays retained. A
 cycle in its own register and then goes ahead of the payload commits, so that neither waits on the other's
 decision.
 
+The held registers add one cycle to every contribution, so its last beat is reported written one cycle later
+than without them, and the chunk becomes ready one cycle later. A parent's result is reported landed two
+cycles later, one cycle in the held registers and one in the commit register. Row reads, in-place result
+writes and result reads keep their latency.
+
 7.4 Tables and read engines
 ---------------------------
 
@@ -350,11 +355,13 @@ Case                                               Measured
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
-The bank and the crossbar are synthesized alone, at the slow corner before placement, by
-``make synth SYN_TOP=kin_bank SYN_NAME=bank SYN_FILELIST=rtl/store/store_unit.f`` and the same with
-``SYN_TOP=kin_xbar SYN_NAME=xbar``. Their cells, area, macros and worst slack are not recorded yet, because
-neither run has finished on the present RTL. The paths expected to be longest are listed below, with the
-logic on each.
+The bank's synthesis is given in section 11.2. The crossbar is built from one block per bank
+(``kin_xbar_bank``), which holds the grants, the column multiplexers, the staging and the result staging of
+that bank, and takes its bank number as a port, so that the eight blocks are the same module. The column and
+result multiplexers are one AND-OR module (``kin_xbar_select``). The slang front end of the flow still
+elaborates one module per instance, so synthesis maps the eight blocks one by one rather than once. The crossbar
+has not been timed (section 11.5). The paths expected to be longest in it are listed below, with the logic on
+each.
 
 =====================================================  =====================================================
 Path                                                   Logic on the path
@@ -640,7 +647,7 @@ kin_lane_op (narrow)    2,695      0       327         +534        0          ``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                157,423    56      75,107      -1,189      5,049
+kin_bank                217,191    56      83,315      -106        182        Before the one-hot data select
 kin_sequencer           1,044,583  0       133,029     +92         0          ``SYNTH_MEMORY_MAX_BITS=32768`` set
 kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807        0
@@ -662,7 +669,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                Input ``i_wr_beat`` (header of beat 0)         Output ``o_land_pop``               -1,189      64 (37)
+kin_bank                ``u_write.read_r`` (held read place)           ``u_alloc`` free count register     -106        60 (31)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +92         36 (13)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
@@ -670,15 +677,23 @@ kin_csr                 Input ``i_error``                              Error log
 kin_egress              Input ``i_job`` (result lane)                  Emit FIFO of the lane               +385        28 (14)
 ======================  =============================================  ==================================  ==========  ==========
 
-The bank fails by 1,189 ps at 5,049 endpoints. Its worst path runs from the header of write beat 0 through the
-write, allocation, write and landing logic to ``o_land_pop``, and the same input reaches the quarter data RAM
-addresses at -1,033 ps. From register to register it fails by 494 ps, from ``u_write.slot_valid_r`` through
-the allocation and landing logic to a quarter data RAM address (74 levels, 41 of them buffers). The sequencer,
-which contains the partial combiner's 192 operators, meets with 92 ps on a path from the tag input into a
-combiner operator. Its write-back queue (20 beats of 1,056 bits) is inferred as flops, above the flow's memory
-limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the environment. The chunk control block fails at
-its ingress ready outputs. The ready arrives near 1,680 ps, and about 1,000 ps of the path are buffer chains
-on two high-fanout admission nets.
+The bank failed by 1,189 ps at 5,049 endpoints before the changes of section 7.3. Its worst path ran from the
+header of write beat 0 through the write, allocation and landing logic to ``o_land_pop``, and from register to
+register it failed by 494 ps, from ``u_write.slot_valid_r`` through the allocation and landing logic to a
+quarter data RAM address (74 levels, 41 of them buffers). The bank now decodes its beats from held registers,
+makes its payload quarter writes from registers a cycle after the decision, and takes the landing's beats and
+commits through registers, so no input reaches a quarter address or an output through the allocation. A first
+run with payload writes that kept clear of the readers' planned quarters failed by 428 ps at 1,051 endpoints,
+from a link RAM output through a result lane's plan and the payload decision to the free count. With the
+decision on registered state only, the bank failed by 106 ps at 182 endpoints (the row of the table), all on
+paths from the held read place, whose register drove the data multiplexers of both lanes, through the
+allocation to the free count and the commit queue. The data multiplexers now select with a one-hot copy of the
+read place, and the free count is formed for each outcome of the takes and selected by them. That revision has
+not been synthesized yet. The sequencer, which contains the partial combiner's 192 operators, meets with 92 ps
+on a path from the tag input into a combiner operator. Its write-back queue (20 beats of 1,056 bits) is
+inferred as flops, above the flow's memory limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the
+environment. The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and
+about 1,000 ps of the path are buffer chains on two high-fanout admission nets.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone. Its
@@ -783,7 +798,9 @@ The following blocks have not been synthesized on this revision: ``kin_ingress``
 ``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
 combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped
 after 15 minutes in ABC on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2
-million gates), to free the machine's synthesis slot for the other blocks.
+million gates), to free the machine's synthesis slot for the other blocks. The crossbar split into one module
+per bank was stopped after 28 minutes, while ABC mapped its bank blocks one by one, to free the slot for the
+bank.
 
 A run of the engine with the datapath and the combiner as black boxes and the rest mapped was considered, using
 the flow's ``SYNTH_BLACKBOXES``. The flow's hierarchical synthesis refuses a black box. A trial on ``kin_egress``
