@@ -292,7 +292,9 @@ decision.
 The held registers add one cycle to every contribution, so its last beat is reported written one cycle later
 than without them, and the chunk becomes ready one cycle later. A parent's result is reported landed two
 cycles later, one cycle in the held registers and one in the commit register. Row reads, in-place result
-writes and result reads keep their latency.
+writes and result reads keep their latency. The unloaded latency of section 8.1 was measured before the held
+registers. On the revision before the registered charge answer, ``make test TESTS=top_latency`` measured 41
+cycles in every case without them and 42 cycles in 22 cases and 43 in 10 with them.
 
 7.4 Tables and read engines
 ---------------------------

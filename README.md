@@ -143,7 +143,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Directed top-level tests on their fixed seeds, self-checking against the reference model | 42 of 43 pass, `top_replay_half` fails | every test passes | `make test` |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10 | at most 48 | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10, measured before the bank's held beats | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
