@@ -121,9 +121,10 @@ function automatic longint perf_key(input int g, input int child, input int seq)
   return (longint'(g) << 24) | (longint'(child) << 16) | longint'(seq & 16'hFFFF);
 endfunction
 
-// Results of chunk seq held by child
+// Result of chunk seq held by child. A later sequence in the same entry
+// counts too, because the window let the child send it only after this one.
 function automatic bit perf_held(input int g, input int child, input int seq);
-  return held_seq[g][child][seq % 8] == seq;
+  return held_seq[g][child][seq % 8] >= seq;
 endfunction
 
 function automatic int perf_chunk_count(input int g, input int seq, input int mode);
