@@ -154,6 +154,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 35.19% of the beat slots accepted (the error log lost some drops), ports busy in 43.76% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | 83.01% of the beat slots accepted, ports busy in 99.99% of them and waiting for credit in 17.04% | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
 | Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,058 refused for space, 36 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
 | Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.09 chunks per cycle (0.76 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
@@ -178,16 +179,16 @@ fails by 269 ps. The other blocks and the whole engine were not synthesized.
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
-below come from `make test` on the design in which chunk issue first waited for the release of the chunk four
-behind, before the ingress final event was registered. The other top-level figures come from the run of
-`.ci/run` on the design with the latency path.
+below come from `make test` and `make measure` on the design with the ingress final event registered, before
+the slot allocator's charge answer was registered. The other top-level figures come from the run of `.ci/run`
+on the design with the latency path.
 
 * The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
   64 eight-child groups with 64 children on every port get at most 35.19% of the beat slots accepted against
   95%, and the ports are busy in only 43.76% of them (`top_throughput_ci`). The figure is an upper bound,
-  because the error log, through which each drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of
-  skew per child, 5,058 packets are refused for space and 36 credit stall cycles counted, against none of
-  either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 8,000 at full
+  because the error log, through which each drop is matched to its packet, overflows once the refusals
+  start. Under 0 to 800 cycles of skew per child, 5,058 packets are refused for space and 36 credit stall
+  cycles counted, against none of either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 8,000 at full
   rate and by cycle 2,000 under skew. The missing contributions are then refused on each retransmission, and no
   chunk completes after cycle 10,000 (6,000 under skew). Admission charges each packet on its own, while the
   groups in flight can hold four chunks of up to 32 beats each in every bank, far more than a bank's 1,024
@@ -195,8 +196,10 @@ behind, before the ingress final event was registered. The other top-level figur
   configured, each run ends when no result has come for two retransmission rounds. An admission rule that keeps
   room for each group's oldest chunk would be needed, which is a change of the specification. This is the
   second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
-  alone shows at 98.6%, `store_traffic`). The 32-child workload does not fill the banks and passes its window
-  (`top_throughput32_ci`). The 200,000-cycle runs of the failing windows were not made, and
+  alone shows at 98.6%, `store_traffic`). The 32-child workload passes its 20,000-cycle window
+  (`top_throughput32_ci`), but over 200,000 cycles its banks fill between cycles 30,000 and 34,000 as well
+  (12,273 NO_SPACE), no chunk completes after cycle 36,200 and at most 14.66% of the beat slots are accepted
+  against 75% (`make measure`). The 200,000-cycle runs of the failing windows were not made, and
   `top_throughput_release` is the same run as `top_throughput_ci`.
 * Back-to-back one-beat chunks reach 0.09 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
   admits 0.76 contributions per cycle where the specification gives two, while every port waits for credit in
