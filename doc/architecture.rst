@@ -644,6 +644,7 @@ Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    No
 kin_slot_alloc          72,794     208     67,414      +58         0
 kin_chunk_control       121,882    128     52,014      -269        44
 kin_ingress_port        63,160     52      14,809      +611        0
+kin_ingress             508,597    416     118,342     +574        0          Eight ports
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
@@ -666,6 +667,7 @@ Block                   Start                                          End      
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +58         48 (18)
 kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
 kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
+kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
@@ -701,7 +703,8 @@ The ingress port registers its final event, and a parent's result keeps its land
 cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone. Its
 worst path now runs from the crossbar's ready through the head of the result channel into the credit FIFO's
 output register, which the bypass of section 4 also writes, and from register to register the port has 944 ps
-to spare.
+to spare. The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) have their worst path from a decision
+into the second output register of a port's contribution FIFO, and 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
@@ -796,8 +799,7 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 11.5 Not synthesized
 --------------------
 
-The following blocks have not been synthesized on this revision: ``kin_ingress`` (the eight ports),
-``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
+The following blocks have not been synthesized on this revision: ``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
 combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped
 after 15 minutes in ABC on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2
 million gates), to free the machine's synthesis slot for the other blocks. The crossbar split into one module

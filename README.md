@@ -170,8 +170,8 @@ Each figure below names the make target that measured it. Figures from unit test
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
-allocator (by 58 ps), the ingress port, the lane operators, the datapath at a quarter of its width, the
-sequencer, the context table, the register block and egress have positive slack. The bank failed by 106 ps
+allocator (by 58 ps), the ingress port and the eight ports together, the lane operators, the datapath at a
+quarter of its width, the sequencer, the context table, the register block and egress have positive slack. The bank failed by 106 ps
 on the revision before its last timing change, which has not been synthesized yet, and the chunk control block
 fails by 269 ps. The other blocks and the whole engine were not synthesized.
 
@@ -236,9 +236,9 @@ on the design with the latency path.
   from the two block runs. No run times the two blocks together, and the chunk control block was not
   synthesized again after the change. The scheduler did not finish synthesis in over 15 minutes. The crossbar,
   now one module per bank, was stopped after 28 minutes, while ABC mapped the eight bank blocks one by one
-  (the slang front end makes one module per instance), to free the synthesis lock for the bank. The eight
-  ingress ports, the store as a whole, the standalone combiner, the full-width datapath and the whole engine
-  were not synthesized, so timing at 480 MHz is not shown. Of the paths added by the latency change, the
+  (the slang front end makes one module per instance), to free the synthesis lock for the bank. The store
+  as a whole, the standalone combiner, the full-width datapath and the whole engine were not synthesized, so
+  timing at 480 MHz is not shown. Of the paths added by the latency change, the
   egress port and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 611 ps of
   slack. The express pick to the descriptor RAM and the alignment, and the late-error priority and the
   candidate hold of the chunk control block, have not been synthesized.
