@@ -700,7 +700,8 @@ environment. The chunk control block fails at its ingress ready outputs. The rea
 about 1,000 ps of the path are buffer chains on two high-fanout admission nets.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
-cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone. Its
+cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
+a report from inputs to outputs on the netlist of the run finds no path at all. Its
 worst path now runs from the crossbar's ready through the head of the result channel into the credit FIFO's
 output register, which the bypass of section 4 also writes, and from register to register the port has 944 ps
 to spare. The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) have their worst path from a decision
@@ -799,10 +800,11 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 11.5 Not synthesized
 --------------------
 
-The following blocks have not been synthesized on this revision: ``kin_store``, ``kin_xbar``, ``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial
-combiner, the full-width ``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped
-after 15 minutes in ABC on its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2
-million gates), to free the machine's synthesis slot for the other blocks. The crossbar split into one module
+The following blocks have not been synthesized on this revision: ``kin_store``, ``kin_xbar``,
+``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial combiner, the full-width
+``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC on
+its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2 million gates), to free
+the machine's synthesis slot for the other blocks. The crossbar split into one module
 per bank was stopped after 28 minutes, while ABC mapped its bank blocks one by one, to free the slot for the
 bank.
 
