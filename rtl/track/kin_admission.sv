@@ -239,15 +239,36 @@ module kin_admission
     end
   end
 
+  // The takes at selection come last in the cycle, so the sums for none, one
+  // and two takes are formed first and the takes only select one of them.
+  // The selection is written as gates, because a multiplexer of sums with a
+  // shared input is merged back into one adder behind the select.
+  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_base;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_one;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_two;
+  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_next;
+
+  always_comb begin
+    for (int res = 0; res < NUM_RES; res++) begin
+      logic none;
+      logic both;
+      resv_base[res] = resv_r[res] +
+          ((res < 2) ? AVAIL_W'(i_extra_take[0][res%2]) + AVAIL_W'(i_extra_take[1][res%2]) : '0) -
+          AVAIL_W'(i_resv_return[0][res]) - AVAIL_W'(i_resv_return[1][res]);
+      resv_one[res] = resv_base[res] + AVAIL_W'(1);
+      resv_two[res] = resv_base[res] + AVAIL_W'(2);
+      none = !take_resv[0][res] && !take_resv[1][res];
+      both = take_resv[0][res] && take_resv[1][res];
+      resv_next[res] = ({AVAIL_W{none}} & resv_base[res]) |
+          ({AVAIL_W{!none && !both}} & resv_one[res]) | ({AVAIL_W{both}} & resv_two[res]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       resv_r <= '0;
     end else begin
-      for (int res = 0; res < NUM_RES; res++) begin
-        resv_r[res] <= resv_r[res] + AVAIL_W'(take_resv[0][res]) + AVAIL_W'(take_resv[1][res]) +
-            ((res < 2) ? AVAIL_W'(i_extra_take[0][res%2]) + AVAIL_W'(i_extra_take[1][res%2]) : '0) -
-            AVAIL_W'(i_resv_return[0][res]) - AVAIL_W'(i_resv_return[1][res]);
-      end
+      resv_r <= resv_next;
     end
   end
 

@@ -156,14 +156,12 @@ module kin_recovery
   logic                               disc_stop_found;
   logic           [ SLOT_INDEX_W-1:0] disc_stop_index;
   logic           [ SLOT_INDEX_W-1:0] disc_alloc_index      [            2];
-  logic           [  DISCARD_DEPTH:0] disc_count;
+  logic           [  DISCARD_DEPTH:0] disc_count_r;
 
   always_comb begin
-    disc_count = '0;
     for (int slot = 0; slot < DISCARD_DEPTH; slot++) begin
       disc_empty_vec[slot] = (disc_state_r[slot] == DS_EMPTY);
       disc_stop_vec[slot]  = (disc_state_r[slot] == DS_STOP);
-      disc_count           = disc_count + (DISCARD_DEPTH + 1)'(disc_state_r[slot] != DS_EMPTY);
     end
   end
 
@@ -174,7 +172,7 @@ module kin_recovery
     disc_alloc_index[1] = i_discard_valid[0] ? disc_second_index : disc_first_index;
   end
 
-  assign o_discard_count = disc_count;
+  assign o_discard_count = disc_count_r;
 
   kin_ffs #(
       .N(DISCARD_DEPTH)
@@ -579,6 +577,21 @@ module kin_recovery
   // ===========================================================================
   // Discard slot progress
   // ===========================================================================
+  // Slots taken, kept as a register because admission's resource checks
+  // start from it. A slot empties after a stop-only stop or at its discard
+  // end, which a lane takes as its recovery operation.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disc_count_r <= '0;
+    end else begin
+      disc_count_r <= disc_count_r + (DISCARD_DEPTH + 1)'(i_discard_valid[0]) +
+          (DISCARD_DEPTH + 1)'(i_discard_valid[1]) -
+          (DISCARD_DEPTH + 1)'(disc_stop_grant && disc_stop_only_r[disc_stop_index]) -
+          (DISCARD_DEPTH + 1)'(i_rec_take[0] && !rec_from_group[0]) -
+          (DISCARD_DEPTH + 1)'(i_rec_take[1] && !rec_from_group[1]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int slot = 0; slot < DISCARD_DEPTH; slot++) begin
@@ -647,6 +660,10 @@ module kin_recovery
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_discard_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(disc_count_r) == DISCARD_DEPTH - $countones(disc_empty_vec));
+
   a_discard_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_discard_valid[0] |-> disc_first_found);
 
