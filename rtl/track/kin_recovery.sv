@@ -483,9 +483,21 @@ module kin_recovery
     o_withdraw_entry <= group_stop ? {group_r, count_r[2:0]} : disc_entry_r[disc_stop_index];
   end
 
-  assign o_cancel_valid      = (gstate_r == G_CANCEL) || i_free_cancel_valid;
-  assign o_cancel_group      = (gstate_r == G_CANCEL);
-  assign o_cancel_entry      = (gstate_r == G_CANCEL) ? {group_r, 3'd0} : i_free_cancel_entry;
+  // The cancel leaves from a register, because the replicator takes it
+  // into its context lookup. The job queues here see it in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cancel_valid <= 1'b0;
+    end else begin
+      o_cancel_valid <= (gstate_r == G_CANCEL) || i_free_cancel_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_cancel_group <= (gstate_r == G_CANCEL);
+    o_cancel_entry <= (gstate_r == G_CANCEL) ? {group_r, 3'd0} : i_free_cancel_entry;
+  end
+
   assign o_free_cancel_grant = (gstate_r != G_CANCEL);
 
   // ===========================================================================
