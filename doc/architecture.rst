@@ -642,7 +642,7 @@ after buffering, and the area includes the macros.
 Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =========  ======  ==========  ==========  =========  =====================================
 kin_slot_alloc          72,794     208     67,414      +58         0
-kin_chunk_control       121,882    128     52,014      -269        44
+kin_chunk_control       192,079    128     61,116      +32         0          Before the registered charge answer
 kin_ingress_port        63,160     52      14,809      +611        0
 kin_ingress             508,597    416     118,342     +574        0          Eight ports
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
@@ -665,7 +665,7 @@ buffers among them.
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +58         48 (18)
-kin_chunk_control       ``u_tracker.u_free.state_r`` (free walker)     Output ``o_adm_ready``              -269        43 (27)
+kin_chunk_control       Upward job queue's place count                 ``u_admission.resv_r`` (reserved)   +32         52 (15)
 kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
@@ -696,8 +696,18 @@ read place, and the free count is formed for each outcome of the takes and selec
 not been synthesized yet. The sequencer, which contains the partial combiner's 192 operators, meets with 92 ps
 on a path from the tag input into a combiner operator. Its write-back queue (20 beats of 1,056 bits) is
 inferred as flops, above the flow's memory limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the
-environment. The chunk control block fails at its ingress ready outputs. The ready arrives near 1,680 ps, and
-about 1,000 ps of the path are buffer chains on two high-fanout admission nets.
+environment.
+
+The chunk control block failed by 269 ps at 44 endpoints while its ingress ready was formed by selection in
+the same cycle, with the ready arriving near 1,680 ps after about 1,000 ps of buffer chains on two high-fanout
+admission nets. The ready now comes from the header places of section 6, and the occupancies of the result free
+queue and the discard slots are kept in registers, so selection starts from registers. The reservation counts
+add the takes of selection last, as a choice among sums formed earlier in the cycle. The run in the table
+(``make synth SYN_TOP=kin_chunk_control SYN_NAME=kin_chunk_control SYN_FILELIST=rtl/kin_top.f``) includes
+the release hold, the late-error priority and the candidate hold, and meets 480 MHz by 32 ps. Its worst path
+runs from the upward job queue's place count through the resource checks and selection into the reservation
+counts. It was made before the charge answer was registered in the write stage and before the job cancel
+left from a register.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
