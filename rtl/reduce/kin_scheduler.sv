@@ -93,19 +93,6 @@ module kin_scheduler
   end
 
   // ---------------------------------------------------------------------------
-  // Sequence bit 3 per entry
-  // ---------------------------------------------------------------------------
-  logic [NUM_ENTRIES-1:0] upper_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (cand_valid_r[lane]) begin
-        upper_r[cand_r[lane].entry] <= cand_r[lane].seq[SUB_W];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Landing watch
   // ---------------------------------------------------------------------------
   logic [1:0]              new_valid_r;
@@ -145,34 +132,54 @@ module kin_scheduler
   );
 
   // ---------------------------------------------------------------------------
-  // Ready array
+  // Ready array, one slice per arbiter block
   // ---------------------------------------------------------------------------
-  logic [NUM_ENTRIES-1:0] ready_r;
-  logic [ NUM_GROUPS-1:0] group_ready;
-  logic                   express;
+  // Each slice holds the ready bits and sequence bit 3 of 32 groups. Sets come
+  // from the drains, clears from the pick and the withdrawal, and a clear wins.
+  localparam int SLICES = ARB_BLOCKS;
+  localparam int SLICE_GROUPS = NUM_GROUPS / SLICES;
+  localparam int SLICE_W = $clog2(SLICES);
+  localparam int LOCAL_W = $clog2(SLICE_GROUPS);
+  localparam int SLICE_SPAN = SLICE_GROUPS * GROUP_SIZE;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ready_r <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (drain_valid[lane] && !(lane == 0 && express)) begin
-          ready_r[drain_entry[lane]] <= 1'b1;
-        end
-      end
-      if (pick_valid) begin
-        ready_r[pick_entry] <= 1'b0;
-      end
-      if (withdraw_valid_r) begin
-        ready_r[withdraw_entry_r] <= 1'b0;
-      end
-    end
-  end
+  logic                                  express;
+  logic [      1:0]                      set_valid;
+  logic [      1:0]                      clear_valid;
+  logic [      1:0][        ENTRY_W-1:0] clear_entry;
+  logic [      1:0]                      upper_bit;
+  logic [  GROUP_W-1:0]                  arb_group;
+  logic [   SLICES-1:0][ GROUP_SIZE-1:0] slice_mask;
+  logic [   SLICES-1:0][ GROUP_SIZE-1:0] slice_upper;
+  logic [NUM_GROUPS-1:0]                 group_ready;
+  logic [   SLICES-1:0]                  block_any_r;
+  logic [NUM_ENTRIES-1:0]                ready_bits;
 
-  always_comb begin
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      group_ready[group] = |ready_r[group*GROUP_SIZE+:GROUP_SIZE];
-    end
+  assign set_valid   = {drain_valid[1], drain_valid[0] && !express};
+  assign clear_valid = {withdraw_valid_r, pick_valid};
+  assign clear_entry = {withdraw_entry_r, pick_entry};
+  assign upper_bit   = {cand_r[1].seq[SUB_W], cand_r[0].seq[SUB_W]};
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+    kin_sched_slice #(
+        .GROUPS(SLICE_GROUPS)
+    ) u_slice (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_slice      (SLICE_W'(slice)),
+        .i_set_valid  (set_valid),
+        .i_set_entry  (drain_entry),
+        .i_clear_valid(clear_valid),
+        .i_clear_entry(clear_entry),
+        .i_upper_valid(cand_valid_r),
+        .i_upper_entry({cand_r[1].entry, cand_r[0].entry}),
+        .i_upper_bit  (upper_bit),
+        .i_read_group (arb_group[LOCAL_W-1:0]),
+        .o_read_ready (slice_mask[slice]),
+        .o_read_upper (slice_upper[slice]),
+        .o_group_ready(group_ready[slice*SLICE_GROUPS+:SLICE_GROUPS]),
+        .o_any_r      (block_any_r[slice]),
+        .o_ready      (ready_bits[slice*SLICE_SPAN+:SLICE_SPAN])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -182,21 +189,13 @@ module kin_scheduler
   // flight is picked at once, skipping the array and the arbiter. The block
   // flags are a cycle old, so a ready bit set last cycle also counts as busy,
   // while an express pick sets none and the next drain can follow it at once.
-  localparam int EXPRESS_BLOCKS = 32;
-  localparam int EXPRESS_SPAN = NUM_ENTRIES / EXPRESS_BLOCKS;
-
-  logic [EXPRESS_BLOCKS-1:0] block_any_r;
-  logic                      set_r;
-  logic                      array_empty;
+  logic set_r;
+  logic array_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      block_any_r <= '0;
-      set_r       <= 1'b0;
+      set_r <= 1'b0;
     end else begin
-      for (int block = 0; block < EXPRESS_BLOCKS; block++) begin
-        block_any_r[block] <= |ready_r[block*EXPRESS_SPAN+:EXPRESS_SPAN];
-      end
       set_r <= (drain_valid[1] || (drain_valid[0] && !express));
     end
   end
@@ -207,7 +206,6 @@ module kin_scheduler
   // Group arbiter
   // ---------------------------------------------------------------------------
   logic                arb_valid;
-  logic [ GROUP_W-1:0] arb_group;
   logic                arb_take;
   logic                repeat_take;
   logic                take;
@@ -251,19 +249,66 @@ module kin_scheduler
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grant_valid_r <= 1'b0;
+      grant_group_r <= '0;
     end else begin
       grant_valid_r <= take;
+      if (arb_take) begin
+        grant_group_r <= arb_group;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Granted group's bits, kept in step with the array
+  // ---------------------------------------------------------------------------
+  // The granted group's ready and sequence bits are read from the slices in the
+  // cycle of the take and registered with that cycle's sets, clears and writes
+  // applied, so the pick starts from flops and not from the slice multiplexers.
+  // The registers follow the group between takes, so they always equal the
+  // array's bits of grant_group_r.
+  logic [   GROUP_W-1:0] next_group;
+  logic [GROUP_SIZE-1:0] next_mask;
+  logic [GROUP_SIZE-1:0] next_upper;
+
+  assign next_group = arb_take ? arb_group : grant_group_r;
+
+  always_comb begin
+    if (arb_take) begin
+      next_mask  = slice_mask[arb_group[GROUP_W-1-:SLICE_W]];
+      next_upper = slice_upper[arb_group[GROUP_W-1-:SLICE_W]];
+    end else begin
+      next_mask  = group_mask;
+      next_upper = group_upper;
+    end
+
+    for (int lane = 0; lane < 2; lane++) begin
+      if (set_valid[lane] && drain_entry[lane][ENTRY_W-1:SUB_W] == next_group) begin
+        next_mask[drain_entry[lane][SUB_W-1:0]] = 1'b1;
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      if (clear_valid[port] && clear_entry[port][ENTRY_W-1:SUB_W] == next_group) begin
+        next_mask[clear_entry[port][SUB_W-1:0]] = 1'b0;
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (cand_valid_r[lane] && cand_r[lane].entry[ENTRY_W-1:SUB_W] == next_group) begin
+        next_upper[cand_r[lane].entry[SUB_W-1:0]] = upper_bit[lane];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arb_take) begin
-      grant_group_r <= arb_group;
+    if (!i_rst_n) begin
+      group_mask <= '0;
+    end else begin
+      group_mask <= next_mask;
     end
   end
 
-  assign group_mask  = ready_r[grant_group_r*GROUP_SIZE+:GROUP_SIZE];
-  assign group_upper = upper_r[grant_group_r*GROUP_SIZE+:GROUP_SIZE];
+  always_ff @(posedge i_clk) begin
+    group_upper <= next_upper;
+  end
 
   // Sequences of one group in flight span fewer than eight, so bit 3 and the
   // entry index order them modulo 16.
@@ -447,12 +492,16 @@ module kin_scheduler
 
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_valid && !express |-> ready_r[pick_entry]);
+      pick_valid && !express |-> ready_bits[pick_entry]);
 
   // Express only when nothing else could be picked
   a_express_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      express |-> ready_r == '0 && !take && !grant_valid_r);
+      express |-> ready_bits == '0 && !take && !grant_valid_r);
+
+  a_group_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_mask == ready_bits[grant_group_r*GROUP_SIZE+:GROUP_SIZE]);
 
   a_wins_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid_r |-> $onehot0(wins));
@@ -476,7 +525,7 @@ module kin_scheduler
   for (genvar lane = 0; lane < 2; lane++) begin : g_cand_fresh
     a_cand_not_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        cand_valid_r[lane] |-> !ready_r[cand_r[lane].entry] &&
+        cand_valid_r[lane] |-> !ready_bits[cand_r[lane].entry] &&
         !(pick_valid && pick_entry == cand_r[lane].entry));
 
     a_cand_fields :
