@@ -39,8 +39,7 @@ export ADDER_MAP_FILE    :=
 
 # The flow stops on an inferred memory above this size, which would be a RAM
 # left out of the wrappers. The bank's beat FIFOs are flops of up to four
-# 1,042-bit beats, above the flow's 4,096-bit default. The sequencer's 20-beat
-# write-back queue needs 32768, set in the environment for that run only.
+# 1,042-bit beats, above the flow's 4,096-bit default.
 export SYNTH_MEMORY_MAX_BITS ?= 8192
 
 # ------------------------------------------------------------------------------

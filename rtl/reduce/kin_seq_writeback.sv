@@ -32,7 +32,7 @@ module kin_seq_writeback
   kin_wb_t                head;
   kin_rwrite_t            beat;
 
-  kin_bypass_fifo #(
+  kin_seq_queue #(
       .WIDTH(WB_W),
       .DEPTH(DEPTH)
   ) u_queue (
