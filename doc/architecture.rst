@@ -415,6 +415,15 @@ drains two slots per cycle, the lowest and the highest that are done. Ready chun
 array and issued through a two-level round-robin over 32 blocks of 32 groups. The oldest ready chunk of a group
 is chosen by sequence bit 3 together with the entry index.
 
+The ready array is built as 32 slices (``kin_sched_slice``), one per block of the arbiter. A slice holds the
+ready bits and sequence bit 3 of its 256 entries, the summary of each of its groups for the arbiter and the
+registered flag that express issue reads. The entry of each set, clear and sequence write is decoded inside
+every slice against the slice index, which is a port, so that all 32 slices are the same module. The granted
+group's ready and sequence bits are read from the slices in the cycle of the take and registered with the
+sets, clears and writes of that cycle applied. These registers follow the granted group between takes, so
+they always equal the array's bits of that group (``a_group_mirror``), and the pick of the next cycle starts
+from flops instead of from two levels of 32-way multiplexers. No cycle is added.
+
 A chunk that drains while the ready array is empty and no grant is in flight is issued at once (express
 issue): it skips the array and the arbiter and its descriptor is read in the drain cycle. The array is known to
 be empty from 32 registered block flags together with the absence of any drain in the cycle before. Fairness
@@ -429,6 +438,16 @@ the row complete goes to the datapath in the cycle it arrives. Only a beat that 
 it, because the bank holds a refused beat. For groups of 9 to 32 children the rows of
 a beat are passed in consecutive cycles, their binary32 partials are held in the partial buffer, and the
 combiner reduces them. Result beats are written back through a 20-deep queue, one per cycle.
+
+The write-back queue (``kin_seq_queue``) keeps up to 20 beats of 1,056 bits in a RAM of 32 words behind the
+project's wrapper, which builds it from 23 register-file macros of 32 x 46 bits. The depth is a power of two
+so that the pointers wrap on their own and stay within the RAM before reset. The RAM reads in the cycle after
+its address, so the head of the queue is a stage of two beats in flops that is refilled from the RAM ahead of
+the banks. A beat goes straight to the head while the RAM is empty and the head has room, and it passes to its
+bank in the cycle it arrives when the queue is empty and the bank is ready, as with the flop FIFO it replaced.
+In a random test of 40,000 cycles, run against that FIFO on the RAM's model and again on the macro tiles,
+the queue showed the same handshake, count and data in every cycle (``make test TESTS="reduce_queue
+reduce_queue_macros"``, unit).
 
 The datapath has a latency of 12 cycles: unpack 1, three tree levels of 3 stages, and pack 2. The combiner adds
 9. Both are constants of ``kin_reduce_pkg`` (``DP_LATENCY`` and ``COMB_LATENCY``), from which the sequencer
@@ -651,7 +670,8 @@ kin_lane_op (FP8)       2,567      0       309         +540        0          ``
 kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
 kin_bank                217,191    56      83,315      -106        182        Before the one-hot data select
-kin_sequencer           1,044,583  0       133,029     +92         0          ``SYNTH_MEMORY_MAX_BITS=32768`` set
+kin_scheduler           239,452    128     66,793      +275        0          Ready array in 32 slices
+kin_sequencer           956,200    23      122,245     +144        0          Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807        0
 kin_csr                 51,830     0       6,816       +877        0
@@ -674,7 +694,8 @@ kin_lane_op (FP8)       Input ``i_b``                                  Classify 
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
 kin_bank                ``u_write.read_r`` (held read place)           ``u_alloc`` free count register     -106        60 (31)
-kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +92         36 (13)
+kin_scheduler           Ready bit of a slice                           ``group_mask`` (granted group)      +275        43 (16)
+kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
 kin_csr                 Input ``i_error``                              Error log entry register            +877        13 (6)
@@ -693,10 +714,20 @@ decision on registered state only, the bank failed by 106 ps at 182 endpoints (t
 paths from the held read place, whose register drove the data multiplexers of both lanes, through the
 allocation to the free count and the commit queue. The data multiplexers now select with a one-hot copy of the
 read place, and the free count is formed for each outcome of the takes and selected by them. That revision has
-not been synthesized yet. The sequencer, which contains the partial combiner's 192 operators, meets with 92 ps
-on a path from the tag input into a combiner operator. Its write-back queue (20 beats of 1,056 bits) is
-inferred as flops, above the flow's memory limit, so its run sets ``SYNTH_MEMORY_MAX_BITS=32768`` in the
-environment.
+not been synthesized yet.
+
+The sequencer, which contains the partial combiner's 192 operators, meets with 144 ps on a path from the tag
+input into a combiner operator, and from register to register with 534 ps inside a combiner operator. Its
+write-back queue is now held in 23 register-file macros, so the run keeps the flow's memory limit of section
+11.1. It took 36 minutes and 4.0 GB. That run had a RAM of 20 words with pointers that wrapped at 20. The RAM
+now has 32 words, in the same macros, and this revision of the queue was not synthesized again. The run before
+the queue moved, with the queue in flops and ``SYNTH_MEMORY_MAX_BITS=32768``, gave 1,044,583 cells, 133,029
+um2 and 92 ps.
+
+The scheduler meets with 275 ps. Its worst path runs from a ready bit of one slice through the group summary,
+the arbiter's row select and find-first-set, and the granted group's read from the slices into the registered
+bits of that group. The run took 17 minutes and 3.2 GB. The scheduler as first built, with the whole ready
+array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
 
 The chunk control block failed by 269 ps at 44 endpoints while its ingress ready was formed by selection in
 the same cycle, with the ready arriving near 1,680 ps after about 1,000 ps of buffer chains on two high-fanout
@@ -811,10 +842,9 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 --------------------
 
 The following blocks have not been synthesized on this revision: ``kin_store``, ``kin_xbar``,
-``kin_scheduler``, ``kin_combiner`` apart from the sequencer's partial combiner, the full-width
-``kin_datapath`` and the whole engine ``kin_top``. The scheduler's run was stopped after 15 minutes in ABC on
-its top module (about 247,000 gates), and the crossbar's after 16 minutes (about 1.2 million gates), to free
-the machine's synthesis slot for the other blocks. The crossbar split into one module
+``kin_combiner`` apart from the sequencer's partial combiner, the full-width ``kin_datapath`` and the whole
+engine ``kin_top``. The crossbar's run was stopped after 16 minutes (about 1.2 million gates), to free the
+machine's synthesis slot for the other blocks. The crossbar split into one module
 per bank was stopped after 28 minutes, while ABC mapped its bank blocks one by one, to free the slot for the
 bank.
 

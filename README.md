@@ -171,8 +171,8 @@ Each figure below names the make target that measured it. Figures from unit test
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
 allocator (by 58 ps), the chunk control block (by 32 ps), the ingress port and the eight ports together, the
-lane operators, the datapath at a quarter of its width, the sequencer, the context table, the register block
-and egress have positive slack. The bank failed by 106 ps on the revision before its last timing change, which
+lane operators, the datapath at a quarter of its width, the scheduler, the sequencer, the context table, the
+register block and egress have positive slack. The bank failed by 106 ps on the revision before its last timing change, which
 has not been synthesized yet. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
@@ -234,13 +234,14 @@ on the design with the latency path.
   its job cancel was registered. The slot allocator meets 480 MHz by 58 ps before placement. Its charge answer
   now leaves from a register 99 ps after the clock and is taken one stage later in the chunk control block, so
   the path across the two blocks is estimated at about 1.5 ns from the two block runs. No run times the two
-  blocks together. The scheduler did not finish synthesis in over 15 minutes. The crossbar,
+  blocks together. The crossbar,
   now one module per bank, was stopped after 28 minutes, while ABC mapped the eight bank blocks one by one
   (the slang front end makes one module per instance), to free the synthesis lock for the bank. The store
   as a whole, the standalone combiner, the full-width datapath and the whole engine were not synthesized, so
   timing at 480 MHz is not shown. Of the paths added by the latency change, the
   egress port and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 611 ps of
-  slack. The express pick to the descriptor RAM and the alignment have not been synthesized.
+  slack. The express pick to the descriptor RAM and the alignment bypass lie inside the scheduler and
+  sequencer runs, which meet with 275 ps and 144 ps.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
@@ -248,8 +249,6 @@ on the design with the latency path.
 * The staging of the store uses 96 register-file macros per bank (768 in all, 78,447 um2 from the macro LEFs),
   which no area budget holds yet (RV-7). A deeper, narrower staging of two columns of 64 beats would save 19%,
   but its two grants per bank accept 88.7% of beats (`make test TESTS=store_traffic_two_columns`, unit).
-* The sequencer's write-back queue (20 entries of 1,056 bits) is built of flip-flops, above the flow's limit for
-  inferred memories, and synthesizes only with `SYNTH_MEMORY_MAX_BITS=32768`.
 * Engine simulation: 1,338 cycles per second with a 2,000-cycle window (`make speed`). Hierarchical
   Verilation does not take effect for the parameterized lane operator with Verilator 5.052, `no_inline` on it
   ran up to 50% slower, and `--threads` 2 and 4 ran slower than one thread on the loaded machine, so test builds
@@ -281,7 +280,11 @@ on the design with the latency path.
   parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of the
   chunk four behind, and m41 for the free walker's link reads beside the bank's payload writes. The four
   mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them
-  out and they run under `make mutants` only. m12 and m27 have not been run to an outcome.
+  out and they run under `make mutants` only. m12 is killed by `reduce_control`, which stops on a bad row
+  request for the second row of a chunk of more than eight children (`scripts/mutants_run.sh m12`, the script
+  of `make mutants`, 692 s with the build, on the revision before the write-back queue moved into macros). m27
+  has not been run to an outcome, because its build did not get one of the machine's full-size build slots in
+  time.
 * `make formal` fails on the two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots`
   and `kin_bank_alloc.prove_counts`), whose induction over the 1,024-slot map did not finish within 600 s (nor
   within 900 s in an earlier run). The same properties hold for 12 and 5 cycles from reset (`bmc_slots`,
