@@ -26,6 +26,13 @@ package kin_bfm_pkg;
     longint    credit_due[NUM_VCS][$];
     kin_packet done[$];
 
+    // First and last beats of packets waiting in the engine's credit FIFO, by
+    // the count of beats taken with credit before them
+    longint    fifo_in[NUM_VCS];
+    longint    fifo_out[NUM_VCS];
+    kin_packet fifo_marked[NUM_VCS][$];
+    longint    fifo_mark_at[NUM_VCS][$];
+
     longint    beats_sent[NUM_VCS];
     longint    packets_sent[NUM_VCS];
     longint    packets_abandoned;
@@ -44,6 +51,8 @@ package kin_bfm_pkg;
       eager        = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
         active[v]         = null;
+        fifo_in[v]        = 0;
+        fifo_out[v]       = 0;
         credits[v]        = 0;
         engine_credits[v] = 0;
         beat_index[v]     = 0;

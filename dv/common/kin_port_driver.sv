@@ -72,6 +72,11 @@ module kin_port_driver
       end else begin
         if (state.engine_credits[v] <= 0) state.maybe_no_credit_beats++;
         state.engine_credits[v]--;
+        if (state.beat_index[v] == 0 || state.beat_index[v] == packet.data.size() - 1) begin
+          state.fifo_marked[v].push_back(packet);
+          state.fifo_mark_at[v].push_back(state.fifo_in[v]);
+        end
+        state.fifo_in[v]++;
       end
       state.beats_sent[v]++;
       state.last_beat_cycle = cycle;
@@ -93,6 +98,10 @@ module kin_port_driver
         state.credits[v]        = 0;
         state.engine_credits[v] = 0;
         state.credit_due[v].delete();
+        state.fifo_in[v]  = 0;
+        state.fifo_out[v] = 0;
+        state.fifo_marked[v].delete();
+        state.fifo_mark_at[v].delete();
       end
       link_seen = 1'b0;
     end else begin
@@ -101,6 +110,20 @@ module kin_port_driver
           state.credit_pulses[v]++;
           state.engine_credits[v]++;
           state.credit_due[v].push_back(cycle + state.round_trip);
+          state.fifo_out[v]++;
+          while (state.fifo_mark_at[v].size() != 0 && state.fifo_mark_at[v][0] < state.fifo_out[v]) begin
+            kin_packet left;
+            void'(state.fifo_mark_at[v].pop_front());
+            left = state.fifo_marked[v].pop_front();
+            if (left.header_exit < 0) begin
+              left.header_exit = cycle;
+              if (left.data.size() == 1) left.tail_exit = cycle;
+              if (left.trace) $display("driver: cycle %0d port %0d header left the FIFO: %s", cycle, state.port,
+                                       left.describe());
+            end else begin
+              left.tail_exit = cycle;
+            end
+          end
         end
         while (state.credit_due[v].size() != 0 && state.credit_due[v][0] <= cycle) begin
           void'(state.credit_due[v].pop_front());

@@ -86,6 +86,9 @@ package kin_model_pkg;
     int                port;
     longint            first_cycle;
     longint            last_cycle;
+    longint            header_exit;
+    longint            tail_exit;
+    bit                trace;
     bit                optional;
     bit                retransmission;
     int                forced_outcome;
@@ -101,6 +104,9 @@ package kin_model_pkg;
       header_high = '0;
       hdr.magic   = HDR_MAGIC;
       forced_outcome = -1;
+      header_exit    = -1;
+      tail_exit      = -1;
+      trace          = 1'b0;
       stopped        = 1'b0;
       delivered      = 1'b0;
       job            = null;
@@ -272,6 +278,7 @@ package kin_model_pkg;
     int           epoch;
     bit           uncertain;
     kin_packet    operand[MAX_CHILDREN];
+    kin_packet    repeats[$];
     beat_t        result[$];
     kin_job       jobs[$];
 
@@ -290,6 +297,7 @@ package kin_model_pkg;
         acked[c]   = 1'b0;
         operand[c] = null;
       end
+      repeats.delete();
       result.delete();
       jobs.delete();
     endfunction
@@ -305,6 +313,7 @@ package kin_model_pkg;
         acked[c]   = 1'b0;
         operand[c] = null;
       end
+      repeats.delete();
       result.delete();
     endfunction
 
@@ -340,6 +349,7 @@ package kin_model_pkg;
     int             fair_num;
     longint         predicted[NUM_PORTS][NUM_DROP_REASONS];
     longint         uncertain[NUM_PORTS];
+    longint         maybe_replay[NUM_PORTS];
     longint         packets_in[NUM_PORTS];
     longint         results_final;
     kin_packet      expected[string][$];
@@ -371,6 +381,7 @@ package kin_model_pkg;
       end
       foreach (predicted[p, r]) predicted[p][r] = 0;
       foreach (uncertain[p]) uncertain[p] = 0;
+      foreach (maybe_replay[p]) maybe_replay[p] = 0;
       foreach (packets_in[p]) packets_in[p] = 0;
       foreach (jobs_open[v]) begin
         jobs_open[v] = 0;
@@ -734,6 +745,27 @@ package kin_model_pkg;
         entry.state = ENTRY_PARTIAL;
         send_up(g, entry, JOB_SEND_UP, 1'b0);
       end
+      late_repeats(g, entry);
+    endfunction
+
+    // The engine decides a header when it takes it from the port's credit
+    // FIFO, which can be long after the model decided the packet at its last
+    // beat. A repeat answered as a duplicate whose header is still in the FIFO
+    // when the chunk completes may therefore be answered as a replay or resend.
+    function automatic void late_repeats(input int g, kin_entry entry);
+      bit asked[MAX_CHILDREN];
+      foreach (asked[c]) asked[c] = 1'b0;
+      foreach (entry.repeats[i]) begin
+        kin_packet packet;
+        packet = entry.repeats[i];
+        if (packet.header_exit >= 0) continue;
+        maybe_replay[packet.port]++;
+        if (asked[packet.hdr.child]) continue;
+        asked[packet.hdr.child] = 1'b1;
+        if (group[g].ctx.root) replay(g, entry, packet.hdr.child, 1'b1);
+        else send_up(g, entry, JOB_RESEND, 1'b1);
+      end
+      entry.repeats.delete();
     endfunction
 
     function automatic void free_entry(input int g, kin_entry entry);
@@ -916,7 +948,11 @@ package kin_model_pkg;
       end
       case (entry.state)
         ENTRY_COLLECT: begin
-          if (entry.stored[child]) return (format != DROP_NONE) ? format : DROP_DUPLICATE;
+          if (entry.stored[child]) begin
+            if (format != DROP_NONE) return format;
+            entry.repeats.push_back(packet);
+            return DROP_DUPLICATE;
+          end
           if (entry.count != 0 && packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
           if (format != DROP_NONE) begin
             discard(g, seq);

@@ -380,7 +380,11 @@ module tb_kin_top;
     return packet;
   endfunction
 
+  // Packets of this group report when their header leaves the credit FIFO
+  int trace_group = -1;
+
   function automatic void send(kin_packet packet);
+    if (int'(packet.hdr.group) == trace_group) packet.trace = 1'b1;
     drv[packet.port].send(packet);
   endfunction
 
@@ -442,6 +446,22 @@ module tb_kin_top;
           continue;
         end
         total += value;
+        // A repeat that the model answered as a duplicate may have been
+        // decided as a replay once its chunk completed
+        if ((r == DROP_DUPLICATE || r == DROP_REPLAY) && model.maybe_replay[p] != 0 && !loose) begin
+          logic [31:0] duplicates;
+          logic [31:0] replays;
+          host.port_count(p, DROP_DUPLICATE, duplicates);
+          host.port_count(p, DROP_REPLAY, replays);
+          if (duplicates + replays != model.predicted[p][DROP_DUPLICATE] + model.predicted[p][DROP_REPLAY] ||
+              replays < model.predicted[p][DROP_REPLAY] ||
+              replays > model.predicted[p][DROP_REPLAY] + model.maybe_replay[p]) begin
+            kin_fail($sformatf("port %0d: %0d duplicates and %0d replays, model %0d and %0d with %0d either way",
+                               p, duplicates, replays, model.predicted[p][DROP_DUPLICATE],
+                               model.predicted[p][DROP_REPLAY], model.maybe_replay[p]));
+          end
+          continue;
+        end
         if (r == DROP_NONE && !loose) want = want - (nospace - model.predicted[p][DROP_NO_SPACE]);
         if (r == DROP_NO_SPACE && !loose) want = nospace;
         if (loose && (r == DROP_NONE || r == DROP_NO_SPACE || r == DROP_DUPLICATE || r == DROP_REPLAY)) continue;
