@@ -71,6 +71,8 @@ int             st_reserved_in_bank[NUM_BANKS];
 int             st_ready_q[NUM_PORTS][$];
 int             st_wake[WAKE_SLOTS][$];
 stress_retry_t  st_retry[$];
+kin_packet      st_copy_wait[$];
+kin_packet      st_faulty_wait[$];
 stress_parent_t st_parent_wake[WAKE_SLOTS][$];
 
 // Fault rates in percent
@@ -92,7 +94,7 @@ longint         st_parent_count;
 longint         st_replays_seen;
 longint         st_chunks_done;
 longint         st_results_total;
-int             st_trace_group;
+int             st_trace_port;
 
 function automatic int st_real_seq(input int index, input int chunk);
   return (st_start[index] + chunk) & 16'hFFFF;
@@ -315,9 +317,10 @@ function automatic void stress_feed(input bit stop);
     packet  = engine_in.pop_front();
     outcome = engine_in_outcome.pop_front();
     index   = st_index[packet.hdr.group];
-    if (int'(packet.hdr.group) == st_trace_group) begin
-      $display("stress: cycle %0d in  %s%s: %s", cycle, packet.describe(), packet.retransmission ? " again" : "",
-               outcome.name());
+    if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
+      $display("stress: cycle %0d in  %s%s: %s (beats %0d to %0d, header out %0d)", cycle, packet.describe(),
+               packet.retransmission ? " again" : "", outcome.name(), packet.first_cycle, packet.last_cycle,
+               packet.header_exit);
     end
     if (packet.hdr.kind != KIND_CONTRIB || index < 0) continue;
     child = packet.hdr.child;
@@ -328,16 +331,40 @@ function automatic void stress_feed(input bit stop);
       st_admitted[index][slot][child] = 1'b1;
       st_claim[index][child % NUM_BANKS] -= st_beats[index][slot];
     end
-    if (packet == st_faulty[index][slot]) st_hold[index][slot] = cycle + 64;
+    if (packet == st_faulty[index][slot]) st_faulty_wait.push_back(packet);
     if (packet == st_duplicate[index][child]) begin
-      kin_packet copy;
-      copy = packet.copy();
-      copy.port = $urandom_range(NUM_PORTS - 1);
-      copy.retransmission = 1'b1;
       st_duplicate[index][child] = null;
-      st_duplicate_count++;
-      send(copy);
+      st_copy_wait.push_back(packet);
     end
+  end
+
+  // The engine decides a header only when it takes it from the credit FIFO,
+  // which can be long after its last beat arrived. A late duplicate goes on a
+  // random port only once the original's header has left its FIFO, so that the
+  // copy cannot be decided first. The other children of a chunk with a late
+  // error wait until its last beat has left, and the discard has then ended.
+  for (int i = 0; i < st_faulty_wait.size(); i++) begin
+    kin_packet bad;
+    int        index;
+    int        slot;
+    bad = st_faulty_wait[i];
+    if (bad.tail_exit < 0) continue;
+    index = st_index[bad.hdr.group];
+    slot  = st_chunk_of(index, bad.hdr.seq) % 8;
+    if (st_faulty[index][slot] == bad) st_hold[index][slot] = cycle + 64;
+    st_faulty_wait.delete(i);
+    i--;
+  end
+  for (int i = 0; i < st_copy_wait.size(); i++) begin
+    kin_packet copy;
+    if (st_copy_wait[i].header_exit < 0) continue;
+    copy = st_copy_wait[i].copy();
+    copy.port = $urandom_range(NUM_PORTS - 1);
+    copy.retransmission = 1'b1;
+    st_duplicate_count++;
+    send(copy);
+    st_copy_wait.delete(i);
+    i--;
   end
 
   // Packets the engine sent
@@ -349,7 +376,10 @@ function automatic void stress_feed(input bit stop);
     longint    due;
     packet = engine_out.pop_front();
     index  = st_index[packet.hdr.group];
-    if (int'(packet.hdr.group) == st_trace_group) $display("stress: cycle %0d out %s", cycle, packet.describe());
+    if (int'(packet.hdr.group) == trace_group) begin
+      $display("stress: cycle %0d out %s (beats %0d to %0d)", cycle, packet.describe(), packet.first_cycle,
+               packet.last_cycle);
+    end
     if (index < 0) continue;
     chunk = st_chunk_of(index, packet.hdr.seq);
     child = packet.hdr.child;
@@ -440,7 +470,8 @@ endfunction
 // -----------------------------------------------------------------------------
 // Counters per port against the model. The engine may answer a retransmission
 // as a duplicate where the model replays it (the chunk was still in the tree,
-// or the job queue was busy), so those two reasons are compared as a sum.
+// or the job queue was busy), or replay one that it decided after the chunk
+// completed, so those two reasons are compared as a sum.
 // Replays of late retransmissions can still leave after the drain, so the
 // transmit counters are read once the monitors have seen nothing for a while
 localparam int TX_QUIET_CYCLES = 1000;
@@ -484,7 +515,7 @@ task automatic stress_check_counters();
         DROP_NO_CREDIT: bad = seen[r] < drv[p].no_credit_beats ||
                               seen[r] > drv[p].no_credit_beats + drv[p].maybe_no_credit_beats;
         DROP_DUPLICATE: bad = seen_repeat != want_repeat;
-        DROP_REPLAY:    bad = seen[r] > model.predicted[p][r];
+        DROP_REPLAY:    bad = seen[r] > model.predicted[p][r] + model.maybe_replay[p];
         default:        bad = seen[r] != model.predicted[p][r];
       endcase
       if (bad) begin
@@ -572,8 +603,10 @@ task automatic test_stress();
   void'($value$plusargs("chunks=%d", st_chunks));
   void'($value$plusargs("progress=%d", limit));
   forced_children = 0;
-  st_trace_group  = -1;
-  void'($value$plusargs("trace_group=%d", st_trace_group));
+  trace_group     = -1;
+  st_trace_port   = -1;
+  void'($value$plusargs("trace_group=%d", trace_group));
+  void'($value$plusargs("trace_port=%d", st_trace_port));
   void'($value$plusargs("children=%d", forced_children));
   if (st_groups < 1 || st_groups > STRESS_MAX_GROUPS) kin_fail($sformatf("+groups=%0d out of range", st_groups));
   if (forced_children > MAX_CHILDREN) kin_fail($sformatf("+children=%0d out of range", forced_children));
@@ -645,6 +678,8 @@ task automatic test_stress();
   foreach (st_ready_q[p]) st_ready_q[p].delete();
   foreach (st_wake[w]) st_wake[w].delete();
   st_retry.delete();
+  st_copy_wait.delete();
+  st_faulty_wait.delete();
   foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   engine_in.delete();
   engine_in_outcome.delete();
