@@ -601,6 +601,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("reset_busy",      test_case_reset_busy())
   `KIN_TOP_TEST("pool_share",      test_case_pool_share())
   `KIN_TOP_TEST("replay_half",     test_case_replay_half())
+  `KIN_TOP_TEST("release_order",   test_case_release_order())
   `KIN_TOP_TEST("latency",         test_latency())
   `KIN_TOP_TEST("throughput",      test_throughput(0))
   `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))

@@ -1191,3 +1191,49 @@ task automatic test_case_replay_half();
   check_errlog();
   check_pools_model();
 endtask
+
+// -----------------------------------------------------------------------------
+// Release before issue while the result free queue is busy
+// -----------------------------------------------------------------------------
+// Sixteen results of 32 beats in bank 0 are acknowledged together, so that
+// their frees keep the bank's free queue busy while a two-child group runs one
+// chunk after another. Each child sends chunk s + 4 as soon as it holds result
+// s, which overruns the window if chunk s issued before the release of s - 4.
+task automatic test_case_release_order();
+  int count_long;
+  int count_short;
+  start_engine();
+  for (int f = 0; f < 4; f++) install(100 + f, root_context(1, OP_SUM, DT_FP32, 3, 0, 128), CST_OK);
+  install(104, root_context(2, OP_MAX, DT_BF16, 5, 40, 16), CST_OK);
+  count_long  = random_count(DT_FP32, 32);
+  count_short = random_count(DT_BF16, 1);
+  for (int s = 40; s < 44; s++) send_chunk(104, s, count_short);
+  drain();
+
+  for (int round = 0; round < 3; round++) begin
+    int first;
+    first = 4 * round;
+    for (int f = 0; f < 4; f++) begin
+      for (int s = first; s < first + 4; s++) send(contribution(100 + f, s, 0, count_long));
+    end
+    drain();
+
+    // Acknowledgements of every retained result, spread over the ports
+    for (int f = 0; f < 4; f++) begin
+      for (int s = first; s < first + 4; s++) begin
+        kin_packet ack;
+        ack      = acknowledgement(100 + f, s, 0);
+        ack.port = (4 * f + s) % NUM_PORTS;
+        send(ack);
+      end
+    end
+    fork
+      window_child(104, 0, 44 + 8 * round, 51 + 8 * round, count_short);
+      window_child(104, 1, 44 + 8 * round, 51 + 8 * round, count_short);
+    join
+    drain();
+  end
+  check_counters();
+  check_errlog();
+  check_pools_model();
+endtask

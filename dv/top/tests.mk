@@ -52,6 +52,7 @@ $(eval $(call kin_test,top_concurrent,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=
 $(eval $(call kin_test,top_reset_busy,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_busy,152,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_pool_share,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=pool_share,153,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_replay_half,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=replay_half,154,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_release_order,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=release_order,155,$(TOP_VFLAGS)))
 
 # Measurements, each printing its figure
 $(eval $(call kin_test,top_latency,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency,121,$(TOP_VFLAGS)))
