@@ -197,6 +197,8 @@ top_pool_share         One group draining the shared pool beside a reserved grou
 top_replay_half        Retransmissions while fourteen multicasts hold the result job queue get no
                        replay, and one after the queue drains does. The same with send-ups and a
                        resend on the contribution channel
+top_release_order      A two-child group sends chunk s + 4 as soon as each child holds result s,
+                       while sixteen acknowledged results of 32 beats are freed in its bank
 =====================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
@@ -260,3 +262,12 @@ the engine does.
   optional. Only the jobs of that entry or group are visited.
 * A packet of a group above its reservation may be refused for space, so the model admits it and
   marks its chunk uncertain. The results and replays of an uncertain chunk are optional.
+* The model takes it that the engine decides a header at the latest when the header leaves the port's
+  credit FIFO, which the port driver sees through the credits returned. Under load that can be over a
+  hundred cycles after the packet's last beat arrived. A repeat that the model drops as ``DUPLICATE``
+  while its chunk collects, and whose header is still in the FIFO when the chunk completes, may
+  therefore be answered as ``REPLAY``. Its replay or resend is optional, and the two counts are
+  compared as a sum.
+* The stress test sends a late duplicate on another port only after the original's header has left its
+  FIFO, and the other children of a chunk with a late error wait until the faulty packet's last beat has
+  left its FIFO. Otherwise the copy could be decided first, or a contribution admitted before the discard.
