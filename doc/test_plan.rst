@@ -266,8 +266,9 @@ the engine does.
   credit FIFO, which the port driver sees through the credits returned. Under load that can be over a
   hundred cycles after the packet's last beat arrived. A repeat that the model drops as ``DUPLICATE``
   while its chunk collects, and whose header is still in the FIFO when the chunk completes, may
-  therefore be answered as ``REPLAY``. Its replay or resend is optional, and the two counts are
-  compared as a sum.
+  therefore be answered as ``REPLAY``. So may a repeat whose header arrived before the last
+  acknowledgement of its result left its FIFO. Its replay or resend is optional, and the two counts
+  are compared as a sum.
 * The stress test sends a late duplicate on another port only after the original's header has left its
   FIFO, and the other children of a chunk with a late error wait until the faulty packet's last beat has
   left its FIFO. Otherwise the copy could be decided first, or a contribution admitted before the discard.

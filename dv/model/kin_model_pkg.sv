@@ -279,6 +279,7 @@ package kin_model_pkg;
     bit           uncertain;
     kin_packet    operand[MAX_CHILDREN];
     kin_packet    repeats[$];
+    kin_packet    last_ack;
     beat_t        result[$];
     kin_job       jobs[$];
 
@@ -298,6 +299,7 @@ package kin_model_pkg;
         operand[c] = null;
       end
       repeats.delete();
+      last_ack = null;
       result.delete();
       jobs.delete();
     endfunction
@@ -910,7 +912,8 @@ package kin_model_pkg;
         if (all_set(entry.acked, group[g].ctx.children)) begin
           charge(g, result_child_of(entry.seq, g, group[g].ctx.children), -beats_of(entry.count,
                  group[g].ctx.dtype));
-          entry.state = ENTRY_ACKED;
+          entry.state    = ENTRY_ACKED;
+          entry.last_ack = packet;
           cancel_entry(entry);
         end
         return DROP_NONE;
@@ -975,6 +978,17 @@ package kin_model_pkg;
           optional = entry.uncertain || replay_optional || !job_room(VC_CONTRIB, packet.first_cycle);
           send_up(g, entry, JOB_RESEND, optional);
           return DROP_REPLAY;
+        end
+        ENTRY_ACKED: begin
+          if (format != DROP_NONE) return format;
+          // A repeat whose header came before the last acknowledgement left
+          // its FIFO may have been taken while the result was still final
+          if (entry.last_ack != null &&
+              (entry.last_ack.header_exit < 0 || packet.first_cycle <= entry.last_ack.header_exit)) begin
+            maybe_replay[packet.port]++;
+            replay(g, entry, child, 1'b1);
+          end
+          return DROP_DUPLICATE;
         end
         default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;
       endcase
