@@ -142,7 +142,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests on their fixed seeds, self-checking against the reference model | 42 of 43 pass, `top_replay_half` fails | every test passes | `make test` |
+| Directed top-level tests on their fixed seeds, self-checking against the reference model | 44 of 44 pass | every test passes | `make test` |
 | Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10, measured before the bank's held beats | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
@@ -180,8 +180,9 @@ has not been synthesized yet. The other blocks and the whole engine were not syn
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
 below come from `make test` and `make measure` on the design with the ingress final event registered, before
-the slot allocator's charge answer was registered. The other top-level figures come from the run of `.ci/run`
-on the design with the latency path.
+the slot allocator's charge answer was registered. The directed and stress results come from the design with
+each replicator job's place counted until its done, also before the charge answer was registered, and the
+other top-level figures from the run of `.ci/run` on the design with the latency path.
 
 * The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
   64 eight-child groups with 64 children on every port get at most 35.19% of the beat slots accepted against
@@ -207,18 +208,18 @@ on the design with the latency path.
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
-* The stress tests fail on all three seeds. `top_stress_1` and `top_stress_2` stop on a result packet that
-  the reference model does not expect. An earlier stop of `top_stress_1` of this kind was traced to a fault of
-  the model, which decides an outcome at a packet's last beat where the engine decides at its header, so a
-  late duplicate whose header passes a change of its entry gets an answer that the model does not expect. The
-  present stops have not been traced. `top_stress_3` counts ten more admitted contributions on one port than
-  the model (seed 133), not yet traced either. None of them reaches the pool check at the end.
-* `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
-  replay, against the half-free rule of the job queue. The specification counts a job's place until the job
-  has read its whole result, but the tracker returns the place when the job leaves its queue for the
-  replicator, which holds the stalled jobs. The unit test of the same rule (`track_replay_half`) passes. With
-  the tracker counting each job until its done, the test passed on a copy of the design
-  (`make test TESTS=top_replay_half`).
+* `top_stress_3` runs to its end, pool check, retire and abort included, but the other two stress seeds fail.
+  Their earlier stops were faults of the testbench and the model. Under stress load the engine decides a
+  header up to about 120 cycles after the packet's last beat, when the header leaves the port's credit FIFO,
+  while the model decided at the last beat. A late duplicate on another port could then be decided ahead of
+  its original, and a repeat could be replayed after its chunk completed. The test now waits on the credit
+  returns, and the model lets those repeats be replayed (test plan, section 4). Now
+  `top_stress_1` (seed 131) drains and then counts one `DISCARD` on port 3 where the model replays. The counts
+  fit the first contribution of a second child that arrived just over 64 cycles after a poisoned packet had
+  left its FIFO, while the discard had not yet ended. The testbench waits 64 cycles for a discard to end, and the
+  specification gives no bound for it. `top_stress_2` (seed 132) stops with no result for 20,000 cycles,
+  because the non-root group 100 never sends chunk 39313, which the model takes as final after the parent's
+  result. That stop has not been traced.
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
@@ -264,7 +265,7 @@ on the design with the latency path.
   events were still in the port's event path, so a deeper event path in the port would raise it.
 * A result free of an entry could reach its bank after the entry's next result had started, which leaked the
   old result's slots. A chunk is now held back while a result free of its entry is pending
-  (`track_free_reuse`). The top-level stress tests run with this fix stop before their pool check.
+  (`track_free_reuse`). With this fix `top_stress_3` passes its pool check.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and the
