@@ -426,8 +426,11 @@ $(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
 # block's control. The target fails below 90% of line or branch points, or
 # when a unit has no points.
 COVERAGE_DIR   := $(abspath $(BUILD))/coverage
-# The coverage counters split signals that Verilator then reports as circular
-COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT
+# The coverage counters split signals that Verilator then reports as circular,
+# and the loops let the immediate assertions of kin_ffs see unsettled values
+# at time 0 in the store builds, so coverage builds leave assertions out. The
+# tests pass or fail on their own checks.
+COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT --no-assert
 COVERAGE_SKIP  := datapath_model
 COVERAGE_LARGE := reduce_control
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\

@@ -65,6 +65,14 @@ def excluded_lines(source, rules, root):
         elif kind == "lines":
             first, last = (int(value) for value in argument.split("-"))
             span = range(first, last + 1)
+        elif kind == "function":
+            start = next((index for index, body in enumerate(text, 1)
+                          if re.search(rf"\bfunction\b.*\b{re.escape(argument)}\s*\(", body)), None)
+            if start is None:
+                continue
+            end = next((index for index in range(start, len(text) + 1)
+                        if re.match(r"\s*endfunction", text[index - 1])), len(text))
+            span = range(start, end + 1)
         elif kind == "section":
             title = next((index for index, body in enumerate(text, 1)
                           if re.fullmatch(rf"\s*// {re.escape(argument)}", body)), None)
@@ -127,7 +135,10 @@ def main():
     unmeasured = []
     for unit in units_with_rtl:
         line_hit, line_all, branch_hit, branch_all, skipped = totals[unit]
-        whole = all(len(exclusions[source]) >= len((root / source).read_text().splitlines())
+        # A unit with no points is measured only if it holds a module that is
+        # not excluded whole; packages alone have no points of their own
+        whole = all(len(exclusions[source]) >= len((root / source).read_text().splitlines()) or
+                    not re.search(r"^\s*module\b", (root / source).read_text(), re.M)
                     for source in sources if unit_of[source] == unit)
         if line_all + branch_all == 0:
             if skipped or whole:

@@ -97,8 +97,11 @@ assertions use implications and are restated in that form in formal/bind.
 `make coverage` builds each unit test with Verilator's line coverage, runs it, merges the results with
 verilator_coverage and prints a table of line and branch points per RTL folder. Line points are Verilator's,
 one per block of statements, and branch points are one per arm of each if and case. The rules of
-formal/coverage/exclusions.txt leave out the assertion sections, the lane operator checker and the top-level
-wiring, each with its reason. Of the full-size testbenches only `reduce_control` runs, through a build slot,
+formal/coverage/exclusions.txt leave out the assertion sections, the RAM wrappers' macro choice (made while
+parameters are elaborated), the lane operator checker and the top-level wiring, each with its reason. The
+coverage builds leave assertions out, because the coverage counters form loops that let immediate assertions
+see unsettled values, so the runs pass or fail on the testbenches' own checks. The test plan states its cases
+as tests, which `make test` runs, so there are no cover points of the test plan for the target to count. Of the full-size testbenches only `reduce_control` runs, through a build slot,
 because it is the one unit test of the reduction block's control. The target fails below 90% of line or branch
 points over the measured RTL, or when an RTL folder has no points. It runs outside CI, because it rebuilds
 about 30 testbenches and one full-size build.
