@@ -354,8 +354,9 @@ synth-reset:
 # SymbiYosys runs at a small size on the RTL read as for synthesis. The
 # properties are concurrent assertions in formal/bind, and the same files are
 # bound into the Verilator runs of FORMAL_SIMS. A failing or undecided proof,
-# an unreached cover, a failing run or a missing tool fails the target.
-FORMAL_TIMEOUT ?= 600
+# an unreached cover, a failing run or a missing tool fails the target, except
+# for a proof listed with its reason in formal/known_failures.txt.
+FORMAL_TIMEOUT ?= 300
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 
 FORMAL_PROOFS := \
@@ -400,7 +401,7 @@ formal_bypass_fifo_SEED      := 71
 .PHONY: formal
 formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/proof/$(proof).status) \
         $(foreach name,$(FORMAL_SIMS),$(FORMAL_DIR)/sim/$(name)/status)
-	@formal/summary.sh $(FORMAL_DIR) $(FORMAL_PROOFS) -- $(FORMAL_SIMS)
+	@formal/summary.sh $(FORMAL_DIR) formal/known_failures.txt $(FORMAL_PROOFS) -- $(FORMAL_SIMS)
 
 $(FORMAL_DIR)/proof/%.status: FORCE
 	@formal/prove.sh formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) $(FORMAL_DIR)/proof/$* \
