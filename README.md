@@ -72,7 +72,7 @@ unreached cover, a failing Verilator run or a time-out (`FORMAL_TIMEOUT`, 300 s 
 Proofs that fail or stay undecided are listed with their reasons in `formal/known_failures.txt`, so that they
 stay in without failing the target, in the way `dv/tests/known_failures.txt` lists tests.
 The target runs outside CI, because it took 402 s with two jobs on the loaded machine (`make formal
-JOBS=2`), against the three minutes it may add to a CI run that already takes 26.7 of its 30 minutes.
+JOBS=2`), and a CI run already takes 26.7 of its 30 minutes.
 
 The blocks and their properties are listed in the following table.
 
