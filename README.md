@@ -294,8 +294,8 @@ other top-level figures from the run of `.ci/run` on the design with the latency
 * The two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots` and
   `kin_bank_alloc.prove_counts`) are listed in `formal/known_failures.txt`: their induction over the 1,024-slot
   map did not finish within 300 s in `make formal`, nor within 600 and 900 s in earlier runs. The same
-  properties hold for 12 and 5 cycles from reset (`bmc_slots`,
-  `bmc_counts`) and in the Verilator run of `store_bank`. The allocator takes its sizes from the packages, so
+  properties hold for 12 and 5 cycles from reset (`bmc_slots`, `bmc_counts`) and in the Verilator run of
+  `store_bank`. The allocator takes its sizes from the packages, so
   it cannot be proven at a smaller size without a parameter in the RTL.
 * In the Yosys model a watched slot chosen with `anyconst` gave counterexamples to the allocator's slot
   property that the same slot in Verilator does not show, so the slot is taken from a free input in the first
