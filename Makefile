@@ -437,8 +437,12 @@ COVERAGE_LARGE := reduce_control
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
                     $(if $(filter $($(name)_TOP),$(LARGE_TOPS)),,$(name)))) $(COVERAGE_LARGE)
 
-.PHONY: coverage
+.PHONY: coverage coverage-report
 coverage: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status)
+	@$(MAKE) --no-print-directory coverage-report
+
+# The report alone, from the run data already in COVERAGE_DIR
+coverage-report:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
 	@data=$$(for name in $(COVERAGE_TESTS); do \
 	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] && echo $(COVERAGE_DIR)/run/$$name/coverage.dat; done); \

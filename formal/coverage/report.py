@@ -129,6 +129,13 @@ def main():
         else:
             missed.append(f"{source}:{line} {kind} {comment}")
 
+    # Files that hold a module not excluded whole but gave no points
+    with_points = {source for (_kind, source, _line, _column, _comment) in points}
+    silent = [source for source in sources
+              if source not in with_points and
+              re.search(r"^\s*module\b", (root / source).read_text(), re.M) and
+              len(exclusions[source]) < len((root / source).read_text().splitlines())]
+
     units_with_rtl = sorted(set(unit_of.values()))
     print(f"{'unit':<10} {'lines':>16} {'branches':>16} {'excluded':>9}")
     grand = [0, 0, 0, 0, 0]
@@ -161,6 +168,10 @@ def main():
         Path(args.missed).write_text("\n".join(missed) + "\n")
 
     failed = False
+    listed = [source for source in silent if unit_of[source] not in unmeasured]
+    if listed:
+        # A module of instances and assigns alone has no line or branch points
+        print("coverage: no points in " + " ".join(listed))
     if unmeasured:
         print(f"coverage: no points for {' '.join(unmeasured)}")
         failed = True

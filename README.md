@@ -105,8 +105,9 @@ coverage builds leave assertions out, because the coverage counters form loops t
 see unsettled values, so the runs pass or fail on the testbenches' own checks. The test plan states its cases
 as tests, which `make test` runs, so there are no cover points of the test plan for the target to count. Of the full-size testbenches only `reduce_control` runs, through a build slot,
 because it is the one unit test of the reduction block's control. The target fails below 90% of line or branch
-points over the measured RTL, or when an RTL folder has no points. It runs outside CI, because it rebuilds
-about 30 testbenches and one full-size build.
+points over the measured RTL, or when an RTL folder has no points. `make coverage-report` prints the table
+again from the run data already built. The target runs outside CI, because its 33 coverage builds took over 30
+minutes on the shared machine.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
@@ -171,6 +172,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 13 unbounded proofs pass (k-induction), `kin_bank_alloc` holds for 12 cycles (slots) and 5 cycles (counts) from reset and its two unbounded proofs are undecided after 300 s (listed known failures), 8 cover tasks reach every cover, 14 runs pass, 402 s | every proof passes | `make formal` |
+| Line and branch coverage of the RTL by the unit tests, on commit 68b8cbb | 98.8% of 769 line points and 98.3% of 1,076 branch points over the common cells, registers, egress, ingress, store and chunk control; the reduction block not measured | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
@@ -303,4 +305,11 @@ other top-level figures from the run of `.ci/run` on the design with the latency
 * The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
   the induction undecided after 15 minutes. The full channel runs with the port's properties only in
   Verilator (`ingress_port`).
+* `make coverage` fails because the reduction block has no points. Its one unit test at the measured
+  revision, `reduce_control`, is a full-size build, which waited over 15 minutes for a build slot and was
+  stopped. The reduced-size tests of the sequencer's write-back queue (`reduce_queue`, `reduce_queue_macros`)
+  and the changes to the store, the chunk control block and the scheduler that came after commit 68b8cbb are
+  not in the figures. Per folder, the common cells and the registers reach 100% of both, egress 94.9% of line
+  and 95.7% of branch points, ingress 99.0% and 99.2%, the store 99.4% and 98.3%, and chunk control 99.1% and
+  98.1%. Modules made only of instances and assigns have no points.
 * The pnr target is not built and fails with "not built yet".
