@@ -78,13 +78,13 @@ module kin_xbar
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     kin_xbar_bank #(
+        .BANK     (bank),
         .PUSHES   (PUSHES),
         .COLUMNS  (COLUMNS),
         .COL_DEPTH(COL_DEPTH)
     ) u_bank (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_bank      (BANK_W'(bank)),
         .i_valid     (stream_valid),
         .i_beat      (stream_beat),
         .i_upper     (upper_r),

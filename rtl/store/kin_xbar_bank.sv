@@ -2,18 +2,16 @@
 // kin_xbar_bank.sv : grants and staging of one bank
 // =============================================================================
 
-// The bank number is a port rather than a parameter, so that every bank is the
-// same module and synthesis maps it once.
 module kin_xbar_bank
   import kin_pkg::*;
 #(
+    parameter int BANK      = 0,
     parameter int PUSHES    = 3,
     parameter int COLUMNS   = 4,
     parameter int COL_DEPTH = 32
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
-    input  logic       [       BANK_W-1:0]                i_bank,
     // port-VC streams and the rotating priority
     input  logic       [NUM_PORTS*NUM_VCS-1:0]            i_valid,
     input  kin_wbeat_t [NUM_PORTS*NUM_VCS-1:0]            i_beat,
@@ -77,7 +75,7 @@ module kin_xbar_bank
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      request[stream] = i_valid[stream] && (i_beat[stream].bank == i_bank) &&
+      request[stream] = i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
           !i_beat[stream].overwrite;
     end
   end
@@ -157,7 +155,7 @@ module kin_xbar_bank
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      land_request[stream] = i_valid[stream] && (i_beat[stream].bank == i_bank) &&
+      land_request[stream] = i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
           i_beat[stream].overwrite;
     end
   end
