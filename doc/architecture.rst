@@ -359,11 +359,11 @@ Case                                               Measured
 
 The bank's synthesis is given in section 11.2. The crossbar is built from one block per bank
 (``kin_xbar_bank``), which holds the grants, the column multiplexers, the staging and the result staging of
-that bank, and takes its bank number as a port, so that the eight blocks are the same module. The column and
-result multiplexers are one AND-OR module (``kin_xbar_select``). The slang front end of the flow still
-elaborates one module per instance, so synthesis maps the eight blocks one by one rather than once. The crossbar
-has not been timed (section 11.5). The paths expected to be longest in it are listed below, with the logic on
-each.
+that bank. The column and result multiplexers are one AND-OR module (``kin_xbar_select``). The slang front end
+of the flow elaborates one module per instance, so synthesis maps the eight blocks one by one, each about an
+eighth of the flat crossbar, and a bank number given as a port would not make them one module. The bank number
+is therefore a parameter, which lets synthesis fold the bank compare. The paths expected to be longest in the
+crossbar are listed below, with the logic on each.
 
 =====================================================  =====================================================
 Path                                                   Logic on the path
@@ -669,7 +669,8 @@ kin_lane_op (narrow)    2,695      0       327         +534        0          ``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                217,191    56      83,315      -106        182        Before the one-hot data select
+kin_bank                210,632    56      82,774      -26         2          Before the last free count change
+kin_xbar_bank           179,403    96      31,007      -61         8          One bank's crossbar block, ``BANK=0``
 kin_scheduler           239,452    128     66,793      +275        0          Ready array in 32 slices
 kin_sequencer           956,200    23      122,245     +144        0          Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
@@ -693,7 +694,8 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                ``u_write.read_r`` (held read place)           ``u_alloc`` free count register     -106        60 (31)
+kin_bank                ``u_rowctl`` credit count                      ``u_alloc`` free count register     -26         52 (21)
+kin_xbar_bank           Input ``i_beat`` (bank field of a stream)      Output ``o_grant`` (stream ready)   -61         22 (10)
 kin_scheduler           Ready bit of a slice                           ``group_mask`` (granted group)      +275        43 (16)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
@@ -710,11 +712,21 @@ makes its payload quarter writes from registers a cycle after the decision, and 
 commits through registers, so no input reaches a quarter address or an output through the allocation. A first
 run with payload writes that kept clear of the readers' planned quarters failed by 428 ps at 1,051 endpoints,
 from a link RAM output through a result lane's plan and the payload decision to the free count. With the
-decision on registered state only, the bank failed by 106 ps at 182 endpoints (the row of the table), all on
-paths from the held read place, whose register drove the data multiplexers of both lanes, through the
-allocation to the free count and the commit queue. The data multiplexers now select with a one-hot copy of the
-read place, and the free count is formed for each outcome of the takes and selected by them. That revision has
-not been synthesized yet.
+decision on registered state only, the bank failed by 106 ps at 182 endpoints, all on paths from the held read
+place, whose register drove the data multiplexers of both lanes, through the allocation to the free count and
+the commit queue. With the data multiplexers selecting by a one-hot copy of the read place and the free count
+formed for each outcome of the takes, it failed by 26 ps at 2 endpoints (the row of the table), both bits of
+the free count, on a path from the row reader through its slot free and the count of the frees. The free count
+is now formed from its register for each net change of the cycle, -2 to +3, and only selected by the frees and
+takes. That revision has not been synthesized yet.
+
+One bank's block of the crossbar (``kin_xbar_bank``) fails by 61 ps at 8 endpoints, all of them its grant
+outputs, which become the ports' ``o_wr_ready``. The path runs from the bank field of a stream's beat through
+the bank compare, the two saturating prefix counts, the rank and the room limit to the grant (22 levels, 10 of
+them buffers), and it takes both port budgets, 625 ps before and after. The column multiplexers and the
+staging meet with at least 11 ps from the inputs and 600 ps from register to register. An earlier run of the
+block with the bank number as a port failed by 105 ps at 14 endpoints, all from that port, which the crossbar
+ties to a constant.
 
 The sequencer, which contains the partial combiner's 192 operators, meets with 144 ps on a path from the tag
 input into a combiner operator, and from register to register with 534 ps inside a combiner operator. Its
@@ -846,7 +858,8 @@ The following blocks have not been synthesized on this revision: ``kin_store``, 
 engine ``kin_top``. The crossbar's run was stopped after 16 minutes (about 1.2 million gates), to free the
 machine's synthesis slot for the other blocks. The crossbar split into one module
 per bank was stopped after 28 minutes, while ABC mapped its bank blocks one by one, to free the slot for the
-bank.
+bank. One bank's block alone is in section 11.2. The store as a whole was not run, because the crossbar alone
+did not finish in the time left.
 
 A run of the engine with the datapath and the combiner as black boxes and the rest mapped was considered, using
 the flow's ``SYNTH_BLACKBOXES``. The flow's hierarchical synthesis refuses a black box. A trial on ``kin_egress``
