@@ -293,9 +293,10 @@ other top-level figures from the run of `.ci/run` on the design with the latency
   mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them
   out and they run under `make mutants` only. m12 is killed by `reduce_control`, which stops on a bad row
   request for the second row of a chunk of more than eight children (`scripts/mutants_run.sh m12`, the script
-  of `make mutants`, 692 s with the build, on the revision before the write-back queue moved into macros). m27
-  has not been run to an outcome, because its build did not get one of the machine's full-size build slots in
-  time.
+  of `make mutants`, 692 s with the build, on the revision before the write-back queue moved into macros). m27,
+  which starts the beat count at 31 after reset, is killed by `reduce_control` through the sequencer's
+  assertion `a_align_order` on the first chunk (`scripts/mutants_run.sh m27`, 1,587 s with the wait for a
+  build slot, on the same revision).
 * The two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots` and
   `kin_bank_alloc.prove_counts`) are listed in `formal/known_failures.txt`: their induction over the 1,024-slot
   map did not finish within 300 s in `make formal`, nor within 600 and 900 s in earlier runs. The same
