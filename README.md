@@ -295,7 +295,7 @@ other top-level figures from the run of `.ci/run` on the design with the latency
   request for the second row of a chunk of more than eight children (`scripts/mutants_run.sh m12`, the script
   of `make mutants`, 692 s with the build, on the revision before the write-back queue moved into macros). m27,
   which starts the beat count at 31 after reset, is killed by `reduce_control` through the sequencer's
-  assertion `a_align_order` on the first chunk (`scripts/mutants_run.sh m27`, 1,587 s with the wait for a
+  assertion `a_align_order` within the first 40 cycles (`scripts/mutants_run.sh m27`, 1,587 s with the wait for a
   build slot, on the same revision).
 * The two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots` and
   `kin_bank_alloc.prove_counts`) are listed in `formal/known_failures.txt`: their induction over the 1,024-slot
