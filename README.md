@@ -103,11 +103,12 @@ formal/coverage/exclusions.txt leave out the assertion sections, the RAM wrapper
 parameters are elaborated), the lane operator checker and the top-level wiring, each with its reason. The
 coverage builds leave assertions out, because the coverage counters form loops that let immediate assertions
 see unsettled values, so the runs pass or fail on the testbenches' own checks. The test plan states its cases
-as tests, which `make test` runs, so there are no cover points of the test plan for the target to count. Of the full-size testbenches only `reduce_control` runs, through a build slot,
-because it is the one unit test of the reduction block's control. The target fails below 90% of line or branch
-points over the measured RTL, or when an RTL folder has no points. `make coverage-report` prints the table
-again from the run data already built. The target runs outside CI, because its 30 coverage builds, one of them
-full size, took about 30 minutes on the shared machine.
+as tests, which `make test` runs, so there are no cover points of the test plan for the target to count. Of
+the full-size testbenches only `reduce_control` runs, through a build slot, because it is the one unit test of
+the reduction block's control. The target fails below 90% of line or branch points over the measured RTL, or
+when an RTL folder has no points. `make coverage-report` prints the table again from the run data already
+built. The target runs outside CI, because its 30 coverage builds, one of them full size, took about 30
+minutes on the shared machine.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
