@@ -159,11 +159,11 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 35.19% of the beat slots accepted (the error log lost some drops), ports busy in 43.76% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | 83.01% of the beat slots accepted, ports busy in 99.99% of them and waiting for credit in 17.04% | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 50.69% of the beat slots accepted (the error log lost some drops), ports busy in 59.40% of them, then no chunk completes after cycle 10,200 | at least 75% | `make test TESTS=top_throughput32_ci` |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,058 refused for space, 36 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.09 chunks per cycle (0.76 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,853 refused for space, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.95 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
@@ -188,32 +188,34 @@ blocks and the whole engine were not synthesized.
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
-below come from `make test` and `make measure` on the design with the ingress final event registered, before
-the slot allocator's charge answer was registered. The directed and stress results come from the design with
-each replicator job's place counted until its done, also before the charge answer was registered, and the
-other top-level figures from the run of `.ci/run` on the design with the latency path.
+below come from `make test` on the design with the bank's held beats and the registered charge answer of the
+slot allocator, and the 200,000-cycle figure from `make measure` on the design with the ingress final event
+registered, before those two changes. The directed and stress results come from the design with each
+replicator job's place counted until its done, also before the charge answer was registered, and the other
+top-level figures from the run of `.ci/run` on the design with the latency path.
 
 * The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
-  64 eight-child groups with 64 children on every port get at most 35.19% of the beat slots accepted against
-  95%, and the ports are busy in only 43.76% of them (`top_throughput_ci`). The figure is an upper bound,
+  64 eight-child groups with 64 children on every port get at most 28.43% of the beat slots accepted against
+  95%, and the ports are busy in only 36.18% of them (`top_throughput_ci`). The figure is an upper bound,
   because the error log, through which each drop is matched to its packet, overflows once the refusals
-  start. Under 0 to 800 cycles of skew per child, 5,058 packets are refused for space and 36 credit stall
-  cycles counted, against none of either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 8,000 at full
+  start. Under 0 to 800 cycles of skew per child, 5,853 packets are refused for space and 112 credit stall
+  cycles counted, against none of either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 4,200 at full
   rate and by cycle 2,000 under skew. The missing contributions are then refused on each retransmission, and no
-  chunk completes after cycle 10,000 (6,000 under skew). Admission charges each packet on its own, while the
+  chunk completes after cycle 8,100 (6,000 under skew). Admission charges each packet on its own, while the
   groups in flight can hold four chunks of up to 32 beats each in every bank, far more than a bank's 1,024
   slots, and nothing keeps room for the chunks that are closest to completion. With no chunk timeout
   configured, each run ends when no result has come for two retransmission rounds. An admission rule that keeps
   room for each group's oldest chunk would be needed, which is a change of the specification. This is the
   second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
-  alone shows at 98.6%, `store_traffic`). The 32-child workload passes its 20,000-cycle window
-  (`top_throughput32_ci`), but over 200,000 cycles its banks fill between cycles 30,000 and 34,000 as well
-  (12,273 NO_SPACE), no chunk completes after cycle 36,200 and at most 14.66% of the beat slots are accepted
-  against 75% (`make measure`). The 200,000-cycle runs of the failing windows were not made, and
+  alone shows at 98.6%, `store_traffic`). The 32-child workload passed its 20,000-cycle window before the
+  bank's held beats and the registered charge answer (83.01%), and over 200,000 cycles its banks filled between
+  cycles 30,000 and 34,000 (12,273 NO_SPACE), with at most 14.66% of the beat slots accepted against 75%
+  (`make measure`). With those two changes it completes 15 to 23 chunks per 2,000 cycles instead of 19 to 25,
+  its banks fill by cycle 10,200 and at most 50.69% of the beat slots are accepted (`top_throughput32_ci`). The 200,000-cycle runs of the failing windows were not made, and
   `top_throughput_release` is the same run as `top_throughput_ci`.
-* Back-to-back one-beat chunks reach 0.09 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
-  admits 0.76 contributions per cycle where the specification gives two, while every port waits for credit in
-  80% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
+* Back-to-back one-beat chunks reach 0.11 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
+  admits 0.95 contributions per cycle where the specification gives two, while every port waits for credit in
+  76% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
