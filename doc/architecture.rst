@@ -661,7 +661,7 @@ after buffering, and the area includes the macros.
 Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =========  ======  ==========  ==========  =========  =====================================
 kin_slot_alloc          72,794     208     67,414      +58         0
-kin_chunk_control       192,079    128     61,116      +32         0          Before the registered charge answer
+kin_chunk_control       194,351    128     61,528      +57         0
 kin_ingress_port        63,160     52      14,809      +611        0
 kin_ingress             508,597    416     118,342     +574        0          Eight ports
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
@@ -686,7 +686,7 @@ buffers among them.
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +58         48 (18)
-kin_chunk_control       Upward job queue's place count                 ``u_admission.resv_r`` (reserved)   +32         52 (15)
+kin_chunk_control       ``u_tracker.u_free.slot_r`` (result free)      Output ``o_cand``                   +57         34 (21)
 kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
@@ -747,10 +747,11 @@ admission nets. The ready now comes from the header places of section 6, and the
 queue and the discard slots are kept in registers, so selection starts from registers. The reservation counts
 add the takes of selection last, as a choice among sums formed earlier in the cycle. The run in the table
 (``make synth SYN_TOP=kin_chunk_control SYN_NAME=kin_chunk_control SYN_FILELIST=rtl/kin_top.f``) includes
-the release hold, the late-error priority and the candidate hold, and meets 480 MHz by 32 ps. Its worst path
-runs from the upward job queue's place count through the resource checks and selection into the reservation
-counts. It was made before the charge answer was registered in the write stage and before the job cancel
-left from a register.
+the release hold, the late-error priority, the candidate hold, the registered charge answer and the
+registered job cancel, and meets 480 MHz by 57 ps. Its worst path runs from the entries of the result free
+queue through the candidate hold's check to the candidate output. A run of the same block before the charge
+answer and the cancel were registered met 480 MHz by 32 ps, on a path from the upward job queue's place count
+through selection into the reservation counts.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
@@ -765,9 +766,8 @@ holds the head of its job queue for a cycle, so that the cancel's entry compare 
 lookup output. Its worst path runs from the tracker's job through the prepared jobs' absorb check into the emit
 FIFO. One path from an input to an output is left, from ``i_cancel_valid`` through the queue head's start to
 ``o_ctx_group``, with 386 ps of logic (397 ps of slack with the port budgets), which a report from inputs to
-outputs on the netlist of the same run gave after the same buffering. The cancel leaves the chunk
-control block without a register and the group goes to the context table's RAM address, so this path is
-longer than either block run shows. The run was made with
+outputs on the netlist of the same run gave after the same buffering. The cancel now leaves the chunk
+control block from a register, so this path now starts at a register. The run was made with
 ``SYN_STAGES="g_port*.u_port/o_tx_t*"``, and the worst path into the egress ports' output registers, which the
 bypass of section 9 writes straight from the replicator lane, arrives at 1,059 ps (964 ps of slack). The
 earlier row of this block, 258,838 cells and 380 ps of slack at ``i_rbeat_valid`` to ``o_rbeat_ready``, was

@@ -178,7 +178,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
-allocator (by 58 ps), the chunk control block (by 32 ps), the ingress port and the eight ports together, the
+allocator (by 58 ps), the chunk control block (by 57 ps), the ingress port and the eight ports together, the
 lane operators, the datapath at a quarter of its width, the scheduler, the sequencer, the context table, the
 register block and egress have positive slack. The bank failed by 26 ps on the revision before its last timing
 change, which has not been synthesized yet, and one bank's block of the crossbar fails by 61 ps. The other
@@ -241,11 +241,10 @@ top-level figures from the run of `.ci/run` on the design with the latency path.
 * Latency is measured unloaded only, with every chunk taken by express issue (42 to 43 cycles, `top_latency`).
 * Synthesis: the bank failed by 26 ps at 2 endpoints (1,189 ps before its write path was pipelined), both bits
   of its free count register. The change of that count that followed has not been synthesized yet. The chunk
-  control block meets 480 MHz by 32 ps before placement, on a run made before its write stage took the
-  registered charge answer and before its job cancel was registered. The slot allocator meets 480 MHz by 58 ps
-  before placement. Its charge answer now leaves from a register 99 ps after the clock and is taken one stage
-  later in the chunk control block, so the path across the two blocks is estimated at about 1.5 ns from the
-  two block runs. No run times the two blocks together. The crossbar, now one module per bank, was stopped
+  control block meets 480 MHz by 57 ps before placement, with the registered charge answer and the registered
+  job cancel. The slot allocator meets 480 MHz by 58 ps before placement. Its charge answer now leaves from a
+  register 99 ps after the clock and is taken one stage later in the chunk control block, so the path across
+  the two blocks is estimated at about 1.5 ns from the two block runs. No run times the two blocks together. The crossbar, now one module per bank, was stopped
   after 28 minutes, while ABC mapped the eight bank blocks one by one (the slang front end makes one module
   per instance), to free the synthesis lock for the bank. One bank's block of the crossbar (`kin_xbar_bank`)
   fails by 61 ps at 8 endpoints, all of them grant outputs that become the ports' `o_wr_ready`, on the path
