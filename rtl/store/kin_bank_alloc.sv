@@ -30,7 +30,8 @@ module kin_bank_alloc
   logic [QUARTERS-1:0][POOL_CNT_W-1:0] pool_count_nxt;
   logic [ACCOUNT_W-1:0] free_count_r;
   logic [ACCOUNT_W-1:0] free_count_nxt;
-  logic [FREES+2:0][ACCOUNT_W-1:0] free_count_step;
+  logic [ACCOUNT_W-1:0] free_count_base;
+  logic [3:0][ACCOUNT_W-1:0] free_count_step;
 
   logic [QUARTERS-1:0] avail0;
   logic [QUARTERS-1:0] avail1;
@@ -144,21 +145,29 @@ module kin_bank_alloc
   // ---------------------------------------------------------------------------
   // Free count
   // ---------------------------------------------------------------------------
-  // The takes and the frees come late in the cycle, so the count is formed
-  // from the register for each net change, -2 to +3, and only selected by them
+  // The takes and the stop's free come last in the cycle, so the count is
+  // formed for each of their four outcomes and only selected by them
   always_comb begin
-    for (int step = 0; step < FREES + 3; step++) begin
-      free_count_step[step] = free_count_r + ACCOUNT_W'(step) - ACCOUNT_W'(2);
+    int frees;
+    frees = 0;
+    for (int port = 0; port < FREES; port++) begin
+      if (i_free_valid[port] && port != FREE_STOP) begin
+        frees++;
+      end
+    end
+    free_count_base = free_count_r + ACCOUNT_W'(frees);
+  end
+
+  always_comb begin
+    for (int step = 0; step < 4; step++) begin
+      free_count_step[step] = free_count_base - ACCOUNT_W'(step) + ACCOUNT_W'(1);
     end
   end
 
   always_comb begin
-    logic [2:0] step;
-    step = 3'd2 - 3'(i_take[0]) - 3'(i_take[1]);
-    for (int port = 0; port < FREES; port++) begin
-      step += 3'(i_free_valid[port]);
-    end
-    free_count_nxt = free_count_step[step];
+    int step;
+    step = 1 + int'(i_take[0]) + int'(i_take[1]) - int'(i_free_valid[FREE_STOP]);
+    free_count_nxt = free_count_step[step[1:0]];
   end
 
   always_ff @(posedge i_clk) begin
