@@ -669,7 +669,7 @@ kin_lane_op (narrow)    2,695      0       327         +534        0          ``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                210,632    56      82,774      -26         2          Before the last free count change
+kin_bank                210,632    56      82,774      -26         2
 kin_xbar_bank           179,403    96      31,007      -61         8          One bank's crossbar block, ``BANK=0``
 kin_scheduler           239,452    128     66,793      +275        0          Ready array in 32 slices
 kin_sequencer           956,200    23      122,245     +144        0          Write-back queue in macros
@@ -715,10 +715,11 @@ from a link RAM output through a result lane's plan and the payload decision to 
 decision on registered state only, the bank failed by 106 ps at 182 endpoints, all on paths from the held read
 place, whose register drove the data multiplexers of both lanes, through the allocation to the free count and
 the commit queue. With the data multiplexers selecting by a one-hot copy of the read place and the free count
-formed for each outcome of the takes, it failed by 26 ps at 2 endpoints (the row of the table), both bits of
-the free count, on a path from the row reader through its slot free and the count of the frees. The free count
-is now formed from its register for each net change of the cycle, -2 to +3, and only selected by the frees and
-takes. That revision has not been synthesized yet.
+formed for each outcome of the takes, it failed by 26 ps at 2 endpoints (the row of the table), two bits of
+the free count, on a path from the row reader through its slot free and the count of the frees. A count formed
+from its register for each net change of the cycle, -2 to +3, and only selected by the frees and takes failed
+by 66 ps at 67 endpoints and was not kept. The bank therefore still fails by 26 ps after four runs, on the
+free count that the row reader's slot free reaches late in the cycle.
 
 One bank's block of the crossbar (``kin_xbar_bank``) fails by 61 ps at 8 endpoints, all of them its grant
 outputs, which become the ports' ``o_wr_ready``. The path runs from the bank field of a stream's beat through

@@ -180,9 +180,8 @@ Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
 allocator (by 58 ps), the chunk control block (by 57 ps), the ingress port and the eight ports together, the
 lane operators, the datapath at a quarter of its width, the scheduler, the sequencer, the context table, the
-register block and egress have positive slack. The bank failed by 26 ps on the revision before its last timing
-change, which has not been synthesized yet, and one bank's block of the crossbar fails by 61 ps. The other
-blocks and the whole engine were not synthesized.
+register block and egress have positive slack. The bank fails by 26 ps and one bank's block of the crossbar by
+61 ps. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
 
@@ -238,23 +237,26 @@ top-level figures from the run of `.ci/run` on the design with the latency path.
 * Several directed tests need a replicator job that is still reading its result while its port is stalled
   (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
   that, far above the 3 result beats that a job reads into a stalled port (`egress_unit`).
-* Latency is measured unloaded only, with every chunk taken by express issue (42 to 43 cycles, `top_latency`).
-* Synthesis: the bank failed by 26 ps at 2 endpoints (1,189 ps before its write path was pipelined), both bits
-  of its free count register. The change of that count that followed has not been synthesized yet. The chunk
-  control block meets 480 MHz by 57 ps before placement, with the registered charge answer and the registered
-  job cancel. The slot allocator meets 480 MHz by 58 ps before placement. Its charge answer now leaves from a
-  register 99 ps after the clock and is taken one stage later in the chunk control block, so the path across
-  the two blocks is estimated at about 1.5 ns from the two block runs. No run times the two blocks together. The crossbar, now one module per bank, was stopped
-  after 28 minutes, while ABC mapped the eight bank blocks one by one (the slang front end makes one module
-  per instance), to free the synthesis lock for the bank. One bank's block of the crossbar (`kin_xbar_bank`)
-  fails by 61 ps at 8 endpoints, all of them grant outputs that become the ports' `o_wr_ready`, on the path
-  from a stream's bank field through the prefix counts and the room limit, which takes both 30% port budgets.
-  Its column multiplexers and staging meet. This is the second attempt on the block, and the reason is the
-  depth of the grant between the two port budgets. The store as a whole, the standalone combiner, the
-  full-width datapath and the whole engine were not synthesized, so timing at 480 MHz is not shown. Of the
-  paths added by the latency change, the egress port and credit FIFO bypasses were timed in the egress and
-  ingress port runs with 964 and 611 ps of slack. The express pick to the descriptor RAM and the alignment
-  bypass lie inside the scheduler and sequencer runs, which meet with 275 ps and 144 ps.
+* Latency is measured unloaded only, with every chunk taken by express issue (42 to 43 cycles before the
+  bank's held beats, `top_latency`).
+* Synthesis: the bank fails by 26 ps at 2 endpoints (1,189 ps before its write path was pipelined), two bits
+  of its free count register, which the row reader's slot free reaches late in the cycle. This is after four
+  runs, and a count formed from its register for each net change timed worse (66 ps at 67 endpoints). The
+  chunk control block meets 480 MHz by 57 ps before placement, with the registered charge answer and the
+  registered job cancel. The slot allocator meets 480 MHz by 58 ps before placement. Its charge answer now
+  leaves from a register 99 ps after the clock and is taken one stage later in the chunk control block, so the
+  path across the two blocks is estimated at about 1.5 ns from the two block runs. No run times the two blocks
+  together. The crossbar, now one module per bank, was stopped after 28 minutes, while ABC mapped the eight
+  bank blocks one by one (the slang front end makes one module per instance), to free the synthesis lock for
+  the bank. One bank's block of the crossbar (`kin_xbar_bank`) fails by 61 ps at 8 endpoints, all of them
+  grant outputs that become the ports' `o_wr_ready`, on the path from a stream's bank field through the prefix
+  counts and the room limit, which takes both 30% port budgets. Its column multiplexers and staging meet. This
+  is the second attempt on the block, and the reason is the depth of the grant between the two port budgets.
+  The store as a whole, the standalone combiner, the full-width datapath and the whole engine were not
+  synthesized, so timing at 480 MHz is not shown. Of the paths added by the latency change, the egress port
+  and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 611 ps of slack. The
+  express pick to the descriptor RAM and the alignment bypass lie inside the scheduler and sequencer runs,
+  which meet with 275 ps and 144 ps.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
   quarter-width run (`make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath_256 SYN_FILELIST=rtl/kin_top.f
   SYN_FLAGS=-GBEAT_W=256`). Its 1,088 operators are 2,316,992 cells, 11 percent fewer than the 2,393 cells
