@@ -425,6 +425,16 @@ module tb_chunk_control;
     // with its charge taken as granted
     if (last_time.exists(entry) && (cycle - last_time[entry]) <= 3) view = last_view[entry];
     else view = prior;
+    // A refusal answered before this operation's decision, three cycles ago,
+    // has left the words of the operations still in flight
+    if (refused_bits.exists(entry)) begin
+      int stale[$];
+      foreach (refused_bits[entry][at]) begin
+        if (cycle - at > 8) stale.push_back(at);
+        else if (cycle - at > 3) view.stored &= ~refused_bits[entry][at];
+      end
+      foreach (stale[index]) refused_bits[entry].delete(stale[index]);
+    end
 
     v0 = view;
     out = m_decide(
@@ -443,16 +453,6 @@ module tb_chunk_control;
         op.due,
         view
     );
-    // A refusal answered while this operation was in flight is taken out of
-    // the word that younger operations see
-    if (refused_bits.exists(entry)) begin
-      int stale[$];
-      foreach (refused_bits[entry][at]) begin
-        if (cycle - at <= 3) view.stored &= ~refused_bits[entry][at];
-        else stale.push_back(at);
-      end
-      foreach (stale[index]) refused_bits[entry].delete(stale[index]);
-    end
     last_view[entry] = view;
     last_time[entry] = cycle;
 
