@@ -194,8 +194,13 @@ module tb_chunk_control;
   // Reference tracker
   m_entry_t     resolved                 [int];
   m_entry_t     last_view                [int];
-  // Refused charges per entry, by the cycle their answer was taken
-  bit    [31:0] refused_bits             [int][int];
+  // Stored bits of the last decided word that are refused charges taken as
+  // granted, with the cycle of each refusal
+  typedef struct {
+    bit [31:0] bits;
+    int        at;
+  } phantom_t;
+  phantom_t     last_phantom             [int][$];
   int           last_time                [int];
 
   // Counts
@@ -400,6 +405,7 @@ module tb_chunk_control;
     bit                 own_set;
     bit                 advanced;
     m_entry_t           v0;
+    phantom_t           phantoms[$];
     int unsigned        entry;
 
     op = op_hist[lane][7];
@@ -423,17 +429,17 @@ module tb_chunk_control;
     prior = resolved[entry];
     // Operations up to three cycles apart on one entry see the older decision
     // with its charge taken as granted
-    if (last_time.exists(entry) && (cycle - last_time[entry]) <= 3) view = last_view[entry];
-    else view = prior;
     // A refusal answered before this operation's decision, three cycles ago,
     // has left the words of the operations still in flight
-    if (refused_bits.exists(entry)) begin
-      int stale[$];
-      foreach (refused_bits[entry][at]) begin
-        if (cycle - at > 8) stale.push_back(at);
-        else if (cycle - at > 3) view.stored &= ~refused_bits[entry][at];
+    phantoms = {};
+    if (last_time.exists(entry) && (cycle - last_time[entry]) <= 3) begin
+      view = last_view[entry];
+      foreach (last_phantom[entry][index]) begin
+        if (cycle - last_phantom[entry][index].at > 3) view.stored &= ~last_phantom[entry][index].bits;
+        else phantoms.push_back(last_phantom[entry][index]);
       end
-      foreach (stale[index]) refused_bits[entry].delete(stale[index]);
+    end else begin
+      view = prior;
     end
 
     v0 = view;
@@ -461,7 +467,8 @@ module tb_chunk_control;
     own = 32'd1 << op.req.child;
     mask = m_mask(ctx.children);
     granted = out.charge && ok;
-    if (out.charge && !ok) refused_bits[entry][cycle] = own;
+    if (out.charge && !ok) phantoms.push_back('{bits: own, at: int'(cycle)});
+    last_phantom[entry] = phantoms;
     own_set = out.charge || (m_op_e'(op.op) == MOP_PORT && op.req.kind == 2'(KIND_ACK) &&
                              out.reason == DROP_NONE);
     advanced = m_op_e'(op.op) == MOP_RELEASE && v0.seq == op.seq &&
