@@ -203,8 +203,16 @@ top-level figures from the run of `.ci/run` on the design with the latency path.
   chunk completes after cycle 8,100 (6,000 under skew). Admission charges each packet on its own, while the
   groups in flight can hold four chunks of up to 32 beats each in every bank, far more than a bank's 1,024
   slots, and nothing keeps room for the chunks that are closest to completion. With no chunk timeout
-  configured, each run ends when no result has come for two retransmission rounds. An admission rule that keeps
-  room for each group's oldest chunk would be needed, which is a change of the specification. This is the
+  configured, each run ends when no result has come for two retransmission rounds. An admission rule that kept
+  a headroom of shared slots from contributions to chunks not yet started (none stored, or a child refused) was
+  built and measured on a copy of the design with the stimulus of `top_throughput_ci` and `top_skew_ci`, and
+  was not adopted. With 128 slots of headroom the eight-child window completed 275 chunks against 220 without
+  it (263 at 64 slots, 173 at 256), and the skew window 50 against 32, but completions still stopped near
+  cycle 10,000 with part of every bank free, the skew run refused 8,650 packets for space against 5,999, and
+  the share of offered beats accepted under skew moved by less than a point. These runs were made before the
+  bank's held beats. Each refused contribution jams
+  its group until its retransmission 30,000 cycles later, and a window of four chunks per group needs about
+  four times a bank's slots at full rate, so the order of admission alone cannot avoid the refusals. This is the
   second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
   alone shows at 98.6%, `store_traffic`). The 32-child workload passed its 20,000-cycle window before the
   bank's held beats and the registered charge answer (83.01%), and over 200,000 cycles its banks filled between
