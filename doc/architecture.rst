@@ -292,9 +292,8 @@ decision.
 The held registers add one cycle to every contribution, so its last beat is reported written one cycle later
 than without them, and the chunk becomes ready one cycle later. A parent's result is reported landed two
 cycles later, one cycle in the held registers and one in the commit register. Row reads, in-place result
-writes and result reads keep their latency. The unloaded latency of section 8.1 was measured before the held
-registers. On the revision before the registered charge answer, ``make test TESTS=top_latency`` measured 41
-cycles in every case without them and 42 cycles in 22 cases and 43 in 10 with them.
+writes and result reads keep their latency. With them the unloaded latency of section 8.1 is 43 cycles in
+every case.
 
 7.4 Tables and read engines
 ---------------------------
@@ -520,9 +519,9 @@ written.
 The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
 TESTS=top_latency`` measures it for 1 to 8 children and chunks of 1, 2, 8 and 32 beats (FP32 sum at the root,
-the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Of the 32 cases,
-22 took 42 cycles and 10 took 43, against the target of at most 48. Every chunk was issued by express issue.
-The cases at 43 cycles have their last beat written a cycle later, at L+17.
+the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Every one of the
+32 cases took 43 cycles, against the target of at most 48. Every chunk was issued by express issue. Before the
+bank held its beats (section 7.3), 22 cases took 42 cycles and 10 took 43.
 
 The steps are listed below for a chunk of one beat and a chunk of 32 beats, both of eight children, each as
 the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
@@ -535,21 +534,21 @@ Step                                                       One beat  32 beats
 =========================================================  ========  =========
 Header request taken by admission                          L+1       L-30
 Decision at the port                                       L+9       L-22
-Candidate to the scheduler                                 L+11      L-20
+Candidate to the scheduler                                 L+12      L-19
 Landing register set                                       L+10      L-21
 First payload beat taken by the crossbar                   L+11      L-20
-Bank reports the last beat written                         L+16      L+16
-Landing register clear (c)                                 L+17      L+17
-Pending slot drained, express pick                         L+19      L+19
-Descriptor read, chunk at the sequencer, row requests      L+20      L+20
-First row beat from the banks, pass into the datapath      L+26      L+26
-Result beat 0 written into the bank                        L+38      L+38
-Result-start at the tracker and the replicator             L+39      L+39
-Prepared job loaded into the read stage                    L+39      L+39
-Result read request taken by the bank                      L+40      L+40
-Header pushed to the egress port                           L+41      L+41
-First result beat taken on the egress port                 L+42      L+42
-Tracker's job at the replicator                            L+51      L+50
+Bank reports the last beat written                         L+17      L+17
+Landing register clear (c)                                 L+18      L+18
+Pending slot drained, express pick                         L+20      L+20
+Descriptor read, chunk at the sequencer, row requests      L+21      L+21
+First row beat from the banks, pass into the datapath      L+27      L+27
+Result beat 0 written into the bank                        L+39      L+39
+Result-start at the tracker and the replicator             L+40      L+40
+Prepared job loaded into the read stage                    L+40      L+40
+Result read request taken by the bank                      L+41      L+41
+Header pushed to the egress port                           L+42      L+42
+First result beat taken on the egress port                 L+43      L+43
+Tracker's job at the replicator                            L+51      L+51
 =========================================================  ========  =========
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first

@@ -150,7 +150,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | Directed top-level tests on their fixed seeds, self-checking against the reference model | 44 of 44 pass | every test passes | `make test` |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 42 cycles in 22 of 32 cases, 43 in the other 10, measured before the bank's held beats | at most 48 | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 43 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
@@ -245,8 +245,7 @@ top-level figures from the run of `.ci/run` on the design with the latency path.
 * Several directed tests need a replicator job that is still reading its result while its port is stalled
   (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
   that, far above the 3 result beats that a job reads into a stalled port (`egress_unit`).
-* Latency is measured unloaded only, with every chunk taken by express issue (42 to 43 cycles before the
-  bank's held beats, `top_latency`).
+* Latency is measured unloaded only, with every chunk taken by express issue (43 cycles, `top_latency`).
 * Synthesis: the bank fails by 26 ps at 2 endpoints (1,189 ps before its write path was pipelined), two bits
   of its free count register, which the row reader's slot free reaches late in the cycle. This is after four
   runs, and a count formed from its register for each net change timed worse (66 ps at 67 endpoints). The
