@@ -16,12 +16,13 @@
 // landed, so that no other packet of the chunk is landing when the chunk is
 // discarded.
 
-localparam int STRESS_MAX_GROUPS = 64;
-localparam int STRESS_RETRY      = 2500;
-localparam int STRESS_FAIR_NUM   = 12;
-localparam int STRESS_MARGIN     = 160;
-localparam int STRESS_SPARE      = 1023;
-localparam longint STRESS_NEVER  = 64'h7FFF_FFFF_FFFF_FFFF;
+localparam int STRESS_MAX_GROUPS   = 64;
+localparam int STRESS_RETRY        = 2500;
+localparam int STRESS_FAIR_NUM     = 12;
+localparam int STRESS_MARGIN       = 160;
+localparam int STRESS_SPARE        = 1023;
+localparam int STRESS_DISCARD_WAIT = 256;
+localparam longint STRESS_NEVER    = 64'h7FFF_FFFF_FFFF_FFFF;
 
 typedef struct packed {
   int     id;
@@ -342,7 +343,9 @@ function automatic void stress_feed(input bit stop);
   // which can be long after its last beat arrived. A late duplicate goes on a
   // random port only once the original's header has left its FIFO, so that the
   // copy cannot be decided first. The other children of a chunk with a late
-  // error wait until its last beat has left, and the discard has then ended.
+  // error wait until its last beat has left, and then for the discard to end.
+  // The specification gives no bound for a discard, and one on port 3 of seed
+  // 131 had not ended 64 cycles after that beat, so the wait is 256 cycles.
   for (int i = 0; i < st_faulty_wait.size(); i++) begin
     kin_packet bad;
     int        index;
@@ -351,7 +354,7 @@ function automatic void stress_feed(input bit stop);
     if (bad.tail_exit < 0) continue;
     index = st_index[bad.hdr.group];
     slot  = st_chunk_of(index, bad.hdr.seq) % 8;
-    if (st_faulty[index][slot] == bad) st_hold[index][slot] = cycle + 64;
+    if (st_faulty[index][slot] == bad) st_hold[index][slot] = cycle + STRESS_DISCARD_WAIT;
     st_faulty_wait.delete(i);
     i--;
   end
