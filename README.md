@@ -189,9 +189,10 @@ Each line holds an issue and its reason. Tests that fail are also listed in `dv/
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
 below come from `make test` on the design with the bank's held beats and the registered charge answer of the
 slot allocator, and the 200,000-cycle figure from `make measure` on the design with the ingress final event
-registered, before those two changes. The directed and stress results come from the design with each
-replicator job's place counted until its done, also before the charge answer was registered, and the other
-top-level figures from the run of `.ci/run` on the design with the latency path.
+registered, before those two changes. The directed results come from the design with each replicator job's
+place counted until its done, also before the charge answer was registered, the stress results from the design
+with the sequencer's write-back queue in macros, and the other top-level figures from the run of `.ci/run` on
+the design with the latency path.
 
 * The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
   64 eight-child groups with 64 children on every port get at most 28.43% of the beat slots accepted against
@@ -226,18 +227,19 @@ top-level figures from the run of `.ci/run` on the design with the latency path.
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
-* `top_stress_3` runs to its end, pool check, retire and abort included, but the other two stress seeds fail.
-  Their earlier stops were faults of the testbench and the model. Under stress load the engine decides a
-  header up to about 120 cycles after the packet's last beat, when the header leaves the port's credit FIFO,
-  while the model decided at the last beat. A late duplicate on another port could then be decided ahead of
-  its original, and a repeat could be replayed after its chunk completed. The test now waits on the credit
-  returns, and the model lets those repeats be replayed (test plan, section 4). Now
-  `top_stress_1` (seed 131) drains and then counts one `DISCARD` on port 3 where the model replays. The counts
-  fit the first contribution of a second child that arrived just over 64 cycles after a poisoned packet had
-  left its FIFO, while the discard had not yet ended. The testbench waits 64 cycles for a discard to end, and the
-  specification gives no bound for it. `top_stress_2` (seed 132) stops with no result for 20,000 cycles,
-  because the non-root group 100 never sends chunk 39313, which the model takes as final after the parent's
-  result. That stop has not been traced.
+* `top_stress_1` fails, while `top_stress_2` and `top_stress_3` run to their end, pool check, retire and
+  abort included. The earlier stops of all three were faults of the testbench and the model. Under stress
+  load the engine decides a header up to about 120 cycles after the packet's last beat, when the header
+  leaves the port's credit FIFO, while the model decided at the last beat. A late duplicate on another port
+  could then be decided ahead of its original, and a repeat could be replayed after its chunk completed. The
+  test now waits on the credit returns, and the model lets those repeats be replayed (test plan, section 4).
+  A discard can also outlast 64 cycles after the last beat of the packet that caused it has left its FIFO,
+  and the specification gives no bound for it, so the other children of the chunk now wait 256 cycles.
+  `top_stress_1` (seed 131) stops with no result for 20,000 cycles. The parents' results for chunk 65531 of
+  the non-root group 698 and chunk 22035 of group 893 arrive and the model admits them, but the engine sends
+  neither the multicast nor the acknowledgement up, as it does for the chunks before and after, and the two
+  groups stall. Whether the engine counted those results as accepted was not read. The same stall stopped
+  `top_stress_2` on the design before the charge answer was registered.
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
