@@ -288,7 +288,7 @@ the design with the latency path.
   events were still in the port's event path, so a deeper event path in the port would raise it.
 * A result free of an entry could reach its bank after the entry's next result had started, which leaked the
   old result's slots. A chunk is now held back while a result free of its entry is pending
-  (`track_free_reuse`). With this fix `top_stress_3` passes its pool check.
+  (`track_free_reuse`). With this fix `top_stress_2` and `top_stress_3` pass their pool checks.
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
 * Release of an entry that is not final (possible only when a child breaks the window rule) is logged and the
