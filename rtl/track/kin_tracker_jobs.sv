@@ -47,9 +47,6 @@ module kin_tracker_jobs
   logic     [      PTR_W-1:0] head_r;
   logic     [      PTR_W-1:0] tail_r;
   logic     [      OCC_W-1:0] count_r;
-  // Places: a job holds one from its push until done, or until it leaves the
-  // queue cancelled
-  logic     [      OCC_W-1:0] places_r;
 
   // Output register, counted as sent
   logic                       out_valid_r;
@@ -104,7 +101,6 @@ module kin_tracker_jobs
       head_r       <= '0;
       tail_r       <= '0;
       count_r      <= '0;
-      places_r     <= '0;
     end else begin
       if (head_pop) begin
         slot_valid_r[head_r] <= 1'b0;
@@ -118,8 +114,6 @@ module kin_tracker_jobs
       end
       tail_r  <= tail_r + PTR_W'(pushes);
       count_r <= count_r + OCC_W'(pushes) - OCC_W'(head_pop);
-      places_r <= places_r + OCC_W'(pushes) - OCC_W'(head_pop && !load_out) -
-          OCC_W'(i_done_valid && done_found);
     end
   end
 
@@ -175,7 +169,7 @@ module kin_tracker_jobs
 
   assign o_job_valid = out_valid_r;
   assign o_job       = out_job_r;
-  assign o_count     = places_r;
+  assign o_count     = count_r;
 
   // ---------------------------------------------------------------------------
   // Queries
@@ -211,10 +205,6 @@ module kin_tracker_jobs
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(count_r) + int'(pushes) - int'(head_pop) <= QUEUE_DEPTH);
-
-  a_places :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(places_r) == int'(count_r) + $countones(sent_valid_r) && int'(places_r) <= QUEUE_DEPTH);
 
   a_done_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_found);
