@@ -45,7 +45,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab && make test mutants MUTANT_UNITS="common ingress track store egress csr"
+make lint elab && make test formal mutants MUTANT_UNITS="common ingress track store egress csr"
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
@@ -71,8 +71,8 @@ reset), and each cover task must reach every cover point. A counterexample, an u
 unreached cover, a failing Verilator run or a time-out (`FORMAL_TIMEOUT`, 300 s per task) fails the target.
 Proofs that fail or stay undecided are listed with their reasons in `formal/known_failures.txt`, so that they
 stay in without failing the target, in the way `dv/tests/known_failures.txt` lists tests.
-The target runs outside CI, because it took 402 s with two jobs on the loaded machine (`make formal
-JOBS=2`), and a CI run already takes 26.7 of its 30 minutes.
+The target runs in CI beside the tests. Alone it took 402 s with two jobs on the loaded machine (`make formal
+JOBS=2`), most of it in the two listed proofs, which run to their time-out.
 
 The blocks and their properties are listed in the following table.
 
@@ -149,7 +149,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests on their fixed seeds, self-checking against the reference model | 44 of 44 pass | every test passes | `make test` |
+| Directed top-level tests on their fixed seeds, self-checking against the reference model | 43 of 44 pass, `top_replay_half` fails | every test passes | `make test` |
 | Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 43 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
@@ -188,58 +188,61 @@ register block and egress have positive slack. The bank fails by 26 ps and one b
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
 below come from `make test` on the design with the bank's held beats and the registered charge answer of the
-slot allocator, and the 200,000-cycle figure from `make measure` on the design with the ingress final event
-registered, before those two changes. The directed results come from the design with each replicator job's
-place counted until its done, also before the charge answer was registered, the stress results from the design
-with the sequencer's write-back queue in macros, and the other top-level figures from the run of `.ci/run` on
-the design with the latency path.
+slot allocator, unless another design is named, and the other top-level figures from the last run of
+`.ci/run`.
 
-* The eight-child throughput and the skew workload miss their targets at the top level. Over 20,000 cycles,
-  64 eight-child groups with 64 children on every port get at most 28.43% of the beat slots accepted against
-  95%, and the ports are busy in only 36.18% of them (`top_throughput_ci`). The figure is an upper bound,
-  because the error log, through which each drop is matched to its packet, overflows once the refusals
-  start. Under 0 to 800 cycles of skew per child, 5,853 packets are refused for space and 112 credit stall
-  cycles counted, against none of either (`top_skew_ci`). In both runs the banks fill with partly collected chunks, by cycle 4,200 at full
-  rate and by cycle 2,000 under skew. The missing contributions are then refused on each retransmission, and no
-  chunk completes after cycle 8,100 (6,000 under skew). Admission charges each packet on its own, while the
-  groups in flight can hold four chunks of up to 32 beats each in every bank, far more than a bank's 1,024
-  slots, and nothing keeps room for the chunks that are closest to completion. With no chunk timeout
-  configured, each run ends when no result has come for two retransmission rounds. An admission rule that kept
-  a headroom of shared slots from contributions to chunks not yet started (none stored, or a child refused) was
-  built and measured on a copy of the design with the stimulus of `top_throughput_ci` and `top_skew_ci`, and
-  was not adopted. With 128 slots of headroom the eight-child window completed 275 chunks against 220 without
-  it (263 at 64 slots, 173 at 256), and the skew window 50 against 32, but completions still stopped near
-  cycle 10,000 with part of every bank free, the skew run refused 8,650 packets for space against 5,999, and
-  the share of offered beats accepted under skew moved by less than a point. These runs were made before the
-  bank's held beats. Each refused contribution jams
-  its group until its retransmission 30,000 cycles later, and a window of four chunks per group needs about
-  four times a bank's slots at full rate, so the order of admission alone cannot avoid the refusals. This is the
-  second attempt at the throughput target (the first redesigned the write crossbar and staging, which the store
-  alone shows at 98.6%, `store_traffic`). The 32-child workload passed its 20,000-cycle window before the
-  bank's held beats and the registered charge answer (83.01%), and over 200,000 cycles its banks filled between
-  cycles 30,000 and 34,000 (12,273 NO_SPACE), with at most 14.66% of the beat slots accepted against 75%
-  (`make measure`). With those two changes it completes 15 to 23 chunks per 2,000 cycles instead of 19 to 25,
-  its banks fill by cycle 10,200 and at most 50.69% of the beat slots are accepted (`top_throughput32_ci`). The 200,000-cycle runs of the failing windows were not made, and
-  `top_throughput_release` is the same run as `top_throughput_ci`.
+* The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
+  groups with 64 children on every port get at most 28.43% of the beat slots accepted against 95%, with the
+  ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 50.69%
+  against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
+  drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
+  5,853 packets are refused for space and 112 credit stall cycles counted, against none of either
+  (`top_skew_ci`). Three causes were measured. First, before any refusal the engine completes fewer chunks
+  than arrive. With full-rate arrival 114 eight-child chunks are needed per 2,000 cycles, the design before
+  the bank's held beats completed 94 and 108 in the first two intervals, and egress ran at 90.5% of its beat
+  slots while ingress ran at full rate, about 1.8 idle cycles per multicast round. Where the gap lies (between
+  rounds, in the job hand-over or upstream of egress) was not traced. Second, the backlog fills the banks with
+  partly collected chunks, because a window of four chunks per group can hold about four times a bank's slots
+  at full rate, and every refused contribution then jams its group until its retransmission 30,000 cycles
+  later. No chunk completes after cycle 8,100 (6,000 under skew), and each run ends when no result has come
+  for two retransmission rounds. Third, the bank's write path, pipelined for timing, decides payload writes a
+  cycle ahead, so result writes and the free walker wait behind full payload traffic. This cost the 32-child
+  window its pass (83.01% before, 50.69% after) and the eight-child window 36.08% to 28.43%
+  (`make test TESTS="top_throughput32_ci top_throughput_ci"` on the designs before and after). A change that
+  keeps the quarter of a result write's next beat and of a refused walker read free of the next payload write
+  brought them to 61.44% and 32.12%, but `top_stress_3` failed with it and the bank then failed timing by 79
+  ps, so it was not adopted. An admission rule that kept a headroom of shared slots from contributions to
+  chunks not yet started was also built and measured on a copy of the design, and was not adopted. With 128
+  slots of headroom the eight-child window completed 275 chunks against 220 (263 at 64 slots, 173 at 256) and
+  the skew window 50 against 32, but completions still stopped near cycle 10,000, the skew run refused 8,650
+  packets for space against 5,999, and the share of offered beats accepted under skew moved by less than a
+  point. This is the third attempt at the throughput target, after the redesign of the write crossbar and
+  staging (the store alone accepts 98.6%, `store_traffic`) and the balanced measurement of this revision.
+  Over 200,000 cycles the 32-child banks filled between cycles 30,000 and 34,000 even before the bank's held
+  beats, with at most 14.66% of the beat slots accepted (`make measure`). The 200,000-cycle runs of the other
+  windows were not made, and `top_throughput_release` is the same run as `top_throughput_ci`.
 * Back-to-back one-beat chunks reach 0.11 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
   admits 0.95 contributions per cycle where the specification gives two, while every port waits for credit in
   76% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
-* `top_stress_1` fails, while `top_stress_2` and `top_stress_3` run to their end, pool check, retire and
-  abort included. The earlier stops of all three were faults of the testbench and the model. Under stress
-  load the engine decides a header up to about 120 cycles after the packet's last beat, when the header
-  leaves the port's credit FIFO, while the model decided at the last beat. A late duplicate on another port
-  could then be decided ahead of its original, and a repeat could be replayed after its chunk completed. The
-  test now waits on the credit returns, and the model lets those repeats be replayed (test plan, section 4).
-  A discard can also outlast 64 cycles after the last beat of the packet that caused it has left its FIFO,
-  and the specification gives no bound for it, so the other children of the chunk now wait 256 cycles.
-  `top_stress_1` (seed 131) stops with no result for 20,000 cycles. The parents' results for chunk 65531 of
-  the non-root group 698 and chunk 22035 of group 893 arrive and the model admits them, but the engine sends
-  neither the multicast nor the acknowledgement up, as it does for the chunks before and after, and the two
-  groups stall. Whether the engine counted those results as accepted was not read. The same stall stopped
-  `top_stress_2` on the design before the charge answer was registered.
+* The three stress seeds run to their end, pool check, retire and abort included, after faults of the
+  testbench and the model were fixed. Under stress load the engine decides a header up to about 120 cycles
+  after the packet's last beat, when the header leaves the port's credit FIFO, while the model decided at the
+  last beat. A late duplicate on another port could then be decided ahead of its original, and a repeat could
+  be replayed after its chunk completed. The test now waits on the credit returns, and the model lets those
+  repeats be replayed (test plan, section 4). A discard can also outlast 64 cycles after the last beat of the
+  packet that caused it has left its FIFO, and the specification gives no bound for it, so the other children
+  of the chunk now wait 256 cycles.
+* `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
+  replay, against the half-free rule of the job queue. The specification counts a job's place until the job
+  has read its whole result, but the tracker returns the place when the job leaves its queue for the
+  replicator, which holds the stalled jobs. Counting each place until the replicator reports the job done made
+  the test pass, but it stalled the non-root groups 698 and 893 of `top_stress_1` (seed 131): their parents'
+  results were admitted and neither the multicast nor the acknowledgement up was sent for 20,000 cycles, and
+  with the place returned at hand-over the same seed runs to its end. Which job's place was never returned was
+  not traced, so the change was taken back.
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
