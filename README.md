@@ -160,15 +160,15 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 50.69% of the beat slots accepted (the error log lost some drops), ports busy in 59.40% of them, then no chunk completes after cycle 10,200 | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci` |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
 | Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,853 refused for space, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
 | Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.95 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
-| `.ci/run` on a clean clone, 8 cores | 26.7 minutes: lint, elaboration, 105 tests (95 pass, 10 listed failures), 32 mutants | within 30 minutes | `bash .ci/run` |
-| Mutants of the units other than the reduction block, on the 36-row table | 32 of 32 killed in 761 s during `.ci/run` | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
+| `.ci/run` on a clean clone, 8 cores | 25.2 minutes: lint, elaboration, formal (37 pass, 2 listed), 108 tests (102 pass, 6 listed failures), 33 mutants | within 30 minutes | `bash .ci/run` |
+| Mutants of the units other than the reduction block, on the 37-row table | 33 of 33 killed in 717 s during `.ci/run` | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
@@ -193,7 +193,7 @@ slot allocator, unless another design is named, and the other top-level figures 
 
 * The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
   groups with 64 children on every port get at most 28.43% of the beat slots accepted against 95%, with the
-  ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 50.69%
+  ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 54.91%
   against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
   drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
   5,853 packets are refused for space and 112 credit stall cycles counted, against none of either
@@ -207,7 +207,7 @@ slot allocator, unless another design is named, and the other top-level figures 
   later. No chunk completes after cycle 8,100 (6,000 under skew), and each run ends when no result has come
   for two retransmission rounds. Third, the bank's write path, pipelined for timing, decides payload writes a
   cycle ahead, so result writes and the free walker wait behind full payload traffic. This cost the 32-child
-  window its pass (83.01% before, 50.69% after) and the eight-child window 36.08% to 28.43%
+  window its pass (83.01% before, 50.69% after, 54.91% in the last `.ci/run`) and the eight-child window 36.08% to 28.43%
   (`make test TESTS="top_throughput32_ci top_throughput_ci"` on the designs before and after). A change that
   keeps the quarter of a result write's next beat and of a refused walker read free of the next payload write
   brought them to 61.44% and 32.12%, but `top_stress_3` failed with it and the bank then failed timing by 79
