@@ -341,6 +341,9 @@ package kin_pkg;
     logic [BEATS_W-1:0]   count;
   } kin_credit_t;
 
+  // Signed change of a slot account or pool total
+  typedef logic signed [ACCOUNT_W+1:0] kin_slot_delta_t;
+
   // ---------------------------------------------------------------------------
   // Replicator jobs
   // ---------------------------------------------------------------------------

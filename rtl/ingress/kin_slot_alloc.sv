@@ -57,7 +57,7 @@ module kin_slot_alloc
   localparam int DC = 2;
 
   typedef logic [ROW_W-1:0] row_t;
-  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef kin_slot_delta_t delta_t;
 
   function automatic logic [ACCOUNT_W-1:0] field(input row_t row, input logic [PACK_W-1:0] slot);
     return row[slot*ACCOUNT_W+:ACCOUNT_W];
@@ -116,85 +116,45 @@ module kin_slot_alloc
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reset sweep
+  // Events and maintenance
   // ---------------------------------------------------------------------------
-  // RAM contents are random after reset, so every row is zeroed before the
-  // first reservation is taken.
-  logic               sweep_r;
-  logic [GROUP_W-1:0] sweep_addr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r      <= 1'b1;
-      sweep_addr_r <= '0;
-    end else if (sweep_r) begin
-      sweep_addr_r <= sweep_addr_r + GROUP_W'(1);
-      if (sweep_addr_r == GROUP_W'(NUM_GROUPS - 1)) begin
-        sweep_r <= 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Maintenance: claim, release, account check
-  // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    MAINT_IDLE    = 3'd0,
-    MAINT_CLAIM   = 3'd1,
-    MAINT_CLAIMED = 3'd2,
-    MAINT_BANKS   = 3'd3,
-    MAINT_DONE    = 3'd4
-  } maint_state_e;
-
   typedef enum logic [1:0] {
     EVENT_CREDIT  = 2'd0,
     EVENT_RELEASE = 2'd1,
     EVENT_CHECK   = 2'd2
   } event_e;
 
-  maint_state_e                 maint_state_r;
-  logic                         maint_check_r;
-  logic         [  GROUP_W-1:0] maint_group_r;
-  logic         [ACCOUNT_W-1:0] maint_amount_r;
-  logic         [NUM_BANKS-1:0] maint_banks_r;
-  logic         [NUM_BANKS-1:0] maint_todo_r;
-  logic         [NUM_BANKS-1:0] maint_todo_nxt;
-  logic         [NUM_BANKS-1:0] maint_sent_r;
-  logic         [NUM_BANKS-1:0] maint_inject;
-  logic                         maint_zero_r;
-  logic                         acct_pending_r;
-  logic         [  GROUP_W-1:0] acct_group_r;
-  logic                         claim_go;
-  logic                         claim_ok;
-  logic         [NUM_BANKS-1:0] bank_done;
-  logic         [NUM_BANKS-1:0] bank_zero;
-  logic                         resv_take;
+  logic                                                                sweep_r;
+  logic [NUM_BANKS-1:0]                                                maint_inject;
+  logic                                                                maint_check_r;
+  logic [  GROUP_W-1:0]                                                maint_group_r;
+  logic [ACCOUNT_W-1:0]                                                maint_amount_r;
+  logic [NUM_BANKS-1:0]                                                maint_banks_r;
+  logic                                                                claim;
+  logic [NUM_BANKS-1:0]                                                release_valid;
+  logic [NUM_BANKS-1:0]                                                credit_valid;
+  logic [NUM_BANKS-1:0]                                                bank_done;
+  logic [NUM_BANKS-1:0]                                                bank_zero;
 
-  assign o_resv_ready = !sweep_r && (maint_state_r == MAINT_IDLE) && !acct_pending_r;
-  assign resv_take    = i_resv_valid && o_resv_ready;
-  assign claim_go     = (maint_state_r == MAINT_CLAIM);
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      maint_inject[bank] = (maint_state_r == MAINT_BANKS) && maint_todo_r[bank] &&
-          !maint_sent_r[bank] && !i_credit[bank].valid;
-    end
-  end
+  // The counter RAMs hold four groups per row, so the sweep's top bits go unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic [  GROUP_W-1:0]                                                sweep_addr_r;
+  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Account RAMs: three counters, each with a lane 0, lane 1 and credit copy
   // ---------------------------------------------------------------------------
-  logic [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_re;
-  logic [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0][ROW_ADDR_W-1:0] ram_raddr;
-  row_t [COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_rdata;
-  logic [COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_we;
-  logic [COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 ram_waddr;
-  row_t [COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_wdata;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_re;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0][ROW_ADDR_W-1:0] ram_raddr;
+  row_t [ COUNTERS-1:0][NUM_BANKS-1:0][    COPIES-1:0]                 ram_rdata;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_we;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 ram_waddr;
+  row_t [ COUNTERS-1:0][NUM_BANKS-1:0]                                 ram_wdata;
 
   // Write of the previous cycle, forwarded to reads that could not see it
-  logic [COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_we_r;
-  logic [COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 hist_addr_r;
-  row_t [COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_data_r;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_we_r;
+  logic [ COUNTERS-1:0][NUM_BANKS-1:0][ROW_ADDR_W-1:0]                 hist_addr_r;
+  row_t [ COUNTERS-1:0][NUM_BANKS-1:0]                                 hist_data_r;
 
   kin_slot_ram #(
       .COUNTERS(COUNTERS),
@@ -217,7 +177,6 @@ module kin_slot_alloc
   );
 
   // Reservation per bank and group, the group's r in the banks it uses
-  logic   [NUM_BANKS-1:0]                resv_re;
   logic   [NUM_BANKS-1:0][   RESV_W-1:0] resv_rdata;
   logic   [NUM_BANKS-1:0]                resv_we;
   logic   [NUM_BANKS-1:0][  GROUP_W-1:0] resv_waddr;
@@ -359,14 +318,9 @@ module kin_slot_alloc
   decision_t                                  lane1_after_refused;
   logic      [    LANES-1:0]                  lane_ok;
 
-  // Per-bank totals: charged slots, unfilled reservations, free shared slots
-  delta_t    [NUM_BANKS-1:0]                  charged_r;
-  delta_t    [NUM_BANKS-1:0]                  unfilled_r;
-  delta_t    [NUM_BANKS-1:0]                  free_r;
+  // Per-bank totals: free shared slots and the fairness limit
   delta_t    [NUM_BANKS-1:0]                  free_now;
   logic      [NUM_BANKS-1:0][FAIR_PROD_W-1:0] fair_limit_r;
-  delta_t    [NUM_BANKS-1:0]                  step_free_r;
-  logic      [     FAIR_W:0]                  fair_share;
 
   // Account variants, one per outcome of the two decisions still being written
   localparam int VARIANTS = 4;
@@ -520,7 +474,7 @@ module kin_slot_alloc
         account = rows + adjust;
         ev_below_nxt[bank][variant] = widen(account) + below_offset;
         ev_above_nxt[bank][variant] = widen(account) + above_offset;
-        ev_zero_nxt[bank][variant]  = (account == '0);
+        ev_zero_nxt[bank][variant] = (account == '0);
       end
     end
   end
@@ -631,13 +585,6 @@ module kin_slot_alloc
     end
   end
 
-  // Deltas still in the stage 3 registers belong to the free count already
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      free_now[bank] = free_r[bank] + step_free_r[bank];
-    end
-  end
-
   assign lane_same_bank  = ch2_valid_r[0] && (ch2_bank_r[0] == ch2_bank_r[1]);
   assign lane_same_group = same_group_r;
 
@@ -658,9 +605,9 @@ module kin_slot_alloc
   // Free count and fairness limit of each lane's bank, picked by a one-hot
   // bank that is clear while the lane is idle. ch2_bank_r drives the row
   // forwarding as well, and its fanout would sit at the head of the decision.
-  logic      [LANES-1:0][NUM_BANKS-1:0] pick_hot_r;
-  delta_t    [LANES-1:0]                pick_free;
-  logic      [LANES-1:0][FAIR_PROD_W-1:0] pick_limit;
+  logic   [LANES-1:0][  NUM_BANKS-1:0] pick_hot_r;
+  delta_t [LANES-1:0]                  pick_free;
+  logic   [LANES-1:0][FAIR_PROD_W-1:0] pick_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -697,15 +644,15 @@ module kin_slot_alloc
     taken_below = taken_below_r[select_r[1]];
     taken_above = taken_above_r[select_r[1]];
 
-    lane0 = decide(lane_below[0], lane_above[0], beats_d(ch2_beats_r[0]), pick_free[0],
-                   pick_limit[0]);
+    lane0 =
+        decide(lane_below[0], lane_above[0], beats_d(ch2_beats_r[0]), pick_free[0], pick_limit[0]);
     lane_ok[0] = ch2_valid_r[0] && lane0.ok;
 
     free1 = pick_free[1] - (lane_same_bank ? lane0.inc : '0);
-    lane1_after_taken = decide(taken_below, taken_above, beats_d(ch2_beats_r[1]), free1,
-                               pick_limit[1]);
-    lane1_after_refused = decide(lane_below[1], lane_above[1], beats_d(ch2_beats_r[1]),
-                                 pick_free[1], pick_limit[1]);
+    lane1_after_taken =
+        decide(taken_below, taken_above, beats_d(ch2_beats_r[1]), free1, pick_limit[1]);
+    lane1_after_refused =
+        decide(lane_below[1], lane_above[1], beats_d(ch2_beats_r[1]), pick_free[1], pick_limit[1]);
     lane_ok[1] = ch2_valid_r[1] && (lane_ok[0] ? lane1_after_taken.ok : lane1_after_refused.ok);
   end
 
@@ -744,277 +691,89 @@ module kin_slot_alloc
   end
 
   // ---------------------------------------------------------------------------
-  // Reservation RAMs
+  // Reservations
   // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0] claim_fits;
-
-  // A claim assumes both lanes of its cycle are taken in full, so it is safe
-  // against them without waiting for their decisions.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      delta_t lane_take;
-      delta_t room;
-      lane_take = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (ch2_valid_r[lane] && ch2_bank_hot_r[lane][bank]) begin
-          lane_take = lane_take + delta_t'({7'd0, ch2_beats_r[lane]});
-        end
-      end
-      room             = free_now[bank] - lane_take;
-      claim_fits[bank] = !maint_banks_r[bank] || (room >= widen(maint_amount_r));
+      credit_valid[bank]  = i_credit[bank].valid;
+      release_valid[bank] = ev2_valid_r[bank] && (ev2_type_r[bank] == EVENT_RELEASE);
     end
   end
 
-  assign claim_ok = &claim_fits;
-
-  kin_slot_ram #(
-      .COUNTERS(1),
-      .BANKS   (NUM_BANKS),
-      .COPIES  (1),
-      .ROWS    (NUM_GROUPS),
-      .WIDTH   (RESV_W)
-  ) u_reserve (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_re       (resv_re),
-      .i_raddr    (ev0_group),
-      .o_rdata    (resv_rdata),
-      .i_we       (resv_we),
-      .i_waddr    (resv_waddr),
-      .i_wdata    (resv_wdata),
-      .o_last_we  (resv_hist_we_r),
-      .o_last_addr(resv_hist_addr_r),
-      .o_last_data(resv_hist_data_r)
+  kin_slot_maint #(
+      .LANES (LANES),
+      .RESV_W(RESV_W)
+  ) u_maint (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_resv_valid    (i_resv_valid),
+      .o_resv_ready    (o_resv_ready),
+      .i_resv          (i_resv),
+      .o_resv_done     (o_resv_done),
+      .o_resv_ok       (o_resv_ok),
+      .i_acct_valid    (i_acct_valid),
+      .i_acct_group    (i_acct_group),
+      .o_acct_done     (o_acct_done),
+      .o_acct_zero     (o_acct_zero),
+      .i_credit_valid  (credit_valid),
+      .i_bank_done     (bank_done),
+      .i_bank_zero     (bank_zero),
+      .i_lane_valid    (ch2_valid_r),
+      .i_lane_hot      (ch2_bank_hot_r),
+      .i_lane_beats    (ch2_beats_r),
+      .i_free_now      (free_now),
+      .i_resv_re       (ev0_valid),
+      .i_resv_raddr    (ev0_group),
+      .i_release       (release_valid),
+      .i_release_group (ev2_group_r),
+      .o_resv_rdata    (resv_rdata),
+      .o_resv_hist_we  (resv_hist_we_r),
+      .o_resv_hist_addr(resv_hist_addr_r),
+      .o_resv_hist_data(resv_hist_data_r),
+      .o_resv_we       (resv_we),
+      .o_resv_waddr    (resv_waddr),
+      .o_resv_wdata    (resv_wdata),
+      .o_sweep         (sweep_r),
+      .o_sweep_addr    (sweep_addr_r),
+      .o_inject        (maint_inject),
+      .o_check         (maint_check_r),
+      .o_group         (maint_group_r),
+      .o_amount        (maint_amount_r),
+      .o_banks         (maint_banks_r),
+      .o_claim         (claim)
   );
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      resv_re[bank]    = ev0_valid[bank];
-      resv_we[bank]    = 1'b0;
-      resv_waddr[bank] = maint_group_r;
-      resv_wdata[bank] = '0;
-      if (sweep_r) begin
-        resv_we[bank]    = 1'b1;
-        resv_waddr[bank] = sweep_addr_r;
-      end else if (maint_state_r == MAINT_CLAIMED && o_resv_ok) begin
-        // Written a cycle after the check, which stays off the check's path.
-        // Nothing reads the group's reservation until the claim is done.
-        resv_we[bank]    = 1'b1;
-        resv_wdata[bank] = maint_banks_r[bank] ? RESV_W'(maint_amount_r) : '0;
-      end else if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_RELEASE) begin
-        resv_we[bank]    = 1'b1;
-        resv_waddr[bank] = ev2_group_r[bank];
-      end
-    end
-  end
-
 
   // ---------------------------------------------------------------------------
   // Totals
   // ---------------------------------------------------------------------------
-  // Stage 3 holds this cycle's deltas, and the totals take them a cycle later.
-  // The free count feeds the next decisions, so its delta is selected in stage
-  // 2. The charged and unfilled deltas are summed in stage 3 from registered
-  // parts, which keeps them off the fanout of the decisions.
-  delta_t [NUM_BANKS-1:0] step_free;
-  delta_t [NUM_BANKS-1:0] step_charged;
-  delta_t [NUM_BANKS-1:0] step_unfilled;
-  delta_t [NUM_BANKS-1:0] base_unfilled;
-
-  logic   [    LANES-1:0]                lane_ok_r;
-  logic   [    LANES-1:0][NUM_BANKS-1:0] charge_hot_r;
-  logic   [    LANES-1:0][  BEATS_W-1:0] charge_beats_r;
-  delta_t [NUM_BANKS-1:0]                ev_charged_r;
-  delta_t [NUM_BANKS-1:0]                base_unfilled_r;
-  delta_t                                lane0_unfilled_r;
-  delta_t                                taken_unfilled_r;
-  delta_t                                refused_unfilled_r;
-
-  // The free deltas are formed for each outcome of the two lane decisions,
-  // which arrive last and only select one.
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      delta_t [VARIANTS-1:0] free;
-      delta_t                base_free;
-      base_unfilled[bank] = ev_unfilled[bank];
-      base_free           = ev_free[bank];
-      if (claim_go && claim_ok && maint_banks_r[bank]) begin
-        base_unfilled[bank] = base_unfilled[bank] + widen(maint_amount_r);
-        base_free           = base_free - widen(maint_amount_r);
-      end
-      for (int variant = 0; variant < VARIANTS; variant++) begin
-        free[variant] = base_free;
-        if (variant[0] && ch2_bank_hot_r[0][bank]) begin
-          free[variant] = free[variant] - lane0.inc;
-        end
-        if (variant[1] && ch2_bank_hot_r[1][bank]) begin
-          free[variant] = free[variant] -
-              (variant[0] ? lane1_after_taken.inc : lane1_after_refused.inc);
-        end
-      end
-      step_free[bank] = free[lane_ok];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lane_ok_r          <= '0;
-      charge_hot_r       <= '0;
-      charge_beats_r     <= '0;
-      ev_charged_r       <= '0;
-      base_unfilled_r    <= '0;
-      lane0_unfilled_r   <= '0;
-      taken_unfilled_r   <= '0;
-      refused_unfilled_r <= '0;
-    end else begin
-      lane_ok_r          <= lane_ok;
-      charge_hot_r       <= ch2_bank_hot_r;
-      charge_beats_r     <= ch2_beats_r;
-      ev_charged_r       <= ev_charged;
-      base_unfilled_r    <= base_unfilled;
-      lane0_unfilled_r   <= lane0.unfilled;
-      taken_unfilled_r   <= lane1_after_taken.unfilled;
-      refused_unfilled_r <= lane1_after_refused.unfilled;
-    end
-  end
-
-  // The answer leaves from a register, a cycle after the decision, because the
-  // chunk control block has most of a cycle of logic behind it
-  assign o_charge_ok = lane_ok_r;
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      step_charged[bank]  = ev_charged_r[bank];
-      step_unfilled[bank] = base_unfilled_r[bank];
-      if (lane_ok_r[0] && charge_hot_r[0][bank]) begin
-        step_charged[bank]  = step_charged[bank] + beats_d(charge_beats_r[0]);
-        step_unfilled[bank] = step_unfilled[bank] + lane0_unfilled_r;
-      end
-      if (lane_ok_r[1] && charge_hot_r[1][bank]) begin
-        step_charged[bank]  = step_charged[bank] + beats_d(charge_beats_r[1]);
-        step_unfilled[bank] = step_unfilled[bank] +
-            (lane_ok_r[0] ? taken_unfilled_r : refused_unfilled_r);
-      end
-    end
-  end
-
-  assign fair_share = (i_fair_num == '0) ? (FAIR_W + 1)'(16) : {1'b0, i_fair_num};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_free_r     <= '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        charged_r[bank]    <= '0;
-        unfilled_r[bank]   <= '0;
-        free_r[bank]       <= delta_t'(BANK_SLOTS);
-        fair_limit_r[bank] <= '0;
-      end
-    end else begin
-      step_free_r     <= step_free;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        charged_r[bank]    <= charged_r[bank] + step_charged[bank];
-        unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled[bank];
-        free_r[bank]       <= free_r[bank] + step_free_r[bank];
-        fair_limit_r[bank] <= FAIR_PROD_W'(fair_share) * FAIR_PROD_W'(free_r[bank]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_avail[bank]    = ACCOUNT_W'(delta_t'(BANK_SLOTS) - charged_r[bank]);
-      o_unfilled[bank] = unfilled_r[bank][ACCOUNT_W-1:0];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Maintenance sequencing
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    maint_todo_nxt = maint_todo_r & ~bank_done;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_state_r  <= MAINT_IDLE;
-      maint_check_r  <= 1'b0;
-      maint_todo_r   <= '0;
-      maint_sent_r   <= '0;
-      maint_zero_r   <= 1'b1;
-      acct_pending_r <= 1'b0;
-      o_resv_done    <= 1'b0;
-      o_resv_ok      <= 1'b0;
-      o_acct_done    <= 1'b0;
-      o_acct_zero    <= 1'b0;
-    end else begin
-      o_resv_done <= 1'b0;
-      o_acct_done <= 1'b0;
-      if (i_acct_valid) begin
-        acct_pending_r <= 1'b1;
-      end
-      case (maint_state_r)
-        MAINT_IDLE: begin
-          if (resv_take && i_resv.claim) begin
-            maint_state_r <= MAINT_CLAIM;
-            maint_check_r <= 1'b0;
-          end else if (resv_take) begin
-            maint_state_r <= MAINT_BANKS;
-            maint_check_r <= 1'b0;
-            maint_todo_r  <= i_resv.banks;
-            maint_sent_r  <= '0;
-            maint_zero_r  <= 1'b1;
-          end else if (acct_pending_r && !sweep_r) begin
-            maint_state_r  <= MAINT_BANKS;
-            maint_check_r  <= 1'b1;
-            maint_todo_r   <= '1;
-            maint_sent_r   <= '0;
-            maint_zero_r   <= 1'b1;
-            acct_pending_r <= i_acct_valid;
-          end
-        end
-        MAINT_CLAIM: begin
-          maint_state_r <= MAINT_CLAIMED;
-          o_resv_ok     <= claim_ok;
-        end
-        MAINT_CLAIMED: begin
-          o_resv_done   <= 1'b1;
-          maint_state_r <= MAINT_IDLE;
-        end
-        MAINT_BANKS: begin
-          maint_todo_r <= maint_todo_nxt;
-          maint_sent_r <= (maint_sent_r | maint_inject) & maint_todo_nxt;
-          maint_zero_r <= maint_zero_r && ((bank_done & ~bank_zero) == '0);
-          if (maint_todo_nxt == '0) begin
-            maint_state_r <= MAINT_DONE;
-          end
-        end
-        MAINT_DONE: begin
-          maint_state_r <= MAINT_IDLE;
-          if (maint_check_r) begin
-            o_acct_done <= 1'b1;
-            o_acct_zero <= maint_zero_r;
-          end else begin
-            o_resv_done <= 1'b1;
-            o_resv_ok   <= 1'b1;
-          end
-        end
-        default: maint_state_r <= MAINT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (resv_take) begin
-      maint_group_r  <= i_resv.group;
-      maint_amount_r <= i_resv.amount;
-      maint_banks_r  <= i_resv.banks;
-    end else if (maint_state_r == MAINT_IDLE && acct_pending_r && !sweep_r) begin
-      maint_group_r <= acct_group_r;
-    end
-    if (i_acct_valid) begin
-      acct_group_r <= i_acct_group;
-    end
-  end
+  kin_slot_totals #(
+      .LANES      (LANES),
+      .FAIR_PROD_W(FAIR_PROD_W)
+  ) u_totals (
+      .i_clk                   (i_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_ev_charged            (ev_charged),
+      .i_ev_unfilled           (ev_unfilled),
+      .i_ev_free               (ev_free),
+      .i_claim                 (claim),
+      .i_claim_banks           (maint_banks_r),
+      .i_claim_amount          (maint_amount_r),
+      .i_lane_hot              (ch2_bank_hot_r),
+      .i_lane_beats            (ch2_beats_r),
+      .i_lane_ok               (lane_ok),
+      .i_lane0_inc             (lane0.inc),
+      .i_lane1_taken_inc       (lane1_after_taken.inc),
+      .i_lane1_refused_inc     (lane1_after_refused.inc),
+      .i_lane0_unfilled        (lane0.unfilled),
+      .i_lane1_taken_unfilled  (lane1_after_taken.unfilled),
+      .i_lane1_refused_unfilled(lane1_after_refused.unfilled),
+      .i_fair_num              (i_fair_num),
+      .o_free_now              (free_now),
+      .o_fair_limit            (fair_limit_r),
+      .o_charge_ok             (o_charge_ok),
+      .o_avail                 (o_avail),
+      .o_unfilled              (o_unfilled)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -1040,19 +799,12 @@ module kin_slot_alloc
     a_credit_account :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ev2_valid_r[bank] |-> ev_below_r[bank][ev_lane_ok_r[bank]] ==
-        widen(ev_account[bank]) - widen(ev_reserve[bank]) &&
-        bank_zero[bank] == (ev_account[bank] == '0));
+        widen(
+        ev_account[bank]
+    ) - widen(
+        ev_reserve[bank]
+    ) && bank_zero[bank] == (ev_account[bank] == '0));
 
-    a_charged_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        charged_r[bank] >= 0 && charged_r[bank] <= delta_t'(BANK_SLOTS));
-
-    a_free_not_negative :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_now[bank] >= 0);
-
-    a_pool_consistent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        unfilled_r[bank] >= 0 && charged_r[bank] + unfilled_r[bank] <= delta_t'(BANK_SLOTS));
   end
 
   // The account variant selected in stage 2 must equal the account read back
@@ -1080,11 +832,6 @@ module kin_slot_alloc
       ch2_reserve_r[1]
   ));
 
-  a_one_acct_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_acct_valid |-> !acct_pending_r);
-
-  a_resv_stable_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resv_done |=> !o_resv_done);
 `endif
 
 endmodule
