@@ -60,7 +60,8 @@ endtask
 // one-beat chunks, mode 2 delays each child by a fixed random 0 to 800 cycles
 // after every result, mode 3 delays child 7 of every group by 800 cycles, and
 // mode 4 sends to 16 groups of 32 children. A seeded shuffle gives every port
-// the same number of children.
+// the same number of children. +chunk_timeout installs every group with that
+// timeout, and +group_on_one_port puts every child of a group on one port.
 //
 // Every beat slot of the window on every port counts as offered, because a
 // port falls idle only while its children wait for results. The accepted
@@ -74,9 +75,10 @@ endtask
 // the start is not charged against it.
 localparam int PERF_MAX_GROUPS = 64;
 localparam int RETRY_CYCLES    = 30000;
-localparam int DRAIN_QUIET     = 2 * RETRY_CYCLES + 1000;
+localparam int DRAIN_ROUNDS    = 4;
 localparam int WAKE_SLOTS      = 1024;
 localparam int SAMPLE_CYCLES   = 2000;
+localparam int STUCK_LISTED    = 16;
 
 typedef struct packed {
   int     id;
@@ -116,6 +118,11 @@ longint      perf_headers;
 longint      perf_chunks;
 longint      perf_completed;
 longint      perf_first_result;
+int          perf_last[PERF_MAX_GROUPS];
+bit          perf_draining;
+int          perf_placement;
+int          perf_latest_reason[longint];
+string       perf_log_tail[$];
 
 function automatic longint perf_key(input int g, input int child, input int seq);
   return (longint'(g) << 24) | (longint'(child) << 16) | longint'(seq & 16'hFFFF);
@@ -135,9 +142,16 @@ function automatic int perf_chunk_count(input int g, input int seq, input int mo
   return perf_count[g][seq % 8];
 endfunction
 
-// Port of every child, shuffled so that each port carries the same number
+// Port of every child, shuffled so that each port carries the same number.
+// Placement 1 puts every child of group g on port g mod 8.
 function automatic void perf_draw_ports();
   int ports[$];
+  if (perf_placement == 1) begin
+    for (int g = 0; g < perf_groups; g++) begin
+      for (int c = 0; c < perf_children; c++) perf_port[g][c] = g % NUM_PORTS;
+    end
+    return;
+  end
   for (int i = 0; i < perf_groups * perf_children; i++) ports.push_back(i % NUM_PORTS);
   for (int i = ports.size() - 1; i > 0; i--) begin
     int j;
@@ -253,6 +267,7 @@ function automatic void perf_feed(input int mode, input bit stop);
       g      = id / MAX_CHILDREN;
       child  = id % MAX_CHILDREN;
       seq    = perf_next[g][child];
+      if (perf_draining && seq > perf_last[g]) continue;
       packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
       packet.port = p;
       perf_sent[g][child][seq % 8] = packet;
@@ -293,6 +308,11 @@ task automatic perf_read_log();
     reason = value[2 * i][3:0];
     key    = perf_key(value[2 * i][25:16], value[2 * i][12:8], value[2 * i + 1][15:0]);
     perf_logged[reason]++;
+    perf_latest_reason[key] = reason;
+    perf_log_tail.push_back($sformatf("cycle %0d port %0d group %0d child %0d chunk %0d %s", cycle,
+                                      value[2 * i][6:4], value[2 * i][25:16], value[2 * i][12:8],
+                                      value[2 * i + 1][15:0], drop_name(reason)));
+    if (perf_log_tail.size() > 16) void'(perf_log_tail.pop_front());
     if (!perf_dropped_at.exists(key)) begin
       perf_dropped_at[key]     = cycle;
       perf_dropped_reason[key] = reason;
@@ -360,6 +380,75 @@ task automatic perf_watch();
   perf_watch_done = 1'b1;
 endtask
 
+// -----------------------------------------------------------------------------
+// Drain after the window
+// -----------------------------------------------------------------------------
+// Every child holds the result of every chunk its group started. Results of
+// the last eight sequences are enough, because a child sends chunk s only
+// while it holds the result of s - 4.
+function automatic bit perf_all_held();
+  for (int g = 0; g < perf_groups; g++) begin
+    for (int s = perf_last[g] - ENTRIES_PER_GROUP + 1; s <= perf_last[g]; s++) begin
+      if (s < 0) continue;
+      for (int c = 0; c < perf_children; c++) if (!perf_held(g, c, s)) return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
+// Chunks still without every result, with the latest logged drop of each
+// child's contribution (a dash where none was logged)
+task automatic perf_report_stuck(output longint stuck);
+  logic [31:0] value;
+  stuck = 0;
+  for (int g = 0; g < perf_groups; g++) begin
+    for (int s = 0; s <= perf_last[g]; s++) begin
+      int    missing;
+      string drops;
+      missing = 0;
+      drops   = "";
+      for (int c = 0; c < perf_children; c++) begin
+        longint key;
+        if (!perf_held(g, c, s)) missing++;
+        key   = perf_key(g, c, s);
+        drops = {drops, " ", perf_latest_reason.exists(key) ? drop_name(perf_latest_reason[key]) : "-"};
+      end
+      if (missing == 0) continue;
+      if (stuck < STUCK_LISTED) begin
+        $display("%s stuck: group %0d chunk %0d, %0d of %0d children without the result, latest drops:%s",
+                 perf_name, g, s, missing, perf_children, drops);
+      end
+      stuck++;
+    end
+  end
+
+  for (int k = 0; k < NUM_BANKS; k++) begin
+    logic [31:0] avail;
+    logic [31:0] unfilled;
+    logic [31:0] free;
+    host.read(host.REG_POOL + 16'(16 * k), avail);
+    host.read(host.REG_POOL + 16'(16 * k + 4), unfilled);
+    host.read(host.REG_POOL + 16'(16 * k + 8), free);
+    $display("%s stuck: bank %0d avail %0d unfilled %0d free %0d", perf_name, k, avail, unfilled, free);
+  end
+  for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+    longint total;
+    total = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      host.port_count(p, r, value);
+      total += value;
+    end
+    if (total != 0) $display("%s stuck: %-14s %0d on all ports", perf_name, drop_name(r), total);
+  end
+  host.read(host.REG_RESULTS_FINAL, value);
+  $display("%s stuck: RESULTS_FINAL %0d", perf_name, value);
+  host.read(host.REG_TIMEOUTS, value);
+  $display("%s stuck: TIMEOUTS %0d", perf_name, value);
+  host.read(host.REG_IRQ_STATUS, value);
+  $display("%s stuck: IRQ_STATUS %h", perf_name, value);
+  foreach (perf_log_tail[i]) $display("%s stuck: error log %s", perf_name, perf_log_tail[i]);
+endtask
+
 task automatic test_throughput(input int mode);
   longint      window;
   longint      window_end;
@@ -378,6 +467,14 @@ task automatic test_throughput(input int mode);
   longint      first_drops[NUM_DROP_REASONS];
   int          port_children[NUM_PORTS];
   bit          drained;
+  longint      drain_limit;
+  longint      drained_at;
+  longint      started;
+  longint      stuck;
+  longint      seen;
+  int          rounds;
+  int          timeout;
+  longint      timeouts;
   int          percent_x100;
   int          load_x100;
   int          chunks_x100;
@@ -395,10 +492,20 @@ task automatic test_throughput(input int mode);
   perf_groups   = (mode == 4) ? 16 : 64;
   perf_children = (mode == 4) ? 32 : 8;
   window        = 200000;
+  rounds        = DRAIN_ROUNDS;
+  timeout       = 0;
   void'($value$plusargs("cycles=%d", window));
+  void'($value$plusargs("drain_rounds=%d", rounds));
+  void'($value$plusargs("chunk_timeout=%d", timeout));
+  perf_placement = $test$plusargs("group_on_one_port") ? 1 : 0;
+  if (timeout != 0) perf_name = {perf_name, "_timeout"};
+  if (perf_placement == 1) perf_name = {perf_name, "_one_port"};
   start_engine();
   for (int g = 0; g < perf_groups; g++) begin
-    install(g, root_context(perf_children, $urandom_range(2), $urandom_range(5), 1, 0, 8), CST_OK);
+    kin_context ctx;
+    ctx         = root_context(perf_children, $urandom_range(2), $urandom_range(5), 1, 0, 8);
+    ctx.timeout = timeout;
+    install(g, ctx, CST_OK);
     for (int c = 0; c < perf_children; c++) begin
       perf_next[g][c]    = 0;
       perf_blocked[g][c] = 1'b0;
@@ -416,6 +523,9 @@ task automatic test_throughput(input int mode);
   foreach (perf_wake[w]) perf_wake[w].delete();
   perf_retry.delete();
   perf_offers.delete();
+  perf_latest_reason.delete();
+  perf_log_tail.delete();
+  perf_draining = 1'b0;
   perf_dropped_at.delete();
   perf_dropped_reason.delete();
   perf_resent_at.delete();
@@ -459,22 +569,39 @@ task automatic test_throughput(input int mode);
   end
   slots = NUM_PORTS * window;
 
-  // Drain, retransmitting what was refused. Two retransmission rounds with
-  // no result end the run, because nothing else can free a slot.
-  drained = 1'b1;
-  while (!drivers_idle() || model.expected_required != 0) begin
-    @(negedge clk);
-    perf_feed(mode, 1'b1);
-    if (cycle - ((last_result_cycle > window_end) ? last_result_cycle : window_end) > DRAIN_QUIET) begin
-      drained = 1'b0;
-      break;
-    end
+  // Drain. No group starts a chunk after the window, every child still sends
+  // the chunks its group started, and unanswered contributions are sent again
+  // every RETRY_CYCLES. The run is stuck when a chunk still lacks a result
+  // after the given number of retransmission rounds.
+  started = 0;
+  for (int g = 0; g < perf_groups; g++) begin
+    perf_last[g] = -1;
+    for (int c = 0; c < perf_children; c++) if (perf_next[g][c] - 1 > perf_last[g]) perf_last[g] = perf_next[g][c] - 1;
+    started += perf_last[g] + 1;
   end
+  perf_draining = 1'b1;
+  drain_limit   = window_end + longint'(rounds) * RETRY_CYCLES;
+  drained_at    = -1;
+  seen          = -1;
+  while (cycle < drain_limit) begin
+    if (results_seen != seen) begin
+      seen = results_seen;
+      if (perf_all_held()) begin
+        drained_at = cycle;
+        break;
+      end
+    end
+    perf_feed(mode, 1'b0);
+    @(negedge clk);
+  end
+  drained = (drained_at >= 0);
   if (drained) drain();
   perf_feed(mode, 1'b1);
   traffic_hooks = 1'b0;
   perf_watching = 1'b0;
   wait (perf_watch_done);
+  stuck = 0;
+  if (!drained) perf_report_stuck(stuck);
 
   // Drops of first transmissions, matched through the error log
   port_accepted = '{default: 0};
@@ -526,6 +653,14 @@ task automatic test_throughput(input int mode);
            load_x100 / 100, load_x100 % 100);
   $display("%s: %0d contributions in %0d cycles (%0d.%02d per cycle), %0d chunks in the %0d cycles after the first result",
            perf_name, perf_headers, window, headers_x100 / 100, headers_x100 % 100, perf_chunks, steady);
+  if (drained) begin
+    $display("%s: all %0d started chunks answered %0d cycles after the window", perf_name, started,
+             drained_at - window_end);
+    $display("figure %s_drain_cycles %0d", perf_name, drained_at - window_end);
+  end else begin
+    $display("%s: %0d of %0d started chunks lack a result %0d cycles (%0d retransmission rounds) after the window",
+             perf_name, stuck, started, drain_limit - window_end, rounds);
+  end
   $display("figure %s_percent %0d.%02d", perf_name, percent_x100 / 100, percent_x100 % 100);
   $display("figure %s_chunks_per_cycle %0d.%02d", perf_name, chunks_x100 / 100, chunks_x100 % 100);
   if (lost != 0) begin
@@ -549,15 +684,29 @@ task automatic test_throughput(input int mode);
         end
       end
     end
-    kin_fail($sformatf("%s: traffic did not drain, %0d packets still expected and no result for %0d cycles",
-                       perf_name, model.expected_required, DRAIN_QUIET));
+    kin_fail($sformatf("%s: %0d of %0d started chunks without every result %0d cycles after the window", perf_name,
+                       stuck, started, drain_limit - window_end));
   end
-  check_counters(model.uncertain.sum() != 0);
+
+  // The model cannot follow a discard by timeout, because the ports do not
+  // show which chunk it took, so the counters are then left unchecked
+  host.read(host.REG_TIMEOUTS, value);
+  timeouts = value;
+  if (timeouts == 0) begin
+    check_counters(model.uncertain.sum() != 0);
+  end else begin
+    $display("%s: %0d chunks discarded by timeout, counters not compared with the model", perf_name, timeouts);
+    check_credits();
+  end
 
   // The error log overflowed, so some drops are not matched to a packet and
   // the accepted figure is only an upper bound
   if (lost != 0 && (mode == 0 || mode == 4) && percent_x100 >= target * 100) begin
     kin_fail($sformatf("%s: %0d drops were not matched to a packet, so the figure is undecided", perf_name, lost));
+  end
+  if (perf_placement != 0) begin
+    $display("%s: no target for this placement, the figure is reported only", perf_name);
+    return;
   end
   case (mode)
     0, 4: begin

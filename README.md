@@ -159,11 +159,14 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 4fa41e4 |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 4fa41e4 |
+| Throughput as above with every child of a group on one port (group g on port g mod 8), 20,000 cycles | 27.82% of the beat slots accepted, ports busy in 35.94% of them | none set | `make test TESTS=top_throughput_one_port_ci`, design of commit 4fa41e4 |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 5,853 refused for space, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci` |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.95 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci` |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 7,310 refused for space over the window and the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 4fa41e4 |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.97 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci`, design of commit 4fa41e4 |
+| Drain after each window: no new chunk, every child sends the chunks its group started and retransmits every 30,000 cycles, bound of four retransmission rounds (120,000 cycles) | started chunks without a result at the bound: 220 of 409 (throughput), 63 of 174 (32 children), 250 of 281 (skew), 176 of 397 (one port per group); one-beat chunks all answered 570 cycles after the window | every started chunk answered | `make test TESTS="top_throughput_ci top_throughput32_ci top_skew_ci top_throughput_one_port_ci top_one_beat_rate_ci"`, design of commit 4fa41e4 |
+| Drain as above with every group's chunk timeout at 8 units | 64 of 409 (throughput, 299 timeouts) and 233 of 281 (skew, 667 timeouts) started chunks without a result at the bound | every started chunk answered | `make test TESTS="top_throughput_timeout_ci top_skew_timeout_ci"`, design of commit 4fa41e4 |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
@@ -187,25 +190,24 @@ register block and egress have positive slack. The bank fails by 26 ps and one b
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
-below come from `make test` on the design with the bank's held beats and the registered charge answer of the
-slot allocator, unless another design is named, and the other top-level figures from the last run of
-`.ci/run`.
+below come from `make test` on the design of commit 4fa41e4, unless another design is named, and the other
+top-level figures from the last run of `.ci/run`.
 
 * The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
   groups with 64 children on every port get at most 28.43% of the beat slots accepted against 95%, with the
   ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 54.91%
   against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
   drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
-  5,853 packets are refused for space and 112 credit stall cycles counted, against none of either
-  (`top_skew_ci`). Three causes were measured. First, before any refusal the engine completes fewer chunks
+  7,310 packets are refused for space over the window and the drain and 112 credit stall cycles counted,
+  against none of either (`top_skew_ci`). Three causes were measured. First, before any refusal the engine completes fewer chunks
   than arrive. With full-rate arrival 114 eight-child chunks are needed per 2,000 cycles, the design before
   the bank's held beats completed 94 and 108 in the first two intervals, and egress ran at 90.5% of its beat
   slots while ingress ran at full rate, about 1.8 idle cycles per multicast round. Where the gap lies (between
   rounds, in the job hand-over or upstream of egress) was not traced. Second, the backlog fills the banks with
   partly collected chunks, because a window of four chunks per group can hold about four times a bank's slots
   at full rate, and every refused contribution then jams its group until its retransmission 30,000 cycles
-  later. No chunk completes after cycle 8,100 (6,000 under skew), and each run ends when no result has come
-  for two retransmission rounds. Third, the bank's write path, pipelined for timing, decides payload writes a
+  later. No chunk completes after cycle 8,100 (6,000 under skew) until the first retransmission round, and
+  the runs then do not drain (next item). Third, the bank's write path, pipelined for timing, decides payload writes a
   cycle ahead, so result writes and the free walker wait behind full payload traffic. This cost the 32-child
   window its pass (83.01% before, 50.69% after, 54.91% in the last `.ci/run`) and the eight-child window 36.08% to 28.43%
   (`make test TESTS="top_throughput32_ci top_throughput_ci"` on the designs before and after). A change that
@@ -221,8 +223,23 @@ slot allocator, unless another design is named, and the other top-level figures 
   Over 200,000 cycles the 32-child banks filled between cycles 30,000 and 34,000 even before the bank's held
   beats, with at most 14.66% of the beat slots accepted (`make measure`). The 200,000-cycle runs of the other
   windows were not made, and `top_throughput_release` is the same run as `top_throughput_ci`.
+* Results do not always drain, which the requirements forbid. After each window no chunk is started, every
+  child still sends the chunks its group started, and unanswered contributions are retransmitted every 30,000
+  cycles. Four retransmission rounds (120,000 cycles) after the window, 220 of 409 started chunks have no
+  result in `top_throughput_ci`, 63 of 174 in `top_throughput32_ci` and 250 of 281 in `top_skew_ci`. The latest
+  logged drops of the stuck chunks' retransmissions are NO_SPACE, or DUPLICATE where the contribution is
+  already stored. At the end each bank
+  of the eight-child run holds 118 to 137 free slots, of which all but 3 to 9 are unfilled reservations of
+  other groups (8 slots per group), while the missing contributions need up to 32 slots. Partly collected
+  chunks thus hold every shared slot, and the slot accounts of the specification (Khoper-INA In-Network
+  All-Reduce Engine, section 6.7) place no bound on them. With every group's chunk timeout at 8 units
+  (`top_throughput_timeout_ci`, `top_skew_timeout_ci`), the discards let 72, 63, 42 and 7 chunks complete after
+  the four retransmission rounds of the eight-child run, and 64 of 409 still have no result at the bound. Under
+  skew 233 of 281 have none, while the banks then hold 292 to 426 free shared slots each. Why the re-collected
+  chunks do not complete there was not traced. One-beat chunks drain within 570 cycles
+  (`top_one_beat_rate_ci`).
 * Back-to-back one-beat chunks reach 0.11 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
-  admits 0.95 contributions per cycle where the specification gives two, while every port waits for credit in
+  admits 0.97 contributions per cycle where the specification gives two, while every port waits for credit in
   76% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
