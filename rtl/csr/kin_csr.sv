@@ -5,92 +5,92 @@
 module kin_csr
   import kin_pkg::*;
 (
-  input  logic                                        i_clk,
-  input  logic                                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // AXI4-Lite slave, 64 KB window
-  input  logic                                        i_axil_awvalid,
-  output logic                                        o_axil_awready,
-  input  logic            [15:0]                      i_axil_awaddr,
-  input  logic            [2:0]                       i_axil_awprot,
-  input  logic                                        i_axil_wvalid,
-  output logic                                        o_axil_wready,
-  input  logic            [31:0]                      i_axil_wdata,
-  input  logic            [3:0]                       i_axil_wstrb,
-  output logic                                        o_axil_bvalid,
-  input  logic                                        i_axil_bready,
-  output logic            [1:0]                       o_axil_bresp,
-  input  logic                                        i_axil_arvalid,
-  output logic                                        o_axil_arready,
-  input  logic            [15:0]                      i_axil_araddr,
-  input  logic            [2:0]                       i_axil_arprot,
-  output logic                                        o_axil_rvalid,
-  input  logic                                        i_axil_rready,
-  output logic            [31:0]                      o_axil_rdata,
-  output logic            [1:0]                       o_axil_rresp,
-  output logic                                        o_irq,
+    // AXI4-Lite slave, 64 KB window
+    input  logic        i_axil_awvalid,
+    output logic        o_axil_awready,
+    input  logic [15:0] i_axil_awaddr,
+    input  logic [ 2:0] i_axil_awprot,
+    input  logic        i_axil_wvalid,
+    output logic        o_axil_wready,
+    input  logic [31:0] i_axil_wdata,
+    input  logic [ 3:0] i_axil_wstrb,
+    output logic        o_axil_bvalid,
+    input  logic        i_axil_bready,
+    output logic [ 1:0] o_axil_bresp,
+    input  logic        i_axil_arvalid,
+    output logic        o_axil_arready,
+    input  logic [15:0] i_axil_araddr,
+    input  logic [ 2:0] i_axil_arprot,
+    output logic        o_axil_rvalid,
+    input  logic        i_axil_rready,
+    output logic [31:0] o_axil_rdata,
+    output logic [ 1:0] o_axil_rresp,
+    output logic        o_irq,
 
-  // control
-  output logic                                        o_enable,
-  output logic            [FAIR_W-1:0]                o_fair_num,
-  input  logic            [NUM_PORTS-1:0]             i_link_ready,
+    // control
+    output logic                 o_enable,
+    output logic [   FAIR_W-1:0] o_fair_num,
+    input  logic [NUM_PORTS-1:0] i_link_ready,
 
-  // group commands
-  output logic                                        o_cmd_valid,
-  input  logic                                        i_cmd_ready,
-  output kin_cmd_t                                    o_cmd,
-  input  logic                                        i_cmd_done,
-  input  kin_cmd_status_e                             i_cmd_status,
-  input  kin_ctx_t                                    i_cmd_ctx,
+    // group commands
+    output logic            o_cmd_valid,
+    input  logic            i_cmd_ready,
+    output kin_cmd_t        o_cmd,
+    input  logic            i_cmd_done,
+    input  kin_cmd_status_e i_cmd_status,
+    input  kin_ctx_t        i_cmd_ctx,
 
-  // status and counters
-  input  logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_avail,
-  input  logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_unfilled,
-  input  logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_free_count,
-  input  kin_drop_event_t [NUM_PORTS-1:0][1:0]        i_port_drop,
-  input  kin_drop_event_t [1:0]                       i_adm_event,
-  input  kin_error_t      [1:0]                       i_error,
-  input  logic                                        i_result_final,
-  input  logic                                        i_timeout,
-  input  logic            [NUM_PORTS-1:0][NUM_VCS-1:0] i_tx_packet
+    // status and counters
+    input logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_avail,
+    input logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_unfilled,
+    input logic            [NUM_BANKS-1:0][ACCOUNT_W-1:0] i_free_count,
+    input kin_drop_event_t [NUM_PORTS-1:0][          1:0] i_port_drop,
+    input kin_drop_event_t [          1:0]                i_adm_event,
+    input kin_error_t      [          1:0]                i_error,
+    input logic                                           i_result_final,
+    input logic                                           i_timeout,
+    input logic            [NUM_PORTS-1:0][  NUM_VCS-1:0] i_tx_packet
 );
 
   // ===========================================================================
   // Register map
   // ===========================================================================
-  localparam logic [15:0] ADDR_ID            = 16'h0000;
-  localparam logic [15:0] ADDR_VERSION       = 16'h0004;
-  localparam logic [15:0] ADDR_CAPS0         = 16'h0008;
-  localparam logic [15:0] ADDR_CAPS1         = 16'h000C;
-  localparam logic [15:0] ADDR_CTRL          = 16'h0010;
-  localparam logic [15:0] ADDR_STATUS        = 16'h0014;
-  localparam logic [15:0] ADDR_IRQ_STATUS    = 16'h0020;
-  localparam logic [15:0] ADDR_IRQ_ENABLE    = 16'h0024;
-  localparam logic [15:0] ADDR_CMD           = 16'h0100;
-  localparam logic [15:0] ADDR_CMD_STATUS    = 16'h0104;
-  localparam logic [15:0] ADDR_STG_CTRL      = 16'h0110;
-  localparam logic [15:0] ADDR_STG_SEQ       = 16'h0114;
-  localparam logic [15:0] ADDR_STG_PARENT    = 16'h0118;
-  localparam logic [15:0] ADDR_STG_RESERVE   = 16'h011C;
-  localparam logic [15:0] ADDR_STG_TIMEOUT   = 16'h0120;
-  localparam logic [15:0] ADDR_STG_STATE     = 16'h0124;
+  localparam logic [15:0] ADDR_ID = 16'h0000;
+  localparam logic [15:0] ADDR_VERSION = 16'h0004;
+  localparam logic [15:0] ADDR_CAPS0 = 16'h0008;
+  localparam logic [15:0] ADDR_CAPS1 = 16'h000C;
+  localparam logic [15:0] ADDR_CTRL = 16'h0010;
+  localparam logic [15:0] ADDR_STATUS = 16'h0014;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0020;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] ADDR_CMD = 16'h0100;
+  localparam logic [15:0] ADDR_CMD_STATUS = 16'h0104;
+  localparam logic [15:0] ADDR_STG_CTRL = 16'h0110;
+  localparam logic [15:0] ADDR_STG_SEQ = 16'h0114;
+  localparam logic [15:0] ADDR_STG_PARENT = 16'h0118;
+  localparam logic [15:0] ADDR_STG_RESERVE = 16'h011C;
+  localparam logic [15:0] ADDR_STG_TIMEOUT = 16'h0120;
+  localparam logic [15:0] ADDR_STG_STATE = 16'h0124;
   localparam logic [15:0] ADDR_RESULTS_FINAL = 16'h0300;
-  localparam logic [15:0] ADDR_TIMEOUTS      = 16'h0304;
+  localparam logic [15:0] ADDR_TIMEOUTS = 16'h0304;
   localparam logic [15:0] ADDR_ERRLOG_STATUS = 16'h0800;
-  localparam logic [15:0] ADDR_ERRLOG_POP    = 16'h0804;
+  localparam logic [15:0] ADDR_ERRLOG_POP = 16'h0804;
 
-  localparam logic [31:0] ID_VALUE      = 32'h4B49_4E41;
+  localparam logic [31:0] ID_VALUE = 32'h4B49_4E41;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] CAPS0_VALUE   = {16'(NUM_GROUPS), 8'(NUM_BANKS), 8'(NUM_PORTS)};
-  localparam logic [31:0] CAPS1_VALUE   = {8'(KEEP_W), 8'(MAX_CHILDREN), 16'(BANK_SLOTS)};
+  localparam logic [31:0] CAPS0_VALUE = {16'(NUM_GROUPS), 8'(NUM_BANKS), 8'(NUM_PORTS)};
+  localparam logic [31:0] CAPS1_VALUE = {8'(KEEP_W), 8'(MAX_CHILDREN), 16'(BANK_SLOTS)};
 
-  localparam logic [7:0]  FAIR_RESET    = 8'd8;
-  localparam int          IRQ_BITS      = 4;
-  localparam int          LOG_DEPTH     = 16;
+  localparam logic [7:0] FAIR_RESET = 8'd8;
+  localparam int IRQ_BITS = 4;
+  localparam int LOG_DEPTH = 16;
 
-  localparam logic [1:0]  RESP_OKAY     = 2'b00;
-  localparam logic [1:0]  RESP_SLVERR   = 2'b10;
-  localparam logic [1:0]  RESP_DECERR   = 2'b11;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
 
   // ===========================================================================
   // AXI4-Lite
@@ -98,66 +98,66 @@ module kin_csr
   logic        wr_en;
   logic [15:0] wr_addr;
   logic [31:0] wr_data;
-  logic [3:0]  wr_strb;
-  logic [1:0]  wr_resp;
+  logic [ 3:0] wr_strb;
+  logic [ 1:0] wr_resp;
   logic        rd_en;
   logic [15:0] rd_addr;
   logic [31:0] rd_data;
-  logic [1:0]  rd_resp;
+  logic [ 1:0] rd_resp;
 
   kin_csr_axil u_axil (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_axil_awvalid (i_axil_awvalid),
-    .o_axil_awready (o_axil_awready),
-    .i_axil_awaddr  (i_axil_awaddr),
-    .i_axil_wvalid  (i_axil_wvalid),
-    .o_axil_wready  (o_axil_wready),
-    .i_axil_wdata   (i_axil_wdata),
-    .i_axil_wstrb   (i_axil_wstrb),
-    .o_axil_bvalid  (o_axil_bvalid),
-    .i_axil_bready  (i_axil_bready),
-    .o_axil_bresp   (o_axil_bresp),
-    .i_axil_arvalid (i_axil_arvalid),
-    .o_axil_arready (o_axil_arready),
-    .i_axil_araddr  (i_axil_araddr),
-    .o_axil_rvalid  (o_axil_rvalid),
-    .i_axil_rready  (i_axil_rready),
-    .o_axil_rdata   (o_axil_rdata),
-    .o_axil_rresp   (o_axil_rresp),
-    .o_wr_en        (wr_en),
-    .o_wr_addr      (wr_addr),
-    .o_wr_data      (wr_data),
-    .o_wr_strb      (wr_strb),
-    .i_wr_resp      (wr_resp),
-    .o_rd_en        (rd_en),
-    .o_rd_addr      (rd_addr),
-    .i_rd_data      (rd_data),
-    .i_rd_resp      (rd_resp)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_wr_en       (wr_en),
+      .o_wr_addr     (wr_addr),
+      .o_wr_data     (wr_data),
+      .o_wr_strb     (wr_strb),
+      .i_wr_resp     (wr_resp),
+      .o_rd_en       (rd_en),
+      .o_rd_addr     (rd_addr),
+      .i_rd_data     (rd_data),
+      .i_rd_resp     (rd_resp)
   );
 
   // ===========================================================================
   // Write decode
   // ===========================================================================
   logic [IRQ_BITS-1:0] wr_masked;
-  logic        wr_child_port;
-  logic        wr_known_ro;
-  logic        wr_ctrl;
-  logic        wr_irq_status;
-  logic        wr_irq_enable;
-  logic        wr_cmd;
-  logic        wr_stage;
-  logic        wr_pop;
-  logic        cmd_busy_r;
+  logic                wr_child_port;
+  logic                wr_known_ro;
+  logic                wr_ctrl;
+  logic                wr_irq_status;
+  logic                wr_irq_enable;
+  logic                wr_cmd;
+  logic                wr_stage;
+  logic                wr_pop;
+  logic                cmd_busy_r;
 
   assign wr_masked = wr_data[IRQ_BITS-1:0] & {IRQ_BITS{wr_strb[0]}};
 
   assign wr_child_port = (wr_addr[15:5] == 11'h00A) && (wr_addr[1:0] == 2'b00);
-  assign wr_ctrl       = (wr_addr == ADDR_CTRL);
+  assign wr_ctrl = (wr_addr == ADDR_CTRL);
   assign wr_irq_status = (wr_addr == ADDR_IRQ_STATUS);
   assign wr_irq_enable = (wr_addr == ADDR_IRQ_ENABLE);
-  assign wr_cmd        = (wr_addr == ADDR_CMD);
-  assign wr_pop        = (wr_addr == ADDR_ERRLOG_POP);
+  assign wr_cmd = (wr_addr == ADDR_CMD);
+  assign wr_pop = (wr_addr == ADDR_ERRLOG_POP);
   assign wr_stage      = (wr_addr == ADDR_STG_CTRL) || (wr_addr == ADDR_STG_SEQ)
                       || (wr_addr == ADDR_STG_PARENT) || (wr_addr == ADDR_STG_RESERVE)
                       || (wr_addr == ADDR_STG_TIMEOUT) || wr_child_port;
@@ -178,24 +178,24 @@ module kin_csr
   // ===========================================================================
   // Control, interrupt and staging registers
   // ===========================================================================
-  logic                 enable_r;
-  logic [FAIR_W-1:0]    fair_num_r;
-  logic [IRQ_BITS-1:0]  irq_status_r;
-  logic [IRQ_BITS-1:0]  irq_enable_r;
-  logic [IRQ_BITS-1:0]  irq_set;
-  logic                 irq_r;
-  logic                 cmd_valid_r;
-  logic                 cmd_done_r;
-  kin_cmd_status_e      cmd_status_r;
-  kin_cmd_t             cmd_r;
-  kin_ctx_t             stage_r;
-  logic                 cmd_start;
-  logic                 log_pop;
-  logic                 log_logged;
-  logic                 log_lost;
-  logic                 log_overflow;
-  logic [$clog2(LOG_DEPTH):0] log_count;
-  kin_error_t [LOG_DEPTH-1:0] log_entry;
+  logic                                  enable_r;
+  logic            [         FAIR_W-1:0] fair_num_r;
+  logic            [       IRQ_BITS-1:0] irq_status_r;
+  logic            [       IRQ_BITS-1:0] irq_enable_r;
+  logic            [       IRQ_BITS-1:0] irq_set;
+  logic                                  irq_r;
+  logic                                  cmd_valid_r;
+  logic                                  cmd_done_r;
+  kin_cmd_status_e                       cmd_status_r;
+  kin_cmd_t                              cmd_r;
+  kin_ctx_t                              stage_r;
+  logic                                  cmd_start;
+  logic                                  log_pop;
+  logic                                  log_logged;
+  logic                                  log_lost;
+  logic                                  log_overflow;
+  logic            [$clog2(LOG_DEPTH):0] log_count;
+  kin_error_t      [      LOG_DEPTH-1:0] log_entry;
 
   assign cmd_start = wr_en && wr_cmd && !cmd_busy_r;
   assign log_pop   = wr_en && wr_pop;
@@ -245,12 +245,12 @@ module kin_csr
       cmd_r        <= '0;
     end else begin
       if (cmd_start) begin
-        cmd_busy_r     <= 1'b1;
-        cmd_valid_r    <= 1'b1;
-        cmd_done_r     <= 1'b0;
-        cmd_r.op       <= kin_cmd_e'(wr_data[1:0]);
-        cmd_r.group    <= wr_data[16+:GROUP_W];
-        cmd_r.ctx      <= stage_r;
+        cmd_busy_r      <= 1'b1;
+        cmd_valid_r     <= 1'b1;
+        cmd_done_r      <= 1'b0;
+        cmd_r.op        <= kin_cmd_e'(wr_data[1:0]);
+        cmd_r.group     <= wr_data[16+:GROUP_W];
+        cmd_r.ctx       <= stage_r;
         cmd_r.ctx.state <= GS_INVALID;
       end else if (cmd_valid_r && i_cmd_ready) begin
         cmd_valid_r <= 1'b0;
@@ -280,20 +280,20 @@ module kin_csr
       case (wr_addr)
         ADDR_STG_CTRL: begin
           if (wr_strb[0]) begin
-            stage_r.children   <= wr_data[5:0];
-            stage_r.opcode     <= kin_op_e'(wr_data[7:6]);
+            stage_r.children <= wr_data[5:0];
+            stage_r.opcode   <= kin_op_e'(wr_data[7:6]);
           end
           if (wr_strb[1]) begin
-            stage_r.dtype      <= kin_dtype_e'(wr_data[10:8]);
-            stage_r.root       <= wr_data[11];
+            stage_r.dtype <= kin_dtype_e'(wr_data[10:8]);
+            stage_r.root  <= wr_data[11];
           end
           if (wr_strb[2]) begin
-            stage_r.epoch      <= wr_data[23:16];
+            stage_r.epoch <= wr_data[23:16];
           end
         end
         ADDR_STG_SEQ: begin
           if (wr_strb[0]) begin
-            stage_r.start_seq[7:0]  <= wr_data[7:0];
+            stage_r.start_seq[7:0] <= wr_data[7:0];
           end
           if (wr_strb[1]) begin
             stage_r.start_seq[15:8] <= wr_data[15:8];
@@ -301,7 +301,7 @@ module kin_csr
         end
         ADDR_STG_PARENT: begin
           if (wr_strb[0]) begin
-            stage_r.parent_port  <= wr_data[5:0];
+            stage_r.parent_port <= wr_data[5:0];
           end
           if (wr_strb[1]) begin
             stage_r.parent_child <= wr_data[12:8];
@@ -309,7 +309,7 @@ module kin_csr
         end
         ADDR_STG_RESERVE: begin
           if (wr_strb[0]) begin
-            stage_r.reserve[7:0]  <= wr_data[7:0];
+            stage_r.reserve[7:0] <= wr_data[7:0];
           end
           if (wr_strb[1]) begin
             stage_r.reserve[10:8] <= wr_data[10:8];
@@ -317,7 +317,7 @@ module kin_csr
         end
         ADDR_STG_TIMEOUT: begin
           if (wr_strb[0]) begin
-            stage_r.timeout[7:0]  <= wr_data[7:0];
+            stage_r.timeout[7:0] <= wr_data[7:0];
           end
           if (wr_strb[1]) begin
             stage_r.timeout[11:8] <= wr_data[11:8];
@@ -337,16 +337,16 @@ module kin_csr
   // ===========================================================================
   // Counters
   // ===========================================================================
-  kin_drop_event_t [NUM_PORTS-1:0][1:0] port_drop_r;
-  kin_drop_event_t [1:0]               adm_event_r;
-  logic                                result_final_r;
-  logic                                timeout_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]   tx_packet_r;
+  kin_drop_event_t [NUM_PORTS-1:0][                 1:0]       port_drop_r;
+  kin_drop_event_t [          1:0]                             adm_event_r;
+  logic                                                        result_final_r;
+  logic                                                        timeout_r;
+  logic            [NUM_PORTS-1:0][         NUM_VCS-1:0]       tx_packet_r;
 
-  logic [NUM_PORTS-1:0][NUM_DROP_REASONS-1:0][31:0] port_count_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][31:0]          tx_count_r;
-  logic [31:0]                                      results_r;
-  logic [31:0]                                      timeouts_r;
+  logic            [NUM_PORTS-1:0][NUM_DROP_REASONS-1:0][31:0] port_count_r;
+  logic            [NUM_PORTS-1:0][         NUM_VCS-1:0][31:0] tx_count_r;
+  logic            [         31:0]                             results_r;
+  logic            [         31:0]                             timeouts_r;
 
   // Events are registered once before counting, to keep the match and the
   // 32-bit add in separate cycles.
@@ -410,40 +410,40 @@ module kin_csr
   // Error log
   // ===========================================================================
   kin_csr_errlog #(
-    .DEPTH (LOG_DEPTH)
+      .DEPTH(LOG_DEPTH)
   ) u_errlog (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_error    (i_error),
-    .i_pop      (log_pop),
-    .o_entry    (log_entry),
-    .o_count    (log_count),
-    .o_overflow (log_overflow),
-    .o_logged   (log_logged),
-    .o_lost     (log_lost)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_error   (i_error),
+      .i_pop     (log_pop),
+      .o_entry   (log_entry),
+      .o_count   (log_count),
+      .o_overflow(log_overflow),
+      .o_logged  (log_logged),
+      .o_lost    (log_lost)
   );
 
   // ===========================================================================
   // Read decode
   // ===========================================================================
-  logic        rd_child_port;
-  logic        rd_pool;
-  logic        rd_tx;
-  logic        rd_log;
-  logic        rd_count;
-  logic [31:0] child_word;
-  logic [6:0]  log_offset;
-  kin_error_t  log_pick;
+  logic              rd_child_port;
+  logic              rd_pool;
+  logic              rd_tx;
+  logic              rd_log;
+  logic              rd_count;
+  logic       [31:0] child_word;
+  logic       [ 6:0] log_offset;
+  kin_error_t        log_pick;
 
   assign rd_child_port = (rd_addr[15:5] == 11'h00A) && (rd_addr[1:0] == 2'b00);
-  assign rd_pool       = (rd_addr[15:7] == 9'h004) && (rd_addr[3:2] != 2'b11) && (rd_addr[1:0] == 2'b00);
-  assign rd_tx         = (rd_addr[15:6] == 10'h010) && (rd_addr[1:0] == 2'b00);
+  assign rd_pool = (rd_addr[15:7] == 9'h004) && (rd_addr[3:2] != 2'b11) && (rd_addr[1:0] == 2'b00);
+  assign rd_tx = (rd_addr[15:6] == 10'h010) && (rd_addr[1:0] == 2'b00);
   assign rd_log        = (rd_addr[15:8] == 8'h08) && (rd_addr[7:6] != 2'b00) && (rd_addr[7:6] != 2'b11)
                       && (rd_addr[1:0] == 2'b00);
-  assign rd_count      = (rd_addr[15:9] == 7'h08) && (rd_addr[1:0] == 2'b00);
+  assign rd_count = (rd_addr[15:9] == 7'h08) && (rd_addr[1:0] == 2'b00);
   // Entries start at 0x0840, so the index is taken after removing that base
-  assign log_offset    = rd_addr[6:0] - 7'h40;
-  assign log_pick      = log_entry[log_offset[6:3]];
+  assign log_offset = rd_addr[6:0] - 7'h40;
+  assign log_pick = log_entry[log_offset[6:3]];
 
   always_comb begin
     child_word = '0;
@@ -476,28 +476,30 @@ module kin_csr
       rd_count: rd_data = port_count_r[rd_addr[8:6]][rd_addr[5:2]];
       default: begin
         case (rd_addr)
-          ADDR_ID:            rd_data = ID_VALUE;
-          ADDR_VERSION:       rd_data = VERSION_VALUE;
-          ADDR_CAPS0:         rd_data = CAPS0_VALUE;
-          ADDR_CAPS1:         rd_data = CAPS1_VALUE;
-          ADDR_CTRL:          rd_data = {20'd0, fair_num_r, 7'd0, enable_r};
-          ADDR_STATUS:        rd_data = {16'd0, i_link_ready, 6'd0, cmd_busy_r, enable_r};
-          ADDR_IRQ_STATUS:    rd_data = 32'(irq_status_r);
-          ADDR_IRQ_ENABLE:    rd_data = 32'(irq_enable_r);
-          ADDR_CMD:           rd_data = '0;
-          ADDR_CMD_STATUS:    rd_data = {25'd0, cmd_status_r, 2'd0, cmd_done_r, cmd_busy_r};
-          ADDR_STG_CTRL:      rd_data = {8'd0, stage_r.epoch, 4'd0, stage_r.root, stage_r.dtype,
-                                         stage_r.opcode, stage_r.children};
-          ADDR_STG_SEQ:       rd_data = {16'd0, stage_r.start_seq};
-          ADDR_STG_PARENT:    rd_data = {19'd0, stage_r.parent_child, 2'd0, stage_r.parent_port};
-          ADDR_STG_RESERVE:   rd_data = 32'(stage_r.reserve);
-          ADDR_STG_TIMEOUT:   rd_data = 32'(stage_r.timeout);
-          ADDR_STG_STATE:     rd_data = 32'(stage_r.state);
+          ADDR_ID: rd_data = ID_VALUE;
+          ADDR_VERSION: rd_data = VERSION_VALUE;
+          ADDR_CAPS0: rd_data = CAPS0_VALUE;
+          ADDR_CAPS1: rd_data = CAPS1_VALUE;
+          ADDR_CTRL: rd_data = {20'd0, fair_num_r, 7'd0, enable_r};
+          ADDR_STATUS: rd_data = {16'd0, i_link_ready, 6'd0, cmd_busy_r, enable_r};
+          ADDR_IRQ_STATUS: rd_data = 32'(irq_status_r);
+          ADDR_IRQ_ENABLE: rd_data = 32'(irq_enable_r);
+          ADDR_CMD: rd_data = '0;
+          ADDR_CMD_STATUS: rd_data = {25'd0, cmd_status_r, 2'd0, cmd_done_r, cmd_busy_r};
+          ADDR_STG_CTRL:
+          rd_data = {
+            8'd0, stage_r.epoch, 4'd0, stage_r.root, stage_r.dtype, stage_r.opcode, stage_r.children
+          };
+          ADDR_STG_SEQ: rd_data = {16'd0, stage_r.start_seq};
+          ADDR_STG_PARENT: rd_data = {19'd0, stage_r.parent_child, 2'd0, stage_r.parent_port};
+          ADDR_STG_RESERVE: rd_data = 32'(stage_r.reserve);
+          ADDR_STG_TIMEOUT: rd_data = 32'(stage_r.timeout);
+          ADDR_STG_STATE: rd_data = 32'(stage_r.state);
           ADDR_RESULTS_FINAL: rd_data = results_r;
-          ADDR_TIMEOUTS:      rd_data = timeouts_r;
+          ADDR_TIMEOUTS: rd_data = timeouts_r;
           ADDR_ERRLOG_STATUS: rd_data = {23'd0, log_overflow, 3'd0, log_count};
-          ADDR_ERRLOG_POP:    rd_data = '0;
-          default:            rd_resp = RESP_DECERR;
+          ADDR_ERRLOG_POP: rd_data = '0;
+          default: rd_resp = RESP_DECERR;
         endcase
       end
     endcase
@@ -515,7 +517,8 @@ module kin_csr
     end
     case (wr_addr)
       ADDR_ID, ADDR_VERSION, ADDR_CAPS0, ADDR_CAPS1, ADDR_STATUS, ADDR_CMD_STATUS,
-      ADDR_STG_STATE, ADDR_RESULTS_FINAL, ADDR_TIMEOUTS, ADDR_ERRLOG_STATUS: wr_known_ro = 1'b1;
+      ADDR_STG_STATE, ADDR_RESULTS_FINAL, ADDR_TIMEOUTS, ADDR_ERRLOG_STATUS:
+      wr_known_ro = 1'b1;
       default: ;
     endcase
   end
@@ -524,20 +527,23 @@ module kin_csr
   logic unused_inputs;
   assign unused_inputs = ^{i_axil_awprot, i_axil_arprot, rd_en, log_pick.valid, log_offset[2:0]};
 
-  assign o_enable   = enable_r;
-  assign o_fair_num = fair_num_r;
-  assign o_irq      = irq_r;
+  assign o_enable      = enable_r;
+  assign o_fair_num    = fair_num_r;
+  assign o_irq         = irq_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_cmd_valid_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(o_cmd));
-  a_done_only_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_done |-> cmd_busy_r && !cmd_start);
-  a_enable_sticky : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    enable_r |=> enable_r);
+  a_cmd_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      o_cmd
+  ));
+  a_done_only_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_done |-> cmd_busy_r && !cmd_start);
+  a_enable_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r |=> enable_r);
 `endif
 
 endmodule

@@ -5,29 +5,29 @@
 module kin_csr_errlog
   import kin_pkg::*;
 #(
-  parameter int DEPTH = 16
+    parameter int DEPTH = 16
 ) (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
-  input  kin_error_t [1:0]             i_error,
-  input  logic                         i_pop,
-  output kin_error_t [DEPTH-1:0]       o_entry,
-  output logic       [$clog2(DEPTH):0] o_count,
-  output logic                         o_overflow,
-  output logic                         o_logged,
-  output logic                         o_lost
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  kin_error_t [            1:0] i_error,
+    input  logic                         i_pop,
+    output kin_error_t [      DEPTH-1:0] o_entry,
+    output logic       [$clog2(DEPTH):0] o_count,
+    output logic                         o_overflow,
+    output logic                         o_logged,
+    output logic                         o_lost
 );
 
   localparam int LEVEL_W = $clog2(DEPTH) + 1;
 
-  kin_error_t [DEPTH-1:0] entry_r;
-  kin_error_t [DEPTH-1:0] entry_nxt;
+  kin_error_t [  DEPTH-1:0] entry_r;
+  kin_error_t [  DEPTH-1:0] entry_nxt;
   logic       [LEVEL_W-1:0] count_r;
   logic       [LEVEL_W-1:0] count_nxt;
   logic                     overflow_r;
   logic                     overflow_nxt;
-  logic       [1:0]         want;
-  logic       [1:0]         keep;
+  logic       [        1:0] want;
+  logic       [        1:0] keep;
   logic       [LEVEL_W-1:0] base;
 
   // Only drops found by group lookup are logged
@@ -91,9 +91,10 @@ module kin_csr_errlog
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_count_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= LEVEL_W'(DEPTH));
-  a_full_keeps : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= LEVEL_W'(DEPTH));
+  a_full_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (count_r == LEVEL_W'(DEPTH)) && !i_pop |=> count_r == LEVEL_W'(DEPTH));
 `endif
 

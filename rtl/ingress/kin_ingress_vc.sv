@@ -666,7 +666,9 @@ module kin_ingress_vc
   a_final_holds_landing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_landed_valid && slot_over_r[i_landed_tag] && !slot_late_r[i_landed_tag] |=>
-      slot_state_r[$past(i_landed_tag)] == SLOT_LAND);
+      slot_state_r[$past(
+      i_landed_tag
+  )] == SLOT_LAND);
 
   a_adm_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -88,7 +88,9 @@ package kin_reduce_pkg;
                                            input logic [31:0] value);
     int man_w;
     man_w = widened ? widened_man_w(formats) : 23;
-    return lane_in_range(formats, value[30:0]) && ((value & ((32'd1 << (23 - man_w)) - 32'd1)) == '0);
+    return lane_in_range(
+        formats, value[30:0]
+    ) && ((value & ((32'd1 << (23 - man_w)) - 32'd1)) == '0);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -10,22 +10,22 @@ module kin_sched_slice
     parameter int LOCAL_W = $clog2(GROUPS),
     parameter int SPAN    = GROUPS * ENTRIES_PER_GROUP
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic [SLICE_W-1:0]                     i_slice,
-    input  logic [        1:0]                     i_set_valid,
-    input  logic [        1:0][       ENTRY_W-1:0] i_set_entry,
-    input  logic [        1:0]                     i_clear_valid,
-    input  logic [        1:0][       ENTRY_W-1:0] i_clear_entry,
-    input  logic [        1:0]                     i_upper_valid,
-    input  logic [        1:0][       ENTRY_W-1:0] i_upper_entry,
-    input  logic [        1:0]                     i_upper_bit,
-    input  logic [LOCAL_W-1:0]                     i_read_group,
-    output logic [ENTRIES_PER_GROUP-1:0]           o_read_ready,
-    output logic [ENTRIES_PER_GROUP-1:0]           o_read_upper,
-    output logic [ GROUPS-1:0]                     o_group_ready,
-    output logic                                   o_any_r,
-    output logic [   SPAN-1:0]                     o_ready
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic [          SLICE_W-1:0]              i_slice,
+    input  logic [                  1:0]              i_set_valid,
+    input  logic [                  1:0][ENTRY_W-1:0] i_set_entry,
+    input  logic [                  1:0]              i_clear_valid,
+    input  logic [                  1:0][ENTRY_W-1:0] i_clear_entry,
+    input  logic [                  1:0]              i_upper_valid,
+    input  logic [                  1:0][ENTRY_W-1:0] i_upper_entry,
+    input  logic [                  1:0]              i_upper_bit,
+    input  logic [          LOCAL_W-1:0]              i_read_group,
+    output logic [ENTRIES_PER_GROUP-1:0]              o_read_ready,
+    output logic [ENTRIES_PER_GROUP-1:0]              o_read_upper,
+    output logic [           GROUPS-1:0]              o_group_ready,
+    output logic                                      o_any_r,
+    output logic [             SPAN-1:0]              o_ready
 );
 
   localparam int SUB_W = $clog2(ENTRIES_PER_GROUP);

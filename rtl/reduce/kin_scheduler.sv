@@ -142,17 +142,17 @@ module kin_scheduler
   localparam int LOCAL_W = $clog2(SLICE_GROUPS);
   localparam int SLICE_SPAN = SLICE_GROUPS * GROUP_SIZE;
 
-  logic                                  express;
-  logic [      1:0]                      set_valid;
-  logic [      1:0]                      clear_valid;
-  logic [      1:0][        ENTRY_W-1:0] clear_entry;
-  logic [      1:0]                      upper_bit;
-  logic [  GROUP_W-1:0]                  arb_group;
-  logic [   SLICES-1:0][ GROUP_SIZE-1:0] slice_mask;
-  logic [   SLICES-1:0][ GROUP_SIZE-1:0] slice_upper;
-  logic [NUM_GROUPS-1:0]                 group_ready;
-  logic [   SLICES-1:0]                  block_any_r;
-  logic [NUM_ENTRIES-1:0]                ready_bits;
+  logic                                   express;
+  logic [            1:0]                 set_valid;
+  logic [            1:0]                 clear_valid;
+  logic [            1:0][   ENTRY_W-1:0] clear_entry;
+  logic [            1:0]                 upper_bit;
+  logic [    GROUP_W-1:0]                 arb_group;
+  logic [     SLICES-1:0][GROUP_SIZE-1:0] slice_mask;
+  logic [     SLICES-1:0][GROUP_SIZE-1:0] slice_upper;
+  logic [ NUM_GROUPS-1:0]                 group_ready;
+  logic [     SLICES-1:0]                 block_any_r;
+  logic [NUM_ENTRIES-1:0]                 ready_bits;
 
   assign set_valid   = {drain_valid[1], drain_valid[0] && !express};
   assign clear_valid = {withdraw_valid_r, pick_valid};

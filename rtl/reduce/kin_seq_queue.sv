@@ -49,23 +49,23 @@ module kin_seq_queue #(
   // ---------------------------------------------------------------------------
   assign count    = ram_count_r + COUNT_W'(read_pending_r) + COUNT_W'(head_valid_r[0]) +
       COUNT_W'(head_valid_r[1]);
-  assign empty    = (count == '0);
-  assign through  = empty && i_ready;
-  assign store    = i_valid && !through && (count != FULL);
+  assign empty = (count == '0);
+  assign through = empty && i_ready;
+  assign store = i_valid && !through && (count != FULL);
   assign pop_head = head_valid_r[0] && i_ready;
 
-  assign o_ready  = (count != FULL);
-  assign o_valid  = head_valid_r[0] || (empty && i_valid);
-  assign o_data   = head_valid_r[0] ? head_r[0] : i_data;
-  assign o_count  = count;
+  assign o_ready = (count != FULL);
+  assign o_valid = head_valid_r[0] || (empty && i_valid);
+  assign o_data = head_valid_r[0] ? head_r[0] : i_data;
+  assign o_count = count;
 
   // Head entries left after this cycle's pop, and the places they leave
   assign head_left = pop_head ? {1'b0, head_valid_r[1]} : head_valid_r;
   assign head_used = 2'(head_left[0]) + 2'(head_left[1]) + 2'(read_pending_r);
 
-  assign direct    = store && (ram_count_r == '0) && (head_used <= 2'd1);
+  assign direct = store && (ram_count_r == '0) && (head_used <= 2'd1);
   assign ram_write = store && !direct;
-  assign ram_read  = (ram_count_r != '0) && (head_used <= 2'd1);
+  assign ram_read = (ram_count_r != '0) && (head_used <= 2'd1);
 
   // ---------------------------------------------------------------------------
   // Storage

@@ -186,17 +186,18 @@ module kin_tree #(
       .NODES(2),
       .LANES(LANES)
   ) u_check2 (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (valid_r[OP_LATENCY-1]),
-      .i_opcode     (opcode_r[OP_LATENCY-1]),
-      .i_int        (int_r[OP_LATENCY-1]),
-      .i_present    ({level1_present[3][0], level1_present[2][0],
-                      level1_present[1][0], level1_present[0][0]}),
-      .i_operand    (level1),
-      .i_out_valid  (level2_valid),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid_r[OP_LATENCY-1]),
+      .i_opcode(opcode_r[OP_LATENCY-1]),
+      .i_int(int_r[OP_LATENCY-1]),
+      .i_present({
+        level1_present[3][0], level1_present[2][0], level1_present[1][0], level1_present[0][0]
+      }),
+      .i_operand(level1),
+      .i_out_valid(level2_valid),
       .i_out_present(level2_present),
-      .i_y          (level2)
+      .i_y(level2)
   );
 
   kin_lane_check #(
