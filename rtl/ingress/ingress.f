@@ -4,6 +4,7 @@ rtl/ingress/kin_ingress_port.sv
 rtl/ingress/kin_ingress.sv
 rtl/ingress/kin_gct.sv
 rtl/ingress/kin_slot_ram.sv
+rtl/ingress/kin_slot_event_acct.sv
 rtl/ingress/kin_slot_maint.sv
 rtl/ingress/kin_slot_totals.sv
 rtl/ingress/kin_slot_alloc.sv

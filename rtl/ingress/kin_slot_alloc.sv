@@ -130,7 +130,8 @@ module kin_slot_alloc
   logic [  GROUP_W-1:0]                                                maint_group_r;
   logic [ACCOUNT_W-1:0]                                                maint_amount_r;
   logic [NUM_BANKS-1:0]                                                maint_banks_r;
-  logic                                                                claim;
+  logic                                                                claim_go;
+  logic                                                                claim_ok;
   logic [NUM_BANKS-1:0]                                                release_valid;
   logic [NUM_BANKS-1:0]                                                credit_valid;
   logic [NUM_BANKS-1:0]                                                bank_done;
@@ -319,6 +320,8 @@ module kin_slot_alloc
   logic      [    LANES-1:0]                  lane_ok;
 
   // Per-bank totals: free shared slots and the fairness limit
+  delta_t    [NUM_BANKS-1:0]                  free_r;
+  delta_t    [NUM_BANKS-1:0]                  step_free_r;
   delta_t    [NUM_BANKS-1:0]                  free_now;
   logic      [NUM_BANKS-1:0][FAIR_PROD_W-1:0] fair_limit_r;
 
@@ -425,58 +428,46 @@ module kin_slot_alloc
     end
   end
 
-  // Stage 1 credit account. The writes of this cycle to the event's row are
-  // folded in here instead of being forwarded in stage 2. The credit and
-  // reservation writes are known from registers, and the lane charges are
-  // added for each outcome of their decisions, selected in stage 2.
-  variants_t [NUM_BANKS-1:0]               ev_below_nxt;
-  variants_t [NUM_BANKS-1:0]               ev_above_nxt;
-  logic      [NUM_BANKS-1:0][VARIANTS-1:0] ev_zero_nxt;
+  // Stage 1 credit account, registered for each outcome of the lane decisions
   variants_t [NUM_BANKS-1:0]               ev_below_r;
   variants_t [NUM_BANKS-1:0]               ev_above_r;
   logic      [NUM_BANKS-1:0][VARIANTS-1:0] ev_zero_r;
 
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      logic   [   RESV_W-1:0]                reserve_word;
-      // verilator lint_on UNUSEDSIGNAL
-      logic   [   PACK_W-1:0]                slot;
-      logic   [ACCOUNT_W-1:0]                credit;
-      logic   [    LANES-1:0][ACCOUNT_W-1:0] writes;
-      logic   [ACCOUNT_W-1:0]                rows;
-      delta_t                                below_offset;
-      delta_t                                above_offset;
-      slot   = ev1_group_r[bank][PACK_W-1:0];
-      credit = '0;
-      if (ev2_valid_r[bank] && ev2_type_r[bank] == EVENT_CREDIT &&
-          ev2_group_r[bank] == ev1_group_r[bank]) begin
-        credit = ACCOUNT_W'(ev2_count_r[bank]);
-      end
-      for (int lane = 0; lane < LANES; lane++) begin
-        writes[lane] = '0;
-        if (ch2_bank_hot_r[lane][bank] && ch2_group_r[lane] == ev1_group_r[bank]) begin
-          writes[lane] = ACCOUNT_W'(ch2_beats_r[lane]);
-        end
-      end
-      reserve_word = ev2_resv_nxt[bank];
-      if (resv_we[bank] && resv_waddr[bank] == ev1_group_r[bank]) begin
-        reserve_word = resv_wdata[bank];
-      end
-      below_offset = -widen(reserve_word[ACCOUNT_W-1:0]);
-      above_offset = below_offset - beats_d(ev1_count_r[bank]);
-      rows = field(ev2_row_nxt[bank][C0], slot) + field(ev2_row_nxt[bank][C1], slot) -
-          field(ev2_row_nxt[bank][DC], slot);
-      for (int variant = 0; variant < VARIANTS; variant++) begin
-        logic [ACCOUNT_W-1:0] adjust;
-        logic [ACCOUNT_W-1:0] account;
-        adjust = (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0) - credit;
-        account = rows + adjust;
-        ev_below_nxt[bank][variant] = widen(account) + below_offset;
-        ev_above_nxt[bank][variant] = widen(account) + above_offset;
-        ev_zero_nxt[bank][variant] = (account == '0);
-      end
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_event_acct
+    logic             event_credit;
+    logic [LANES-1:0] lane_hot;
+
+    assign event_credit = ev2_valid_r[bank] && (ev2_type_r[bank] == EVENT_CREDIT);
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign lane_hot[lane] = ch2_bank_hot_r[lane][bank];
     end
+
+    kin_slot_event_acct #(
+        .LANES   (LANES),
+        .PACK    (PACK),
+        .COUNTERS(COUNTERS),
+        .RESV_W  (RESV_W),
+        .VARIANTS(VARIANTS)
+    ) u_acct (
+        .i_clk         (i_clk),
+        .i_group       (ev1_group_r[bank]),
+        .i_count       (ev1_count_r[bank]),
+        .i_rows        (ev2_row_nxt[bank]),
+        .i_reserve     (ev2_resv_nxt[bank]),
+        .i_credit_valid(event_credit),
+        .i_credit_group(ev2_group_r[bank]),
+        .i_credit_count(ev2_count_r[bank]),
+        .i_resv_we     (resv_we[bank]),
+        .i_resv_waddr  (resv_waddr[bank]),
+        .i_resv_wdata  (resv_wdata[bank]),
+        .i_lane_hot    (lane_hot),
+        .i_lane_group  (ch2_group_r),
+        .i_lane_beats  (ch2_beats_r),
+        .o_below       (ev_below_r[bank]),
+        .o_above       (ev_above_r[bank]),
+        .o_zero        (ev_zero_r[bank])
+    );
   end
 
   // Each bank selects its variant with its own copy of the lane decisions, to
@@ -492,12 +483,6 @@ module kin_slot_alloc
         ev_lane_ok_r[bank] <= ev1_valid_r[bank] ? lane_ok : '0;
       end
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ev_below_r <= ev_below_nxt;
-    ev_above_r <= ev_above_nxt;
-    ev_zero_r  <= ev_zero_nxt;
   end
 
   // Stage 2 credit deltas, from the account variant of the lane writes made
@@ -582,6 +567,13 @@ module kin_slot_alloc
           (ev2_group_r[ch2_bank_r[lane]] == ch2_group_r[lane]);
       lane_account[lane] = ch_field[C0][lane] + ch_field[C1][lane] - ch_field[DC][lane] -
           (credit_same[lane] ? ACCOUNT_W'(ev2_count_r[ch2_bank_r[lane]]) : '0);
+    end
+  end
+
+  // Deltas still in the stage 3 registers belong to the free count already
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      free_now[bank] = free_r[bank] + step_free_r[bank];
     end
   end
 
@@ -701,7 +693,6 @@ module kin_slot_alloc
   end
 
   kin_slot_maint #(
-      .LANES (LANES),
       .RESV_W(RESV_W)
   ) u_maint (
       .i_clk           (i_clk),
@@ -718,10 +709,7 @@ module kin_slot_alloc
       .i_credit_valid  (credit_valid),
       .i_bank_done     (bank_done),
       .i_bank_zero     (bank_zero),
-      .i_lane_valid    (ch2_valid_r),
-      .i_lane_hot      (ch2_bank_hot_r),
-      .i_lane_beats    (ch2_beats_r),
-      .i_free_now      (free_now),
+      .i_claim_ok      (claim_ok),
       .i_resv_re       (ev0_valid),
       .i_resv_raddr    (ev0_group),
       .i_release       (release_valid),
@@ -740,12 +728,62 @@ module kin_slot_alloc
       .o_group         (maint_group_r),
       .o_amount        (maint_amount_r),
       .o_banks         (maint_banks_r),
-      .o_claim         (claim)
+      .o_claim_go      (claim_go)
   );
 
   // ---------------------------------------------------------------------------
   // Totals
   // ---------------------------------------------------------------------------
+  // A claim assumes both lanes of its cycle are taken in full, so it is safe
+  // against them without waiting for their decisions.
+  logic [NUM_BANKS-1:0] claim_fits;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      delta_t lane_take;
+      delta_t room;
+      lane_take = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ch2_valid_r[lane] && ch2_bank_hot_r[lane][bank]) begin
+          lane_take = lane_take + beats_d(ch2_beats_r[lane]);
+        end
+      end
+      room             = free_now[bank] - lane_take;
+      claim_fits[bank] = !maint_banks_r[bank] || (room >= widen(maint_amount_r));
+    end
+  end
+
+  assign claim_ok = &claim_fits;
+
+  // Stage 2 deltas of the totals. The free deltas are formed for each outcome
+  // of the two lane decisions, which arrive last and only select one.
+  delta_t [NUM_BANKS-1:0] step_free;
+  delta_t [NUM_BANKS-1:0] base_unfilled;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      delta_t [VARIANTS-1:0] free;
+      delta_t                base_free;
+      base_unfilled[bank] = ev_unfilled[bank];
+      base_free           = ev_free[bank];
+      if (claim_go && claim_ok && maint_banks_r[bank]) begin
+        base_unfilled[bank] = base_unfilled[bank] + widen(maint_amount_r);
+        base_free           = base_free - widen(maint_amount_r);
+      end
+      for (int variant = 0; variant < VARIANTS; variant++) begin
+        free[variant] = base_free;
+        if (variant[0] && ch2_bank_hot_r[0][bank]) begin
+          free[variant] = free[variant] - lane0.inc;
+        end
+        if (variant[1] && ch2_bank_hot_r[1][bank]) begin
+          free[variant] = free[variant] -
+              (variant[0] ? lane1_after_taken.inc : lane1_after_refused.inc);
+        end
+      end
+      step_free[bank] = free[lane_ok];
+    end
+  end
+
   kin_slot_totals #(
       .LANES      (LANES),
       .FAIR_PROD_W(FAIR_PROD_W)
@@ -753,22 +791,17 @@ module kin_slot_alloc
       .i_clk                   (i_clk),
       .i_rst_n                 (i_rst_n),
       .i_ev_charged            (ev_charged),
-      .i_ev_unfilled           (ev_unfilled),
-      .i_ev_free               (ev_free),
-      .i_claim                 (claim),
-      .i_claim_banks           (maint_banks_r),
-      .i_claim_amount          (maint_amount_r),
+      .i_base_unfilled         (base_unfilled),
+      .i_step_free             (step_free),
       .i_lane_hot              (ch2_bank_hot_r),
       .i_lane_beats            (ch2_beats_r),
       .i_lane_ok               (lane_ok),
-      .i_lane0_inc             (lane0.inc),
-      .i_lane1_taken_inc       (lane1_after_taken.inc),
-      .i_lane1_refused_inc     (lane1_after_refused.inc),
       .i_lane0_unfilled        (lane0.unfilled),
       .i_lane1_taken_unfilled  (lane1_after_taken.unfilled),
       .i_lane1_refused_unfilled(lane1_after_refused.unfilled),
       .i_fair_num              (i_fair_num),
-      .o_free_now              (free_now),
+      .o_free                  (free_r),
+      .o_step_free             (step_free_r),
       .o_fair_limit            (fair_limit_r),
       .o_charge_ok             (o_charge_ok),
       .o_avail                 (o_avail),

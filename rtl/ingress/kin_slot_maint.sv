@@ -5,53 +5,48 @@
 module kin_slot_maint
   import kin_pkg::*;
 #(
-    parameter int LANES  = 2,
     parameter int RESV_W = 32
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // reservations
-    input  logic                                           i_resv_valid,
-    output logic                                           o_resv_ready,
-    input  kin_resv_t                                      i_resv,
-    output logic                                           o_resv_done,
-    output logic                                           o_resv_ok,
+    input  logic                                   i_resv_valid,
+    output logic                                   o_resv_ready,
+    input  kin_resv_t                              i_resv,
+    output logic                                   o_resv_done,
+    output logic                                   o_resv_ok,
     // account check
-    input  logic                                           i_acct_valid,
-    input  logic            [  GROUP_W-1:0]                i_acct_group,
-    output logic                                           o_acct_done,
-    output logic                                           o_acct_zero,
+    input  logic                                   i_acct_valid,
+    input  logic      [  GROUP_W-1:0]              i_acct_group,
+    output logic                                   o_acct_done,
+    output logic                                   o_acct_zero,
     // bank event pipelines
-    input  logic            [NUM_BANKS-1:0]                i_credit_valid,
-    input  logic            [NUM_BANKS-1:0]                i_bank_done,
-    input  logic            [NUM_BANKS-1:0]                i_bank_zero,
-    input  logic            [NUM_BANKS-1:0]                i_release,
-    input  logic            [NUM_BANKS-1:0][  GROUP_W-1:0] i_release_group,
-    // charges of stage 2 and free slots, for the claim check
-    input  logic            [    LANES-1:0]                i_lane_valid,
-    input  logic            [    LANES-1:0][NUM_BANKS-1:0] i_lane_hot,
-    input  logic            [    LANES-1:0][  BEATS_W-1:0] i_lane_beats,
-    input  kin_slot_delta_t [NUM_BANKS-1:0]                i_free_now,
+    input  logic      [NUM_BANKS-1:0]              i_credit_valid,
+    input  logic      [NUM_BANKS-1:0]              i_bank_done,
+    input  logic      [NUM_BANKS-1:0]              i_bank_zero,
+    input  logic      [NUM_BANKS-1:0]              i_release,
+    input  logic      [NUM_BANKS-1:0][GROUP_W-1:0] i_release_group,
+    input  logic                                   i_claim_ok,
     // reservation RAMs
-    input  logic            [NUM_BANKS-1:0]                i_resv_re,
-    input  logic            [NUM_BANKS-1:0][  GROUP_W-1:0] i_resv_raddr,
-    output logic            [NUM_BANKS-1:0][   RESV_W-1:0] o_resv_rdata,
-    output logic            [NUM_BANKS-1:0]                o_resv_hist_we,
-    output logic            [NUM_BANKS-1:0][  GROUP_W-1:0] o_resv_hist_addr,
-    output logic            [NUM_BANKS-1:0][   RESV_W-1:0] o_resv_hist_data,
-    output logic            [NUM_BANKS-1:0]                o_resv_we,
-    output logic            [NUM_BANKS-1:0][  GROUP_W-1:0] o_resv_waddr,
-    output logic            [NUM_BANKS-1:0][   RESV_W-1:0] o_resv_wdata,
+    input  logic      [NUM_BANKS-1:0]              i_resv_re,
+    input  logic      [NUM_BANKS-1:0][GROUP_W-1:0] i_resv_raddr,
+    output logic      [NUM_BANKS-1:0][ RESV_W-1:0] o_resv_rdata,
+    output logic      [NUM_BANKS-1:0]              o_resv_hist_we,
+    output logic      [NUM_BANKS-1:0][GROUP_W-1:0] o_resv_hist_addr,
+    output logic      [NUM_BANKS-1:0][ RESV_W-1:0] o_resv_hist_data,
+    output logic      [NUM_BANKS-1:0]              o_resv_we,
+    output logic      [NUM_BANKS-1:0][GROUP_W-1:0] o_resv_waddr,
+    output logic      [NUM_BANKS-1:0][ RESV_W-1:0] o_resv_wdata,
     // reset sweep
-    output logic                                           o_sweep,
-    output logic            [  GROUP_W-1:0]                o_sweep_addr,
+    output logic                                   o_sweep,
+    output logic      [  GROUP_W-1:0]              o_sweep_addr,
     // operation in progress
-    output logic            [NUM_BANKS-1:0]                o_inject,
-    output logic                                           o_check,
-    output logic            [  GROUP_W-1:0]                o_group,
-    output logic            [ACCOUNT_W-1:0]                o_amount,
-    output logic            [NUM_BANKS-1:0]                o_banks,
-    output logic                                           o_claim
+    output logic      [NUM_BANKS-1:0]              o_inject,
+    output logic                                   o_check,
+    output logic      [  GROUP_W-1:0]              o_group,
+    output logic      [ACCOUNT_W-1:0]              o_amount,
+    output logic      [NUM_BANKS-1:0]              o_banks,
+    output logic                                   o_claim_go
 );
 
   // ---------------------------------------------------------------------------
@@ -90,15 +85,12 @@ module kin_slot_maint
   logic                         acct_pending_r;
   logic         [  GROUP_W-1:0] acct_group_r;
   logic                         resv_take;
-  logic                         claim_go;
-  logic                         claim_ok;
   logic                         claim_write;
 
   assign o_resv_ready = !o_sweep && (state_r == MAINT_IDLE) && !acct_pending_r;
   assign resv_take    = i_resv_valid && o_resv_ready;
-  assign claim_go     = (state_r == MAINT_CLAIM);
+  assign o_claim_go   = (state_r == MAINT_CLAIM);
   assign claim_write  = (state_r == MAINT_CLAIMED) && o_resv_ok;
-  assign o_claim      = claim_go && claim_ok;
 
   // A release or check goes into a bank's event pipeline in a cycle without a
   // returned slot
@@ -153,7 +145,7 @@ module kin_slot_maint
         end
         MAINT_CLAIM: begin
           state_r   <= MAINT_CLAIMED;
-          o_resv_ok <= claim_ok;
+          o_resv_ok <= i_claim_ok;
         end
         MAINT_CLAIMED: begin
           o_resv_done <= 1'b1;
@@ -194,30 +186,6 @@ module kin_slot_maint
       acct_group_r <= i_acct_group;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Claim check
-  // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0] claim_fits;
-
-  // A claim assumes both lanes of its cycle are taken in full, so it is safe
-  // against them without waiting for their decisions.
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      kin_slot_delta_t lane_take;
-      kin_slot_delta_t room;
-      lane_take = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (i_lane_valid[lane] && i_lane_hot[lane][bank]) begin
-          lane_take = lane_take + kin_slot_delta_t'({7'd0, i_lane_beats[lane]});
-        end
-      end
-      room             = i_free_now[bank] - lane_take;
-      claim_fits[bank] = !o_banks[bank] || (room >= kin_slot_delta_t'({2'b00, o_amount}));
-    end
-  end
-
-  assign claim_ok = &claim_fits;
 
   // ---------------------------------------------------------------------------
   // Reservation RAMs

@@ -10,41 +10,28 @@ module kin_slot_totals
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
-    // credit and release events
+    // deltas of stage 2
     input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_ev_charged,
-    input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_ev_unfilled,
-    input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_ev_free,
-    // reservation claim
-    input  logic                                             i_claim,
-    input  logic            [NUM_BANKS-1:0]                  i_claim_banks,
-    input  logic            [ACCOUNT_W-1:0]                  i_claim_amount,
-    // lane decisions of stage 2
+    input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_base_unfilled,
+    input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_step_free,
     input  logic            [    LANES-1:0][  NUM_BANKS-1:0] i_lane_hot,
     input  logic            [    LANES-1:0][    BEATS_W-1:0] i_lane_beats,
     input  logic            [    LANES-1:0]                  i_lane_ok,
-    input  kin_slot_delta_t                                  i_lane0_inc,
-    input  kin_slot_delta_t                                  i_lane1_taken_inc,
-    input  kin_slot_delta_t                                  i_lane1_refused_inc,
     input  kin_slot_delta_t                                  i_lane0_unfilled,
     input  kin_slot_delta_t                                  i_lane1_taken_unfilled,
     input  kin_slot_delta_t                                  i_lane1_refused_unfilled,
     // fairness
     input  logic            [   FAIR_W-1:0]                  i_fair_num,
     // totals
-    output kin_slot_delta_t [NUM_BANKS-1:0]                  o_free_now,
+    output kin_slot_delta_t [NUM_BANKS-1:0]                  o_free,
+    output kin_slot_delta_t [NUM_BANKS-1:0]                  o_step_free,
     output logic            [NUM_BANKS-1:0][FAIR_PROD_W-1:0] o_fair_limit,
     output logic            [    LANES-1:0]                  o_charge_ok,
     output logic            [NUM_BANKS-1:0][  ACCOUNT_W-1:0] o_avail,
     output logic            [NUM_BANKS-1:0][  ACCOUNT_W-1:0] o_unfilled
 );
 
-  localparam int VARIANTS = 4;
-
   typedef kin_slot_delta_t delta_t;
-
-  function automatic delta_t widen(input logic [ACCOUNT_W-1:0] value);
-    return delta_t'({2'b00, value});
-  endfunction
 
   function automatic delta_t beats_d(input logic [BEATS_W-1:0] beats);
     return delta_t'({{($bits(delta_t) - BEATS_W) {1'b0}}, beats});
@@ -57,13 +44,11 @@ module kin_slot_totals
   logic   [     FAIR_W:0]                fair_share;
 
   // Stage 3 holds this cycle's deltas, and the totals take them a cycle later.
-  // The free count feeds the next decisions, so its delta is selected in stage
-  // 2. The charged and unfilled deltas are summed in stage 3 from registered
-  // parts, which keeps them off the fanout of the decisions.
-  delta_t [NUM_BANKS-1:0]                step_free;
+  // The charged and unfilled deltas are summed here from registered parts,
+  // which keeps them off the fanout of the decisions. Every input ends in a
+  // register, so no path of the allocator crosses into this module.
   delta_t [NUM_BANKS-1:0]                step_charged;
   delta_t [NUM_BANKS-1:0]                step_unfilled;
-  delta_t [NUM_BANKS-1:0]                base_unfilled;
 
   logic   [    LANES-1:0]                lane_ok_r;
   logic   [    LANES-1:0][NUM_BANKS-1:0] charge_hot_r;
@@ -73,38 +58,6 @@ module kin_slot_totals
   delta_t                                lane0_unfilled_r;
   delta_t                                taken_unfilled_r;
   delta_t                                refused_unfilled_r;
-
-  // Deltas still in the stage 3 registers belong to the free count already
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      o_free_now[bank] = free_r[bank] + step_free_r[bank];
-    end
-  end
-
-  // The free deltas are formed for each outcome of the two lane decisions,
-  // which arrive last and only select one.
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      delta_t [VARIANTS-1:0] free;
-      delta_t                base_free;
-      base_unfilled[bank] = i_ev_unfilled[bank];
-      base_free           = i_ev_free[bank];
-      if (i_claim && i_claim_banks[bank]) begin
-        base_unfilled[bank] = base_unfilled[bank] + widen(i_claim_amount);
-        base_free           = base_free - widen(i_claim_amount);
-      end
-      for (int variant = 0; variant < VARIANTS; variant++) begin
-        free[variant] = base_free;
-        if (variant[0] && i_lane_hot[0][bank]) begin
-          free[variant] = free[variant] - i_lane0_inc;
-        end
-        if (variant[1] && i_lane_hot[1][bank]) begin
-          free[variant] = free[variant] - (variant[0] ? i_lane1_taken_inc : i_lane1_refused_inc);
-        end
-      end
-      step_free[bank] = free[i_lane_ok];
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -121,7 +74,7 @@ module kin_slot_totals
       charge_hot_r       <= i_lane_hot;
       charge_beats_r     <= i_lane_beats;
       ev_charged_r       <= i_ev_charged;
-      base_unfilled_r    <= base_unfilled;
+      base_unfilled_r    <= i_base_unfilled;
       lane0_unfilled_r   <= i_lane0_unfilled;
       taken_unfilled_r   <= i_lane1_taken_unfilled;
       refused_unfilled_r <= i_lane1_refused_unfilled;
@@ -160,7 +113,7 @@ module kin_slot_totals
         o_fair_limit[bank] <= '0;
       end
     end else begin
-      step_free_r <= step_free;
+      step_free_r <= i_step_free;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         charged_r[bank]    <= charged_r[bank] + step_charged[bank];
         unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled[bank];
@@ -169,6 +122,9 @@ module kin_slot_totals
       end
     end
   end
+
+  assign o_free      = free_r;
+  assign o_step_free = step_free_r;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -187,7 +143,7 @@ module kin_slot_totals
         charged_r[bank] >= 0 && charged_r[bank] <= delta_t'(BANK_SLOTS));
 
     a_free_not_negative :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_now[bank] >= 0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r[bank] + step_free_r[bank] >= 0);
 
     a_pool_consistent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
