@@ -784,28 +784,65 @@ module kin_slot_alloc
     end
   end
 
+  // Stage 3 registers. The totals take them a cycle later, and the free count,
+  // which feeds the next decisions, also takes its delta from here.
+  logic   [    LANES-1:0]                lane_ok_r;
+  logic   [    LANES-1:0][NUM_BANKS-1:0] charge_hot_r;
+  logic   [    LANES-1:0][  BEATS_W-1:0] charge_beats_r;
+  delta_t [NUM_BANKS-1:0]                ev_charged_r;
+  delta_t [NUM_BANKS-1:0]                base_unfilled_r;
+  delta_t                                lane0_unfilled_r;
+  delta_t                                taken_unfilled_r;
+  delta_t                                refused_unfilled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_ok_r          <= '0;
+      charge_hot_r       <= '0;
+      charge_beats_r     <= '0;
+      ev_charged_r       <= '0;
+      base_unfilled_r    <= '0;
+      lane0_unfilled_r   <= '0;
+      taken_unfilled_r   <= '0;
+      refused_unfilled_r <= '0;
+      step_free_r        <= '0;
+    end else begin
+      lane_ok_r          <= lane_ok;
+      charge_hot_r       <= ch2_bank_hot_r;
+      charge_beats_r     <= ch2_beats_r;
+      ev_charged_r       <= ev_charged;
+      base_unfilled_r    <= base_unfilled;
+      lane0_unfilled_r   <= lane0.unfilled;
+      taken_unfilled_r   <= lane1_after_taken.unfilled;
+      refused_unfilled_r <= lane1_after_refused.unfilled;
+      step_free_r        <= step_free;
+    end
+  end
+
+  // The answer leaves from a register, a cycle after the decision, because the
+  // chunk control block has most of a cycle of logic behind it
+  assign o_charge_ok = lane_ok_r;
+
   kin_slot_totals #(
       .LANES      (LANES),
       .FAIR_PROD_W(FAIR_PROD_W)
   ) u_totals (
-      .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
-      .i_ev_charged            (ev_charged),
-      .i_base_unfilled         (base_unfilled),
-      .i_step_free             (step_free),
-      .i_lane_hot              (ch2_bank_hot_r),
-      .i_lane_beats            (ch2_beats_r),
-      .i_lane_ok               (lane_ok),
-      .i_lane0_unfilled        (lane0.unfilled),
-      .i_lane1_taken_unfilled  (lane1_after_taken.unfilled),
-      .i_lane1_refused_unfilled(lane1_after_refused.unfilled),
-      .i_fair_num              (i_fair_num),
-      .o_free                  (free_r),
-      .o_step_free             (step_free_r),
-      .o_fair_limit            (fair_limit_r),
-      .o_charge_ok             (o_charge_ok),
-      .o_avail                 (o_avail),
-      .o_unfilled              (o_unfilled)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_ev_charged      (ev_charged_r),
+      .i_base_unfilled   (base_unfilled_r),
+      .i_step_free       (step_free_r),
+      .i_lane_hot        (charge_hot_r),
+      .i_lane_beats      (charge_beats_r),
+      .i_lane_ok         (lane_ok_r),
+      .i_lane0_unfilled  (lane0_unfilled_r),
+      .i_taken_unfilled  (taken_unfilled_r),
+      .i_refused_unfilled(refused_unfilled_r),
+      .i_fair_num        (i_fair_num),
+      .o_free            (free_r),
+      .o_fair_limit      (fair_limit_r),
+      .o_avail           (o_avail),
+      .o_unfilled        (o_unfilled)
   );
 
   // ---------------------------------------------------------------------------

@@ -10,7 +10,7 @@ module kin_slot_totals
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
-    // deltas of stage 2
+    // stage 3 registers of the allocator
     input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_ev_charged,
     input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_base_unfilled,
     input  kin_slot_delta_t [NUM_BANKS-1:0]                  i_step_free,
@@ -18,15 +18,13 @@ module kin_slot_totals
     input  logic            [    LANES-1:0][    BEATS_W-1:0] i_lane_beats,
     input  logic            [    LANES-1:0]                  i_lane_ok,
     input  kin_slot_delta_t                                  i_lane0_unfilled,
-    input  kin_slot_delta_t                                  i_lane1_taken_unfilled,
-    input  kin_slot_delta_t                                  i_lane1_refused_unfilled,
+    input  kin_slot_delta_t                                  i_taken_unfilled,
+    input  kin_slot_delta_t                                  i_refused_unfilled,
     // fairness
     input  logic            [   FAIR_W-1:0]                  i_fair_num,
     // totals
     output kin_slot_delta_t [NUM_BANKS-1:0]                  o_free,
-    output kin_slot_delta_t [NUM_BANKS-1:0]                  o_step_free,
     output logic            [NUM_BANKS-1:0][FAIR_PROD_W-1:0] o_fair_limit,
-    output logic            [    LANES-1:0]                  o_charge_ok,
     output logic            [NUM_BANKS-1:0][  ACCOUNT_W-1:0] o_avail,
     output logic            [NUM_BANKS-1:0][  ACCOUNT_W-1:0] o_unfilled
 );
@@ -37,66 +35,28 @@ module kin_slot_totals
     return delta_t'({{($bits(delta_t) - BEATS_W) {1'b0}}, beats});
   endfunction
 
-  delta_t [NUM_BANKS-1:0]                charged_r;
-  delta_t [NUM_BANKS-1:0]                unfilled_r;
-  delta_t [NUM_BANKS-1:0]                free_r;
-  delta_t [NUM_BANKS-1:0]                step_free_r;
-  logic   [     FAIR_W:0]                fair_share;
+  delta_t [NUM_BANKS-1:0] charged_r;
+  delta_t [NUM_BANKS-1:0] unfilled_r;
+  delta_t [NUM_BANKS-1:0] free_r;
+  delta_t [NUM_BANKS-1:0] step_charged;
+  delta_t [NUM_BANKS-1:0] step_unfilled;
+  logic   [     FAIR_W:0] fair_share;
 
-  // Stage 3 holds this cycle's deltas, and the totals take them a cycle later.
-  // The charged and unfilled deltas are summed here from registered parts,
-  // which keeps them off the fanout of the decisions. Every input ends in a
-  // register, so no path of the allocator crosses into this module.
-  delta_t [NUM_BANKS-1:0]                step_charged;
-  delta_t [NUM_BANKS-1:0]                step_unfilled;
-
-  logic   [    LANES-1:0]                lane_ok_r;
-  logic   [    LANES-1:0][NUM_BANKS-1:0] charge_hot_r;
-  logic   [    LANES-1:0][  BEATS_W-1:0] charge_beats_r;
-  delta_t [NUM_BANKS-1:0]                ev_charged_r;
-  delta_t [NUM_BANKS-1:0]                base_unfilled_r;
-  delta_t                                lane0_unfilled_r;
-  delta_t                                taken_unfilled_r;
-  delta_t                                refused_unfilled_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lane_ok_r          <= '0;
-      charge_hot_r       <= '0;
-      charge_beats_r     <= '0;
-      ev_charged_r       <= '0;
-      base_unfilled_r    <= '0;
-      lane0_unfilled_r   <= '0;
-      taken_unfilled_r   <= '0;
-      refused_unfilled_r <= '0;
-    end else begin
-      lane_ok_r          <= i_lane_ok;
-      charge_hot_r       <= i_lane_hot;
-      charge_beats_r     <= i_lane_beats;
-      ev_charged_r       <= i_ev_charged;
-      base_unfilled_r    <= i_base_unfilled;
-      lane0_unfilled_r   <= i_lane0_unfilled;
-      taken_unfilled_r   <= i_lane1_taken_unfilled;
-      refused_unfilled_r <= i_lane1_refused_unfilled;
-    end
-  end
-
-  // The answer leaves from a register, a cycle after the decision, because the
-  // chunk control block has most of a cycle of logic behind it
-  assign o_charge_ok = lane_ok_r;
-
+  // The charged and unfilled deltas are summed here from the allocator's
+  // stage 3 registers, which keeps them off the fanout of the decisions. Every
+  // input comes from a register, so no path of the decisions enters here.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      step_charged[bank]  = ev_charged_r[bank];
-      step_unfilled[bank] = base_unfilled_r[bank];
-      if (lane_ok_r[0] && charge_hot_r[0][bank]) begin
-        step_charged[bank]  = step_charged[bank] + beats_d(charge_beats_r[0]);
-        step_unfilled[bank] = step_unfilled[bank] + lane0_unfilled_r;
+      step_charged[bank]  = i_ev_charged[bank];
+      step_unfilled[bank] = i_base_unfilled[bank];
+      if (i_lane_ok[0] && i_lane_hot[0][bank]) begin
+        step_charged[bank]  = step_charged[bank] + beats_d(i_lane_beats[0]);
+        step_unfilled[bank] = step_unfilled[bank] + i_lane0_unfilled;
       end
-      if (lane_ok_r[1] && charge_hot_r[1][bank]) begin
-        step_charged[bank] = step_charged[bank] + beats_d(charge_beats_r[1]);
+      if (i_lane_ok[1] && i_lane_hot[1][bank]) begin
+        step_charged[bank] = step_charged[bank] + beats_d(i_lane_beats[1]);
         step_unfilled[bank] = step_unfilled[bank] +
-            (lane_ok_r[0] ? taken_unfilled_r : refused_unfilled_r);
+            (i_lane_ok[0] ? i_taken_unfilled : i_refused_unfilled);
       end
     end
   end
@@ -105,7 +65,6 @@ module kin_slot_totals
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      step_free_r <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         charged_r[bank]    <= '0;
         unfilled_r[bank]   <= '0;
@@ -113,18 +72,16 @@ module kin_slot_totals
         o_fair_limit[bank] <= '0;
       end
     end else begin
-      step_free_r <= i_step_free;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         charged_r[bank]    <= charged_r[bank] + step_charged[bank];
         unfilled_r[bank]   <= unfilled_r[bank] + step_unfilled[bank];
-        free_r[bank]       <= free_r[bank] + step_free_r[bank];
+        free_r[bank]       <= free_r[bank] + i_step_free[bank];
         o_fair_limit[bank] <= FAIR_PROD_W'(fair_share) * FAIR_PROD_W'(free_r[bank]);
       end
     end
   end
 
-  assign o_free      = free_r;
-  assign o_step_free = step_free_r;
+  assign o_free = free_r;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -143,7 +100,7 @@ module kin_slot_totals
         charged_r[bank] >= 0 && charged_r[bank] <= delta_t'(BANK_SLOTS));
 
     a_free_not_negative :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r[bank] + step_free_r[bank] >= 0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r[bank] + i_step_free[bank] >= 0);
 
     a_pool_consistent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
