@@ -659,7 +659,7 @@ after buffering, and the area includes the macros.
 ======================  =========  ======  ==========  ==========  =========  =====================================
 Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =========  ======  ==========  ==========  =========  =====================================
-kin_slot_alloc          72,794     208     67,414      +58         0
+kin_slot_alloc          79,706     208     68,206      -4          1
 kin_chunk_control       194,351    128     61,528      +57         0
 kin_ingress_port        63,160     52      14,809      +611        0
 kin_ingress             508,597    416     118,342     +574        0          Eight ports
@@ -684,7 +684,7 @@ buffers among them.
 ======================  =============================================  ==================================  ==========  ==========
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
-kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  +58         48 (18)
+kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  -4          45 (15)
 kin_chunk_control       ``u_tracker.u_free.slot_r`` (result free)      Output ``o_cand``                   +57         34 (21)
 kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
@@ -797,8 +797,12 @@ and the chunk control block has about 1.4 ns of logic behind ``i_charge_ok``, so
 blocks was about 2.8 ns. The answer is now taken from the stage 3 register of the decisions, one cycle later,
 and the chunk control block consumes it one stage later (section 6).
 
-The block meets 480 MHz before placement with 58 ps to spare, on the path from a lane charge through both
-decisions to the free count delta. Placement is likely to take more than that margin. The charge answer leaves
+As one module the block met 480 MHz before placement with 58 ps to spare, on the path from a lane charge
+through both decisions to the free count delta. Split into four modules it fails by 4 ps at one endpoint on the
+same path. With the stage 3 registers in the totals module it failed by 279 ps, and by 28 ps with them beside
+the decisions and the bank event account in the allocator, because the flow maps each module on its own. A
+version that decided lane 1 against each free count that lane 0 can leave, in parallel, timed worse (71 ps) and
+was not kept. Placement will add to the miss. The charge answer leaves
 its register 99 ps after the clock, with 1,309 ps of slack against the output budget, so the path across the
 two blocks is estimated at about 1.5 ns. That estimate adds the two block runs, and no run times the two blocks
 together.

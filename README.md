@@ -181,10 +181,10 @@ Each figure below names the make target that measured it. Figures from unit test
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
-allocator (by 58 ps), the chunk control block (by 57 ps), the ingress port and the eight ports together, the
-lane operators, the datapath at a quarter of its width, the scheduler, the sequencer, the context table, the
-register block and egress have positive slack. The bank fails by 26 ps and one bank's block of the crossbar by
-61 ps. The other blocks and the whole engine were not synthesized.
+chunk control block (by 57 ps), the ingress port and the eight ports together, the lane operators, the
+datapath at a quarter of its width, the scheduler, the sequencer, the context table, the register block and
+egress have positive slack. The slot allocator fails by 4 ps, the bank by 26 ps and one bank's block of the
+crossbar by 61 ps. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
 
@@ -272,7 +272,9 @@ top-level figures from the last run of `.ci/run`.
   of its free count register, which the row reader's slot free reaches late in the cycle. This is after four
   runs, and a count formed from its register for each net change timed worse (66 ps at 67 endpoints). The
   chunk control block meets 480 MHz by 57 ps before placement, with the registered charge answer and the
-  registered job cancel. The slot allocator meets 480 MHz by 58 ps before placement. Its charge answer now
+  registered job cancel. The slot allocator, split into four modules to keep it near 600 lines, fails by 4 ps
+  at one endpoint before placement (it met by 58 ps as one module, and by 20 ps with its stage 3 registers in
+  the totals module, so the flow's mapping of each module on its own costs it about 60 ps). Its charge answer now
   leaves from a register 99 ps after the clock and is taken one stage later in the chunk control block, so the
   path across the two blocks is estimated at about 1.5 ns from the two block runs. No run times the two blocks
   together. The crossbar, now one module per bank, was stopped after 28 minutes, while ABC mapped the eight
