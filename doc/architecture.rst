@@ -144,6 +144,18 @@ A parent's result is checked at s3 against the upward job queue (queued and runn
 against the upward jobs of the four older operations still in flight, so a result never lands while an
 upward job of its entry can read the partial.
 
+Each job queue keeps two counts. The queue count (16 entries) is what completions and parents' results
+reserve at selection, so they never wait for the replicator. The place count adds the jobs handed to the
+replicator until it reports them done, and only the half-free rule of replays and resends reads it. Places
+were once reserved for every job, and a non-root chunk's result start then waited hundreds of cycles behind
+multicasts that the replicator held for stalled ports. Its send-up had already left from the job prepared at
+issue, so the parent's result arrived while the entry was still issued and was dropped as ``UNEXPECTED``, and
+the group stalled (``top_stress_1``, groups 698 and 893). ``a_places_held`` in the chunk control block checks
+that the place count equals the queued jobs plus the jobs handed over and not yet reported done, counted from
+the handshakes and done pulses at the block's boundary. ``track_jobs_held`` holds the dones of 16 multicasts
+and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
+unit test checks at its end that all places have returned.
+
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free and no late error waits for one. Otherwise it still times the

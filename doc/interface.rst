@@ -971,25 +971,32 @@ counted.
 10.4.4 Replicator jobs
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Each virtual channel has a job queue of 16 places. Multicasts and replays use
-the result channel's queue, and send-ups, resends and acknowledgements up use
-the contribution channel's. A job takes a place when it is queued and holds it
+Each virtual channel has a job queue of 16 entries in front of the
+replicator, and the replicator holds at most 16 jobs of the channel that it
+has taken and not yet reported done. Multicasts and replays use the result
+channel's queue, and send-ups, resends and acknowledgements up use the
+contribution channel's. A job takes a place when it is queued and holds it
 until the replicator has read its whole result from the operand store, in
 every round of a multicast, or until it is cancelled before it starts. An
 acknowledgement up holds its place until its header is formed. A job whose
 port stalls therefore keeps its place unless its result fits within the beats
 that the port and the replicator take (section 4.2). A job that a job prepared
 at issue has already served keeps its place until the prepared job has read
-its last beat.
+its last beat. Places are counted against 16 per channel, and the count can
+exceed 16 while the replicator holds jobs.
 
-A multicast and a send up are never dropped, and the job queue keeps room for
-them. A replay is not queued while the multicast of the same result is still
-queued, or while a replay of the same result to the same child is queued. A
-replay or a resend is queued only while at least 8 of the 16 places are free,
-counting the places of the jobs admitted ahead of it in the same or earlier
-cycles. Otherwise it is not queued, and the child's next retransmission asks
-again. The contribution that asks for a replay is dropped and counted as a
-replay request in every case.
+A multicast, a send-up and an acknowledgement up are never dropped. Each
+needs a free entry in its job queue, and none waits for places, because the
+job prepared at issue may already have sent the result. The entry must
+therefore reach its next state within a few cycles of result beat 0, or a
+parent's result that comes back quickly would find the entry still issued and
+be dropped as ``UNEXPECTED``. A replay is not queued while the multicast of
+the same result is still queued, or while a replay of the same result to the
+same child is queued. A replay or a resend is queued only while at least 8 of
+the 16 places are free, counting the places of the jobs admitted ahead of it
+in the same or earlier cycles. Otherwise it is not queued, and the child's
+next retransmission asks again. The contribution that asks for a replay is
+dropped and counted as a replay request in every case.
 
 10.4.5 Results from the parent
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

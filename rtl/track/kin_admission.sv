@@ -37,6 +37,7 @@ module kin_admission
     output logic [1:0] o_rec_take,
     // resources: occupancy, and reservations returned by the lanes
     input logic [1:0][$clog2(JOB_QUEUE_DEPTH+1)-1:0] i_job_count,
+    input logic [1:0][JOB_PLACES_W-1:0] i_job_places,
     input logic [$clog2(FREE_DEPTH+1)-1:0] i_free_count,
     input logic [DISCARD_DEPTH:0] i_discard_count,
     input logic [1:0][1:0] i_extra_take,
@@ -195,6 +196,7 @@ module kin_admission
   logic [NUM_RES-1:0][AVAIL_W-1:0] avail;
   logic [NUM_RES-1:0][AVAIL_W-1:0] depth;
   logic [NUM_RES-1:0][AVAIL_W-1:0] used;
+  logic [        1:0][AVAIL_W-1:0] extra_avail;
   logic [        1:0][NUM_RES-1:0] res_ok;
   logic [        1:0][NUM_RES-1:0] take_resv;
   logic [        1:0]              idle_sweep_ok;
@@ -232,10 +234,13 @@ module kin_admission
       res_ok[1][RES_DISC] = res_ok[0][RES_DISC];
     end
 
-    // Replays and resends only while half the queue is free
+    // Replays and resends only while half the places are free, counting the
+    // jobs that the replicator still holds
     for (int job = 0; job < 2; job++) begin
-      o_extra_ok[0][job] = (avail[job] >= AVAIL_W'(EXTRA_FREE)) && !avail[job][AVAIL_W-1];
-      o_extra_ok[1][job] = (avail[job] >= AVAIL_W'(EXTRA_FREE + 1)) && !avail[job][AVAIL_W-1];
+      extra_avail[job]   = AVAIL_W'(JOB_QUEUE_DEPTH) - AVAIL_W'(i_job_places[job]) - resv_r[job];
+      o_extra_ok[0][job] = (extra_avail[job] >= AVAIL_W'(EXTRA_FREE)) && !extra_avail[job][AVAIL_W-1];
+      o_extra_ok[1][job] = (extra_avail[job] >= AVAIL_W'(EXTRA_FREE + 1)) &&
+          !extra_avail[job][AVAIL_W-1];
     end
   end
 

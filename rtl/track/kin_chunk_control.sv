@@ -113,6 +113,7 @@ module kin_chunk_control
   logic             [                     1:0]                                probe_valid;
   logic             [                     1:0]                                probe_busy;
   logic             [                     1:0][$clog2(JOB_QUEUE_DEPTH+1)-1:0] job_count;
+  logic             [                     1:0][                 JOB_PLACES_W-1:0] job_places;
   logic             [$clog2(FREE_DEPTH+1)-1:0]                                free_count;
   logic             [         DISCARD_DEPTH:0]                                discard_count;
   logic                                                                       free_cancel_valid;
@@ -167,6 +168,7 @@ module kin_chunk_control
       .i_rec_op         (rec_op),
       .o_rec_take       (rec_take),
       .i_job_count      (job_count),
+      .i_job_places     (job_places),
       .i_free_count     (free_count),
       .i_discard_count  (discard_count),
       .i_extra_take     (extra_take),
@@ -233,6 +235,7 @@ module kin_chunk_control
       .i_cancel_group     (o_cancel_group),
       .i_cancel_entry     (o_cancel_entry),
       .o_job_count        (job_count),
+      .o_job_places       (job_places),
       .o_free_count       (free_count),
       .o_free_cancel_valid(free_cancel_valid),
       .o_free_cancel_entry(free_cancel_entry),
@@ -346,6 +349,30 @@ module kin_chunk_control
   a_job_valid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid[0] && !i_job_ready[0] |=> o_job_valid[0]);
+
+  // Jobs the replicator holds, from the handshakes and dones at this boundary
+  logic [1:0][JOB_PLACES_W-1:0] held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int job = 0; job < 2; job++) begin
+        held_r[job] <= held_r[job] + JOB_PLACES_W'(o_job_valid[job] && i_job_ready[job]) -
+            JOB_PLACES_W'(i_job_done_valid[job]);
+      end
+    end
+  end
+
+  for (genvar job = 0; job < 2; job++) begin : g_places
+    a_done_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_job_done_valid[job] |-> held_r[job] != '0);
+
+    a_places_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        int'(job_places[job]) == int'(job_count[job]) + int'(o_job_valid[job]) + int'(held_r[job]));
+  end
 `endif
 
 endmodule

@@ -16,6 +16,7 @@ package kin_track_pkg;
   localparam int SWEEP_INTERVAL = 8;
   localparam int JOB_QUEUE_DEPTH = 16;
   localparam int JOB_SENT_DEPTH = 16;
+  localparam int JOB_PLACES_W = $clog2(JOB_QUEUE_DEPTH + JOB_SENT_DEPTH + 1);
   localparam int FREE_DEPTH = 8;
   localparam int DISCARD_DEPTH = 4;
   localparam int RELEASE_DEPTH = 16;

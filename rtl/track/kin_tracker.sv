@@ -59,6 +59,7 @@ module kin_tracker
     input logic i_cancel_group,
     input logic [ENTRY_W-1:0] i_cancel_entry,
     output logic [1:0][$clog2(JOB_QUEUE_DEPTH+1)-1:0] o_job_count,
+    output logic [1:0][JOB_PLACES_W-1:0] o_job_places,
     // result frees
     output logic [$clog2(FREE_DEPTH+1)-1:0] o_free_count,
     output logic o_free_cancel_valid,
@@ -150,6 +151,7 @@ module kin_tracker
         .i_push_valid      ({lane_job_valid[1][job], lane_job_valid[0][job]}),
         .i_push_job        ({lane_job[1][job], lane_job[0][job]}),
         .o_count           (o_job_count[job]),
+        .o_places          (o_job_places[job]),
         .o_job_valid       (o_job_valid[job]),
         .i_job_ready       (i_job_ready[job]),
         .o_job             (o_job[job]),

@@ -8,7 +8,8 @@ module kin_tracker_jobs
 #(
     parameter int QUEUE_DEPTH = JOB_QUEUE_DEPTH,
     parameter int SENT_DEPTH  = JOB_SENT_DEPTH,
-    parameter int OCC_W       = $clog2(QUEUE_DEPTH + 1)
+    parameter int OCC_W       = $clog2(QUEUE_DEPTH + 1),
+    parameter int PLACES_W    = JOB_PLACES_W
 ) (
     input  logic                                i_clk,
     input  logic                                i_rst_n,
@@ -16,6 +17,7 @@ module kin_tracker_jobs
     input  logic     [        1:0]              i_push_valid,
     input  kin_job_t [        1:0]              i_push_job,
     output logic     [  OCC_W-1:0]              o_count,
+    output logic     [PLACES_W-1:0]             o_places,
     // to the replicator
     output logic                                o_job_valid,
     input  logic                                i_job_ready,
@@ -47,6 +49,12 @@ module kin_tracker_jobs
   logic     [      PTR_W-1:0] head_r;
   logic     [      PTR_W-1:0] tail_r;
   logic     [      OCC_W-1:0] count_r;
+  // A job holds a place from its push until the replicator reports it done,
+  // or until it leaves the queue cancelled. Only the half-free rule reads the
+  // places. Multicasts and send-ups wait for room in the queue alone, because
+  // the job prepared at issue may already have sent their result, and the
+  // entry's state must follow within a few cycles.
+  logic     [   PLACES_W-1:0] places_r;
 
   // Output register, counted as sent
   logic                       out_valid_r;
@@ -101,6 +109,7 @@ module kin_tracker_jobs
       head_r       <= '0;
       tail_r       <= '0;
       count_r      <= '0;
+      places_r     <= '0;
     end else begin
       if (head_pop) begin
         slot_valid_r[head_r] <= 1'b0;
@@ -114,6 +123,8 @@ module kin_tracker_jobs
       end
       tail_r  <= tail_r + PTR_W'(pushes);
       count_r <= count_r + OCC_W'(pushes) - OCC_W'(head_pop);
+      places_r <= places_r + PLACES_W'(pushes) - PLACES_W'(head_pop && !load_out) -
+          PLACES_W'(i_done_valid && done_found);
     end
   end
 
@@ -170,6 +181,7 @@ module kin_tracker_jobs
   assign o_job_valid = out_valid_r;
   assign o_job       = out_job_r;
   assign o_count     = count_r;
+  assign o_places    = places_r;
 
   // ---------------------------------------------------------------------------
   // Queries
@@ -205,6 +217,10 @@ module kin_tracker_jobs
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(count_r) + int'(pushes) - int'(head_pop) <= QUEUE_DEPTH);
+
+  a_places :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(places_r) == int'(count_r) + $countones(sent_valid_r));
 
   a_done_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_found);

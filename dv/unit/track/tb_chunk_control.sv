@@ -16,6 +16,7 @@ module tb_chunk_control;
   import kin_track_pkg::RES_DISC;
   import kin_track_pkg::LOP_PORT;
   import kin_track_pkg::RELEASE_DEPTH;
+  import kin_track_pkg::JOB_SENT_DEPTH;
   import kin_track_pkg::RES_START_DEPTH;
   import kin_track_pkg::RES_START_HOLD;
   import kin_track_pkg::RES_START_AFTER_HOLD;
@@ -308,6 +309,9 @@ module tb_chunk_control;
   } rep_job_t;
   rep_job_t    rep_q[$];
   kin_job_t    jobs_seen[$];
+  // A lane whose jobs are taken and then held without a done
+  bit          hold_done[2] = '{0, 0};
+  int unsigned res_start_at[int];
   // Banks: free requests finish updated a delay
   typedef struct {
     int unsigned bank;
@@ -811,6 +815,7 @@ module tb_chunk_control;
         res_start_valid = 1'b1;
         res_start_entry = ENTRY_W'(seq_q[index].entry);
         seq_q[index].started = 1;
+        res_start_at[seq_q[index].entry] = cycle;
         // The bank keeps the new result's slots at beat 0, in place of any
         // earlier result of the entry, which must be freed by then
         if (result_frees.exists(seq_q[index].entry) && result_frees[seq_q[index].entry] != 0)
@@ -835,7 +840,7 @@ module tb_chunk_control;
       job_done_valid[lane] = 1'b0;
       job_done_entry[lane] = '0;
       foreach (rep_q[index]) begin
-        if (rep_q[index].lane == lane && rep_q[index].done_at <= cycle) begin
+        if (rep_q[index].lane == lane && rep_q[index].done_at <= cycle && !hold_done[lane]) begin
           job_done_valid[lane] = 1'b1;
           job_done_entry[lane] = ENTRY_W'(rep_q[index].entry);
           rep_q.delete(index);
@@ -973,15 +978,16 @@ module tb_chunk_control;
         fail($sformatf("lane %0d: parent's result not refused under a running send-up", lane));
     end
 
-    // A replay or resend is queued only with half its job queue free
+    // A replay or resend is queued only with half the job places free, where
+    // a job holds its place until the replicator reports it done
     for (int lane = 0; lane < 2; lane++) begin
       logic [1:0] extra;
       extra = (lane == 0) ? u_dut.u_tracker.g_lane[0].u_lane.o_extra_take :
           u_dut.u_tracker.g_lane[1].u_lane.o_extra_take;
       for (int job = 0; job < 2; job++) begin
-        if (extra[job] && u_dut.job_count[job] > JOB_QUEUE_DEPTH / 2)
+        if (extra[job] && u_dut.job_places[job] > JOB_QUEUE_DEPTH / 2)
           fail($sformatf("replay or resend queued with %0d of %0d job places taken",
-                         u_dut.job_count[job], JOB_QUEUE_DEPTH));
+                         u_dut.job_places[job], JOB_QUEUE_DEPTH));
       end
       if (u_dut.u_tracker.lane_job_valid[lane][1] && u_dut.u_tracker.lane_job[lane][1].kind == JOB_REPLAY)
         n_replay_jobs++;
@@ -1836,14 +1842,15 @@ module tb_chunk_control;
     run_until_delivered(20000);
     if (resolved[210*8].state != M_FINAL) fail("result not retained");
 
-    // More than half of the multicast queue taken
+    // Twelve of the sixteen multicast places taken, which leaves room for a
+    // replay only under a weaker rule
     job_ready_pct = 0;
-    for (int index = 0; index < 4; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
+    for (int index = 0; index < 3; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
     waited = 0;
-    while (u_dut.job_count[1] < 12) begin
+    while (u_dut.job_places[1] < 12) begin
       pump_groups();
       step();
-      if (++waited > 5000) fail("multicast queue never reached 12");
+      if (++waited > 5000) fail("multicasts never took 12 places");
     end
     replays_before = n_replay_jobs;
     for (int index = 0; index < 4; index++) begin
@@ -1855,16 +1862,85 @@ module tb_chunk_control;
     step(40);
     if (n_replay_jobs != replays_before) fail("replay queued with less than half the queue free");
 
-    // With the queue drained the same retransmission is replayed
+    // With every multicast done the same retransmission is replayed
     job_ready_pct = 100;
     waited = 0;
-    while (u_dut.job_count[1] != 0) begin
+    while (u_dut.job_places[1] != 0) begin
       step();
       if (++waited > 5000) fail("multicast queue never drained");
     end
     send(make_req(210, 0, 1, KIND_CONTRIB, groups[210].count[0], stream_of(1, KIND_CONTRIB)));
     step(40);
     if (n_replay_jobs == replays_before) fail("replay not queued with the queue empty");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
+  // Multicasts that the replicator takes and holds without a done keep their
+  // places for the half-free rule, yet hold back neither a send-up nor an
+  // acknowledgement up
+  function automatic int unsigned held_jobs(input int unsigned lane);
+    int unsigned held = 0;
+    foreach (rep_q[index]) held += (rep_q[index].lane == lane);
+    return held;
+  endfunction
+
+  function automatic bit job_taken(input kin_job_e kind, input int unsigned entry);
+    foreach (jobs_seen[index]) begin
+      if (jobs_seen[index].kind == kind && jobs_seen[index].entry == ENTRY_W'(entry)) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic test_jobs_held();
+    int unsigned waited;
+    int unsigned replays_before;
+    ack_pct = 0;
+    install(210, 2, 1, 0, 1, 0, 1);
+    run_until_delivered(20000);
+    if (resolved[210*8].state != M_FINAL) fail("result not retained");
+
+    hold_done[1] = 1;
+    for (int index = 0; index < 4; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
+    waited = 0;
+    while (held_jobs(1) < JOB_SENT_DEPTH) begin
+      pump_groups();
+      step();
+      if (++waited > 5000) fail("replicator never held a full table of multicasts");
+    end
+    if (u_dut.job_places[1] < JOB_SENT_DEPTH) fail("held multicasts without their places");
+
+    // No replay while the held jobs take more than half the places
+    replays_before = n_replay_jobs;
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(210, 0, child, KIND_CONTRIB, groups[210].count[0], stream_of(child, KIND_CONTRIB)));
+      step(20);
+    end
+    step(40);
+    if (n_replay_jobs != replays_before) fail("replay queued while the replicator held 16 multicasts");
+
+    // The send-up of a non-root chunk follows its result start at once
+    install(216, 2, 0, 0, 1, 0, 1);
+    waited = 0;
+    while (!res_start_at.exists(216 * 8)) begin
+      pump_groups();
+      step();
+      if (++waited > 5000) fail("non-root chunk never started its result");
+    end
+    waited = 0;
+    while (!job_taken(JOB_UP, 216 * 8)) begin
+      step();
+      if (++waited > 40) fail("send-up held back by multicasts waiting in the replicator");
+    end
+
+    // The parent's result becomes final and is acknowledged up
+    waited = 0;
+    while (!job_taken(JOB_ACK_UP, 216 * 8)) begin
+      step();
+      if (++waited > 400) fail("acknowledgement up held back by multicasts waiting in the replicator");
+    end
+
+    hold_done[1] = 0;
     ack_pct = 100;
     run_until_delivered(40000);
   endtask
@@ -1988,6 +2064,7 @@ module tb_chunk_control;
       "event_bound": test_event_bound();
       "start_bound": test_start_bound();
       "replay_half": test_replay_half();
+      "jobs_held": test_jobs_held();
       "free_reuse": test_free_reuse();
       "release_order": test_release_order();
       "all": begin
@@ -2002,6 +2079,11 @@ module tb_chunk_control;
       default: fail({"unknown test ", test_name});
     endcase
     drain(20000);
+    for (int job = 0; job < 2; job++) begin
+      if (u_dut.job_places[job] != 0)
+        fail($sformatf("%0d places of job queue %0d not returned after every job was done",
+                       u_dut.job_places[job], job));
+    end
     $display("responses %0d candidates %0d jobs %0d releases %0d result frees %0d/%0d timeouts %0d",
              n_rsp, n_cand, n_jobs, n_releases, n_frees_result, n_expect_free_result, n_timeouts);
     if (n_frees_result != n_expect_free_result) fail("result frees differ from the model");

@@ -22,3 +22,4 @@ $(eval $(call kin_test,track_start_bound,tb_chunk_control,$(TRACK_F),$(TRACK_SRC
 $(eval $(call kin_test,track_replay_half,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=replay_half,35))
 $(eval $(call kin_test,track_free_reuse,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_reuse,36))
 $(eval $(call kin_test,track_release_order,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=release_order,37))
+$(eval $(call kin_test,track_jobs_held,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=jobs_held,38))
