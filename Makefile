@@ -366,8 +366,8 @@ FORMAL_PROOFS := \
     kin_rr_arb2.prove_2x2 kin_rr_arb2.prove_4x2 kin_rr_arb2.cover_4x2 \
     kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 kin_ingress_buffer.cover_depth4 \
     kin_ingress_port.prove kin_ingress_port.cover kin_egress_port.prove kin_egress_port.cover \
-    kin_bank_alloc.prove_slots kin_bank_alloc.prove_counts kin_bank_alloc.bmc_slots kin_bank_alloc.bmc_counts \
-    kin_bank_alloc.cover
+    kin_bank_alloc.prove_slots_16 kin_bank_alloc.prove_slots_32 kin_bank_alloc.prove_counts_16 \
+    kin_bank_alloc.bmc_slots kin_bank_alloc.bmc_counts kin_bank_alloc.cover
 
 # Unit testbenches and formal/sim harnesses run with the bound properties
 FORMAL_BIND := formal/bind

@@ -6,32 +6,45 @@ module kin_bank_alloc_props
   import kin_pkg::*;
   import kin_store_pkg::*;
 #(
-    parameter int POOL_CNT_W = $clog2(POOL_DEPTH + 1)
+    parameter  int SLOTS        = BANK_SLOTS,
+    localparam int SLOT_BITS    = $clog2(SLOTS),
+    localparam int COUNT_BITS   = SLOT_BITS + 1,
+    localparam int QUARTER_SIZE = SLOTS / QUARTERS,
+    localparam int INDEX_BITS   = $clog2(QUARTER_SIZE),
+    localparam int POOL_CNT_W   = $clog2(POOL_DEPTH + 1)
 ) (
-    input logic                                                  i_clk,
-    input logic                                                  i_rst_n,
-    input logic [          1:0]                                  o_got,
-    input logic [          1:0][   SLOT_W-1:0]                   o_slot,
-    input logic [          1:0]                                  i_take,
-    input logic [    FREES-1:0]                                  i_free_valid,
-    input logic [    FREES-1:0][   SLOT_W-1:0]                   i_free_slot,
-    input logic [ACCOUNT_W-1:0]                                  o_free_count,
-    input logic [ QUARTERS-1:0][QUARTER_SLOTS-1:0]               map_r,
-    input logic [ QUARTERS-1:0][   POOL_DEPTH-1:0][INDEX_W-1:0]  pool_r,
-    input logic [ QUARTERS-1:0][   POOL_CNT_W-1:0]               pool_count_r
+    input logic                                                   i_clk,
+    input logic                                                   i_rst_n,
+    input logic [           1:0]                                  o_got,
+    input logic [           1:0][   SLOT_BITS-1:0]                o_slot,
+    input logic [           1:0]                                  i_take,
+    input logic [     FREES-1:0]                                  i_free_valid,
+    input logic [     FREES-1:0][   SLOT_BITS-1:0]                i_free_slot,
+    input logic [COUNT_BITS-1:0]                                  o_free_count,
+    input logic [  QUARTERS-1:0][QUARTER_SIZE-1:0]                map_r,
+    input logic [  QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_r,
+    input logic [  QUARTERS-1:0][  POOL_CNT_W-1:0]                pool_count_r
 );
+
+  function automatic logic [QUARTER_W-1:0] slot_quarter(input logic [SLOT_BITS-1:0] slot);
+    return slot[SLOT_BITS-1-:QUARTER_W];
+  endfunction
+
+  function automatic logic [INDEX_BITS-1:0] slot_index(input logic [SLOT_BITS-1:0] slot);
+    return slot[INDEX_BITS-1:0];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Free choice and reset
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
   // The watched slot is taken from a free input in the first cycle and held.
-  // An anyconst slot gave counterexamples that the same slot in Verilator
-  // does not show.
-  (* anyseq *) logic [SLOT_W-1:0] watch_choice;
+  // read_slang drives an anyconst net with x, which the SymbiYosys prep turns
+  // into a new free value every cycle, so an anyconst slot would move.
+  (* anyseq *) logic [SLOT_BITS-1:0] watch_choice;
 
-  logic              started_r = 1'b0;
-  logic [SLOT_W-1:0] watch;
+  logic                 started_r = 1'b0;
+  logic [SLOT_BITS-1:0] watch;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -41,8 +54,8 @@ module kin_bank_alloc_props
   m_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 `else
-  logic [SLOT_W-1:0] watch;
-  initial watch = SLOT_W'($urandom);
+  logic [SLOT_BITS-1:0] watch;
+  initial watch = SLOT_BITS'($urandom);
 `endif
 
   // Pool membership, one compare per pool entry. Each index is a constant,
@@ -55,9 +68,9 @@ module kin_bank_alloc_props
     end
   end
 
-  function automatic logic in_pool(input logic [SLOT_W-1:0] slot,
+  function automatic logic in_pool(input logic [SLOT_BITS-1:0] slot,
                                    input logic [QUARTERS-1:0][POOL_DEPTH-1:0] valid,
-                                   input logic [QUARTERS-1:0][POOL_DEPTH-1:0][INDEX_W-1:0] pool);
+                                   input logic [QUARTERS-1:0][POOL_DEPTH-1:0][INDEX_BITS-1:0] pool);
     logic found;
     found = 1'b0;
     for (int q = 0; q < QUARTERS; q++) begin
@@ -77,7 +90,7 @@ module kin_bank_alloc_props
   for (genvar port = 0; port < FREES; port++) begin : g_free
     m_free_allocated :
     assume property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_free_valid[port] || !(map_r[quarter_of(i_free_slot[port])][index_of(i_free_slot[port])] ||
+        !i_free_valid[port] || !(map_r[slot_quarter(i_free_slot[port])][slot_index(i_free_slot[port])] ||
         in_pool(i_free_slot[port], entry_valid, pool_r)));
 
     for (genvar other = port + 1; other < FREES; other++) begin : g_pair
@@ -90,35 +103,64 @@ module kin_bank_alloc_props
   // ---------------------------------------------------------------------------
   // Free plus allocated equals the bank
   // ---------------------------------------------------------------------------
-  // The sums are ACCOUNT_W bits wide, which holds the bank, to keep the
-  // popcount of the map small in the solver
-  int                   allocated_r;
-  int                   takes;
-  int                   frees;
-  logic [ACCOUNT_W-1:0] map_ones;
-  logic [ACCOUNT_W-1:0] pooled;
+  // The sums are COUNT_BITS wide, which holds the bank, to keep the popcount
+  // of the map small in the solver
+  logic [COUNT_BITS-1:0] allocated_r;
+  logic [COUNT_BITS-1:0] takes;
+  logic [COUNT_BITS-1:0] frees;
 
   always_comb begin
-    takes = int'(i_take[0]) + int'(i_take[1]);
-    frees = 0;
+    takes = COUNT_BITS'(i_take[0]) + COUNT_BITS'(i_take[1]);
+    frees = '0;
     for (int port = 0; port < FREES; port++) begin
-      frees += int'(i_free_valid[port]);
-    end
-    map_ones = 0;
-    pooled   = 0;
-    for (int q = 0; q < QUARTERS; q++) begin
-      for (int index = 0; index < QUARTER_SLOTS; index++) begin
-        map_ones += ACCOUNT_W'(map_r[q][index]);
-      end
-      pooled += ACCOUNT_W'(pool_count_r[q]);
+      frees += COUNT_BITS'(i_free_valid[port]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      allocated_r <= 0;
+      allocated_r <= '0;
     end else begin
       allocated_r <= allocated_r + takes - frees;
+    end
+  end
+
+  // Free slots of each quarter, counted from the takes and frees. The solver
+  // relates a quarter's popcount across a cycle far faster than the whole
+  // map's, so the bank's count is tied to the map through these.
+  logic [QUARTERS-1:0][COUNT_BITS-1:0] quarter_free_r;
+  logic [QUARTERS-1:0][COUNT_BITS-1:0] quarter_held;
+  logic [COUNT_BITS-1:0]               quarter_sum;
+  logic [COUNT_BITS-1:0]               held_sum;
+
+  always_comb begin
+    quarter_sum = '0;
+    held_sum    = '0;
+    for (int q = 0; q < QUARTERS; q++) begin
+      quarter_held[q] = COUNT_BITS'(pool_count_r[q]);
+      for (int index = 0; index < QUARTER_SIZE; index++) begin
+        quarter_held[q] += COUNT_BITS'(map_r[q][index]);
+      end
+      quarter_sum += quarter_free_r[q];
+      held_sum    += quarter_held[q];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quarter_free_r <= {QUARTERS{COUNT_BITS'(QUARTER_SIZE)}};
+    end else begin
+      for (int q = 0; q < QUARTERS; q++) begin
+        logic [COUNT_BITS-1:0] count;
+        count = quarter_free_r[q];
+        for (int lane = 0; lane < 2; lane++) begin
+          count -= COUNT_BITS'(i_take[lane] && slot_quarter(o_slot[lane]) == QUARTER_W'(q));
+        end
+        for (int port = 0; port < FREES; port++) begin
+          count += COUNT_BITS'(i_free_valid[port] && slot_quarter(i_free_slot[port]) == QUARTER_W'(q));
+        end
+        quarter_free_r[q] <= count;
+      end
     end
   end
 
@@ -126,10 +168,18 @@ module kin_bank_alloc_props
   // the other's assertions left out
 `ifndef FORMAL_SLOTS
   a_free_plus_allocated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(o_free_count) + allocated_r == BANK_SLOTS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count + allocated_r == COUNT_BITS'(SLOTS));
 
   a_count_matches_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count == map_ones + pooled);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count == held_sum);
+
+  a_count_of_quarters :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_count == quarter_sum);
+
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter_count
+    a_quarter_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) quarter_free_r[q] == quarter_held[q]);
+  end
 `endif
 
   // ---------------------------------------------------------------------------
@@ -172,7 +222,7 @@ module kin_bank_alloc_props
   logic watch_mapped;
   logic watch_pooled;
 
-  assign watch_mapped = map_r[quarter_of(watch)][index_of(watch)];
+  assign watch_mapped = map_r[slot_quarter(watch)][slot_index(watch)];
   assign watch_pooled = in_pool(watch, entry_valid, pool_r);
 
   a_watch_one_place :
@@ -209,4 +259,4 @@ module kin_bank_alloc_props
 
 endmodule
 
-bind kin_bank_alloc kin_bank_alloc_props u_alloc_props (.*);
+bind kin_bank_alloc kin_bank_alloc_props #(.SLOTS(SLOTS)) u_alloc_props (.*);

@@ -5,38 +5,52 @@
 module kin_bank_alloc
   import kin_pkg::*;
   import kin_store_pkg::*;
-(
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+#(
+    parameter  int SLOTS        = BANK_SLOTS,
+    localparam int SLOT_BITS    = $clog2(SLOTS),
+    localparam int COUNT_BITS   = SLOT_BITS + 1,
+    localparam int QUARTER_SIZE = SLOTS / QUARTERS,
+    localparam int INDEX_BITS   = $clog2(QUARTER_SIZE)
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
     // slot offers, lane 0 ahead of lane 1
-    input  logic [          1:0]                i_want,
-    input  logic [          1:0][QUARTER_W-1:0] i_pref,
-    output logic [          1:0]                o_got,
-    output logic [          1:0][   SLOT_W-1:0] o_slot,
-    input  logic [          1:0]                i_take,
+    input  logic [           1:0]                i_want,
+    input  logic [           1:0][QUARTER_W-1:0] i_pref,
+    output logic [           1:0]                o_got,
+    output logic [           1:0][SLOT_BITS-1:0] o_slot,
+    input  logic [           1:0]                i_take,
     // returned slots
-    input  logic [    FREES-1:0]                i_free_valid,
-    input  logic [    FREES-1:0][   SLOT_W-1:0] i_free_slot,
-    output logic [ACCOUNT_W-1:0]                o_free_count
+    input  logic [     FREES-1:0]                i_free_valid,
+    input  logic [     FREES-1:0][SLOT_BITS-1:0] i_free_slot,
+    output logic [COUNT_BITS-1:0]                o_free_count
 );
 
   localparam int POOL_CNT_W = $clog2(POOL_DEPTH + 1);
 
-  logic [QUARTERS-1:0][QUARTER_SLOTS-1:0] map_r;
-  logic [QUARTERS-1:0][QUARTER_SLOTS-1:0] map_nxt;
-  logic [QUARTERS-1:0][   POOL_DEPTH-1:0][INDEX_W-1:0] pool_r;
-  logic [QUARTERS-1:0][   POOL_DEPTH-1:0][INDEX_W-1:0] pool_nxt;
-  logic [QUARTERS-1:0][POOL_CNT_W-1:0] pool_count_r;
-  logic [QUARTERS-1:0][POOL_CNT_W-1:0] pool_count_nxt;
-  logic [ACCOUNT_W-1:0] free_count_r;
-  logic [ACCOUNT_W-1:0] free_count_nxt;
-  logic [ACCOUNT_W-1:0] free_count_base;
-  logic [3:0][ACCOUNT_W-1:0] free_count_step;
+  function automatic logic [QUARTER_W-1:0] slot_quarter(input logic [SLOT_BITS-1:0] slot);
+    return slot[SLOT_BITS-1-:QUARTER_W];
+  endfunction
+
+  function automatic logic [INDEX_BITS-1:0] slot_index(input logic [SLOT_BITS-1:0] slot);
+    return slot[INDEX_BITS-1:0];
+  endfunction
+
+  logic [QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_r;
+  logic [QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_nxt;
+  logic [QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_r;
+  logic [QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_nxt;
+  logic [QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_r;
+  logic [QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_nxt;
+  logic [COUNT_BITS-1:0]                                 free_count_r;
+  logic [COUNT_BITS-1:0]                                 free_count_nxt;
+  logic [COUNT_BITS-1:0]                                 free_count_base;
+  logic [           3:0][COUNT_BITS-1:0]                 free_count_step;
 
   logic [QUARTERS-1:0] avail0;
   logic [QUARTERS-1:0] avail1;
   logic [QUARTERS-1:0] refill_found;
-  logic [QUARTERS-1:0][INDEX_W-1:0] refill_index;
+  logic [QUARTERS-1:0][INDEX_BITS-1:0] refill_index;
   logic [QUARTER_W-1:0] quarter0;
   logic [QUARTER_W-1:0] quarter1;
   logic found0;
@@ -93,7 +107,7 @@ module kin_bank_alloc
   // ---------------------------------------------------------------------------
   for (genvar q = 0; q < QUARTERS; q++) begin : g_search
     kin_ffs #(
-        .N(QUARTER_SLOTS)
+        .N(QUARTER_SIZE)
     ) u_ffs (
         .i_vec  (map_r[q]),
         .o_found(refill_found[q]),
@@ -137,7 +151,7 @@ module kin_bank_alloc
 
     for (int port = 0; port < FREES; port++) begin
       if (i_free_valid[port]) begin
-        map_nxt[quarter_of(i_free_slot[port])][index_of(i_free_slot[port])] = 1'b1;
+        map_nxt[slot_quarter(i_free_slot[port])][slot_index(i_free_slot[port])] = 1'b1;
       end
     end
   end
@@ -155,12 +169,12 @@ module kin_bank_alloc
         frees++;
       end
     end
-    free_count_base = free_count_r + ACCOUNT_W'(frees);
+    free_count_base = free_count_r + COUNT_BITS'(frees);
   end
 
   always_comb begin
     for (int step = 0; step < 4; step++) begin
-      free_count_step[step] = free_count_base - ACCOUNT_W'(step) + ACCOUNT_W'(1);
+      free_count_step[step] = free_count_base - COUNT_BITS'(step) + COUNT_BITS'(1);
     end
   end
 
@@ -174,7 +188,7 @@ module kin_bank_alloc
     if (!i_rst_n) begin
       map_r        <= '1;
       pool_count_r <= '0;
-      free_count_r <= ACCOUNT_W'(BANK_SLOTS);
+      free_count_r <= COUNT_BITS'(SLOTS);
     end else begin
       map_r        <= map_nxt;
       pool_count_r <= pool_count_nxt;
@@ -202,17 +216,12 @@ module kin_bank_alloc
     return total;
   endfunction
 
-  function automatic logic slot_is_free(input logic [SLOT_W-1:0] slot);
+  function automatic logic slot_is_free(input logic [SLOT_BITS-1:0] slot);
     logic result;
-    result = map_r[quarter_of(slot)][index_of(slot)];
+    result = map_r[slot_quarter(slot)][slot_index(slot)];
     for (int entry = 0; entry < POOL_DEPTH; entry++) begin
-      if (POOL_CNT_W'(entry) < pool_count_r[quarter_of(
-              slot
-          )] && pool_r[quarter_of(
-              slot
-          )][entry] == index_of(
-              slot
-          )) begin
+      if (POOL_CNT_W'(entry) < pool_count_r[slot_quarter(slot)] &&
+          pool_r[slot_quarter(slot)][entry] == slot_index(slot)) begin
         result = 1'b1;
       end
     end
