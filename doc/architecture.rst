@@ -71,10 +71,11 @@ bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of it
 RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
 written into its FIFO, its header is checked from that register at t+2, and the request to admission can
 leave at t+2 when no older request is queued (t+3 otherwise). The FIFO reads one beat ahead into a two-entry
-output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty, no
-read in flight and an output register free is written straight into that register instead of the RAM, so it
-is at the head at t+2 rather than t+4. A read in flight returns into the free register in the same cycle, and
-the beat it carries is older, so a beat that arrives then is written into the RAM.
+output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty and
+an output register free is written straight into that register instead of the RAM, so it is at the head at
+t+2 rather than t+4. When a read returns in the same cycle, its beat is older and takes the first free
+register, and the new beat takes the one behind it. The head is therefore shown in every cycle in which the
+FIFO holds a beat, and a reader that pops in every cycle sees no gap.
 
 The port counts the credits the switch core holds per virtual channel: the allotment when link-ready rises,
 less one per beat received, plus one per pulse returned. A beat that arrives while that count is zero is not

@@ -57,20 +57,14 @@ module kin_ingress_buffer_props #(
   // ---------------------------------------------------------------------------
   logic pop;
   int   level_r;
-  logic filled_r;
-  logic filled2_r;
 
   assign pop = o_valid && i_pop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      level_r   <= 0;
-      filled_r  <= 1'b0;
-      filled2_r <= 1'b0;
+      level_r <= 0;
     end else begin
-      level_r   <= level_r + int'(i_valid) - int'(pop);
-      filled_r  <= level_r > 0 && !pop;
-      filled2_r <= filled_r && level_r > 0 && !pop;
+      level_r <= level_r + int'(i_valid) - int'(pop);
     end
   end
 
@@ -86,11 +80,10 @@ module kin_ingress_buffer_props #(
   a_valid_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || level_r > 0);
 
-  // Two cycles with entries and no pop bring the head to the output. A pop can
-  // leave a bubble, because a beat that arrives while a read is in flight goes
-  // through the RAM.
+  // The head is shown in every cycle with an entry, so back-to-back pops
+  // see no bubble
   a_head_shown :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !filled2_r || o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (level_r > 0));
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -160,9 +153,13 @@ module kin_ingress_buffer_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !inflight_r || int'(held_r) + 1 <= 2);
 
-  a_read_under_way :
+  // Entries in the RAM keep both output places filled or on their way
+  a_ram_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !filled_r || held_r != '0 || inflight_r);
+      stored_r == '0 || int'(held_r) + int'(inflight_r) >= 2);
+
+  a_read_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !inflight_r || held_r != '0);
 
   a_watch_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !watch_r || watch_place == watch_data_r);

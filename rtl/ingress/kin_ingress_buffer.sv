@@ -38,6 +38,7 @@ module kin_ingress_buffer #(
   logic               read;
   logic               bypass;
   logic [        1:0] after_pop;
+  logic [        1:0] after_read;
 
   // ---------------------------------------------------------------------------
   // Storage
@@ -59,18 +60,19 @@ module kin_ingress_buffer #(
   // ---------------------------------------------------------------------------
   // Read ahead into two output registers
   // ---------------------------------------------------------------------------
-  assign pop       = i_pop && o_valid;
-  assign after_pop = held_r - 2'(pop);
+  assign pop        = i_pop && o_valid;
+  assign after_pop  = held_r - 2'(pop);
+  assign after_read = after_pop + 2'(inflight_r);
 
   // Only entries written in an earlier cycle are read, so the RAM never sees a
   // read and a write of one address together.
-  assign read      = (stored_r != '0) && (after_pop + 2'(inflight_r) <= 2'd1);
+  assign read       = (stored_r != '0) && (after_read <= 2'd1);
 
   // A beat that finds the RAM empty and an output register free goes straight
-  // to the output, so an idle port adds no RAM write and read to the path. It
-  // must also wait while a read is in flight, because that read returns into
-  // the free register in this cycle and the bypass beat would take its place.
-  assign bypass    = i_valid && (stored_r == '0) && !inflight_r && (after_pop <= 2'd1);
+  // to the output, behind a read that returns in this cycle. Sending it
+  // through the RAM instead would leave the head empty for a cycle when the
+  // reader pops back to back.
+  assign bypass     = i_valid && (stored_r == '0) && (after_read <= 2'd1);
 
   always_comb begin
     head_nxt = head_r;
@@ -88,8 +90,8 @@ module kin_ingress_buffer #(
       end
     end
     if (bypass) begin
-      held_nxt = after_pop + 2'd1;
-      if (after_pop == 2'd0) begin
+      held_nxt = after_read + 2'd1;
+      if (after_read == 2'd0) begin
         head_nxt = i_data;
       end else begin
         next_nxt = i_data;
@@ -136,6 +138,9 @@ module kin_ingress_buffer #(
 
   a_held_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= 2'd2);
+
+  a_head_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (o_count != '0));
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_pop |=> o_valid && $stable(

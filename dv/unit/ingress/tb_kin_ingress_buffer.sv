@@ -9,7 +9,8 @@ module tb_kin_ingress_buffer #(
 );
 
   localparam int CYCLES = 40000;
-  localparam int WATCHDOG = CYCLES + 2000;
+  localparam int STREAM_CYCLES = 20000;
+  localparam int WATCHDOG = CYCLES + STREAM_CYCLES + 2000;
   localparam int FILL_W = $clog2(DEPTH + 1);
   localparam int MIN_HAZARDS = 200;
 
@@ -30,6 +31,11 @@ module tb_kin_ingress_buffer #(
   int                bypasses = 0;
   int                hazards = 0;
   int                idle_pushes = 0;
+  int                held_cycles = 0;
+  int                missing_heads = 0;
+  int                stream_wants = 0;
+  int                stream_pops = 0;
+  int                stream_bubbles = 0;
 
   always #5 clk = ~clk;
 
@@ -64,7 +70,7 @@ module tb_kin_ingress_buffer #(
   // ---------------------------------------------------------------------------
   // A hazard cycle is a push that finds the RAM drained by a read still in
   // flight, with an output register free. The read's beat is older, so the push
-  // must go to the RAM and not to the free register.
+  // must land in the register behind it.
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.bypass) bypasses++;
@@ -113,6 +119,10 @@ module tb_kin_ingress_buffer #(
       if (empty != (model.size() == 0)) fail("empty differs from model");
       if (out_valid && model.size() == 0) fail("valid with nothing pushed");
       if (out_valid && out_data != model[0]) fail("head differs from the oldest beat");
+      if (model.size() != 0) begin
+        held_cycles++;
+        if (!out_valid) missing_heads++;
+      end
 
       // A beat pushed into an idle FIFO is at the head in the next cycle
       if (was_empty) begin
@@ -134,6 +144,60 @@ module tb_kin_ingress_buffer #(
         pushes++;
       end
       #1;
+    end
+
+    // -------------------------------------------------------------------------
+    // Back-to-back packets with beats held
+    // -------------------------------------------------------------------------
+    // Packets of 3 to 8 beats follow each other at full rate or after a short
+    // gap, and the reader takes a beat in every cycle outside short stalls,
+    // so the FIFO moves between holding beats and passing them straight on.
+    begin
+      int   beats_left;
+      int   gap;
+      int   stall;
+      logic do_pop;
+      logic do_push;
+      beats_left = 0;
+      gap        = 0;
+      stall      = 0;
+      for (int step = 0; step < STREAM_CYCLES; step++) begin
+        if (beats_left == 0 && gap == 0) begin
+          beats_left = $urandom_range(3, 8);
+          gap        = ($urandom_range(0, 9) < 7) ? 0 : $urandom_range(1, 3);
+        end
+        if (step % 64 == 0) stall = $urandom_range(1, 8);
+
+        in_valid = (beats_left != 0) && (int'(count) < DEPTH);
+        in_data  = WIDTH'({$urandom(), $urandom()});
+        pop      = (stall == 0);
+        #1;
+
+        if (int'(count) != model.size()) fail("count differs from model while streaming");
+        if (out_valid && out_data != model[0]) fail("head differs from the oldest beat while streaming");
+        if (pop && model.size() != 0) begin
+          stream_wants++;
+          if (!out_valid) stream_bubbles++;
+        end
+
+        do_pop  = out_valid && pop;
+        do_push = in_valid;
+        @(posedge clk);
+        if (do_pop) begin
+          void'(model.pop_front());
+          pops++;
+          stream_pops++;
+        end
+        if (do_push) begin
+          model.push_back(in_data);
+          pushes++;
+          beats_left--;
+        end else if (beats_left == 0 && gap != 0) begin
+          gap--;
+        end
+        if (stall != 0) stall--;
+        #1;
+      end
     end
 
     // Drain, with every beat reaching the head in order
@@ -159,6 +223,11 @@ module tb_kin_ingress_buffer #(
     if (hazards < MIN_HAZARDS) fail($sformatf("only %0d pushes met a read in flight", hazards));
     $display("pushes %0d pops %0d bypasses %0d pushes meeting a read in flight %0d idle pushes %0d",
              pushes, pops, bypasses, hazards, idle_pushes);
+    $display("random phase: %0d of %0d cycles with beats held show no head", missing_heads, held_cycles);
+    $display("streaming: %0d beats taken in %0d cycles of a ready reader with beats held, %0d without a head",
+             stream_pops, stream_wants, stream_bubbles);
+    if (missing_heads != 0) fail($sformatf("%0d cycles with beats held and no head", missing_heads));
+    if (stream_bubbles != 0) fail($sformatf("%0d bubbles in back-to-back packets", stream_bubbles));
     $display("TEST PASSED");
     $finish;
   end
