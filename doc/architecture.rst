@@ -674,8 +674,8 @@ Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    No
 ======================  =========  ======  ==========  ==========  =========  =====================================
 kin_slot_alloc          79,706     208     68,206      -4          1
 kin_chunk_control       194,351    128     61,528      +57         0
-kin_ingress_port        63,160     52      14,809      +611        0
-kin_ingress             508,597    416     118,342     +574        0          Eight ports
+kin_ingress_port        64,666     52      14,885      +564        0
+kin_ingress             508,597    416     118,342     +574        0          Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534        0          ``SYN_FLAGS=-GFORMATS=30``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
@@ -699,7 +699,7 @@ Block                   Start                                          End      
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  -4          45 (15)
 kin_chunk_control       ``u_tracker.u_free.slot_r`` (result free)      Output ``o_cand``                   +57         34 (21)
-kin_ingress_port        Input ``i_wr_ready`` (result channel)          Credit FIFO output register         +611        24 (17)
+kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel credit FIFO count    +564        25 (11)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
@@ -768,11 +768,13 @@ through selection into the reservation counts.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
-a report from inputs to outputs on the netlist of the run finds no path at all. Its
-worst path now runs from the crossbar's ready through the head of the result channel into the credit FIFO's
-output register, which the bypass of section 4 also writes, and from register to register the port has 944 ps
-to spare. The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) have their worst path from a decision
-into the second output register of a port's contribution FIFO, and 885 ps from register to register.
+a report from inputs to outputs on the netlist of the run finds no path at all. With the bypass behind a
+returning read (section 4), the worst path runs from the admission decision (``i_rsp``) into the count of the
+result channel's credit FIFO output registers, with 564 ps of slack, where it ran from the crossbar's ready
+into the FIFO's output register with 611 ps before. From register to register the port has 911 ps to spare
+(944 ps before). The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) were run before that change.
+Their worst path runs from a decision into the second output register of a port's contribution FIFO, and they
+have 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context

@@ -71,8 +71,9 @@ reset), and each cover task must reach every cover point. A counterexample, an u
 unreached cover, a failing Verilator run or a time-out (`FORMAL_TIMEOUT`, 300 s per task) fails the target.
 Proofs that fail or stay undecided are listed with their reasons in `formal/known_failures.txt`, so that they
 stay in without failing the target, in the way `dv/tests/known_failures.txt` lists tests.
-The target runs in CI beside the tests. Alone it took 402 s with two jobs on the loaded machine (`make formal
-JOBS=2`), most of it in the two listed proofs, which run to their time-out.
+The target runs in CI beside the tests. Alone it took 444 s with two jobs at a load average near 33 on the
+8-core machine (`make formal JOBS=2`), most of it in the 14 Verilator builds. The 26 SymbiYosys tasks took
+214 s between them, the longest 60 s (`kin_bank_alloc.bmc_slots`).
 
 The blocks and their properties are listed in the following table.
 
@@ -82,16 +83,20 @@ The blocks and their properties are listed in the following table.
 | `kin_bypass_fifo` | depths 2 and 3 | as the FIFO, and a beat meeting an empty queue and a ready reader leaves in the same cycle |
 | `kin_rr_arb` | 4 and 5 requesters | one-hot grant, only to a requester, valid with any request, a held request taken before N - 1 other takes |
 | `kin_rr_arb2` | 2 x 2 and 4 x 2 | grant only to a requester, a held request taken before N - 1 other takes, at most BLOCKS cycles in a row without a grant while a request is held |
-| `kin_ingress_buffer` | 3 and 4 credits, 4-entry RAM | order as the FIFO, count and empty flag, no RAM read and write of one address together, head shown after two cycles with entries and no pop |
+| `kin_ingress_buffer` | 3 and 4 credits, 4-entry RAM | order as the FIFO, count and empty flag, no RAM read and write of one address together, head shown in every cycle with an entry |
 | `kin_ingress_port` | full size | a beat is taken exactly when the sender has credit, the credit counter equals the sender's, credits outstanding stay within the FIFO depth, and counter, FIFO, beat in flight and credit pulse add up to the allotment |
 | `kin_egress_port` | full size | nothing sent without credit, the counter equals the receiver's grants less the beats received and the loaded beat, zero after link-ready falls, every beat carries the VC whose credit it took |
-| `kin_bank_alloc` | full size (1,024 slots) | free count plus slots handed out is 1,024, free count equals the map and pools, a watched slot is in exactly one of map, pool or handed out, and is never handed out twice |
+| `kin_bank_alloc` | 16 and 32 slots unbounded, 1,024 slots bounded | free count plus slots handed out is the bank's slots, free count equals the map and pools of each quarter, a watched slot is in exactly one of map, pool or handed out, and is never handed out twice |
 
-The ports and the allocator take their sizes from the package, so they are proven at full size. In the
-ingress port proof each virtual channel is a stand-in (formal/model) that keeps only what the credit FIFO
-proof shows, and the egress port is read inside a wrapper that leaves its data outputs open, so that the data
-path is removed. Assumptions stand for the callers' rules that the RTL asserts on its inputs (no push into a
-full FIFO, a take only with a grant, a free only of a slot handed out, a sender within its credits). In the
+The ports take their sizes from the package, so they are proven at full size. The allocator's slot count is a
+parameter (`SLOTS`, the package's 1,024 by default). Its induction over the full map does not finish (see
+Known issues), so the slot properties are proven at 16 and 32 slots, the count properties at 16 slots, and the
+full size is run bounded, for 12 cycles from reset (slots) and 5 cycles (counts). The count proof runs on
+Bitwuzla, which decided it in about 30 s where Yices, the solver of the other proofs, ran past 200 s. In the ingress
+port proof each virtual channel is a stand-in (formal/model) that keeps only what the credit FIFO proof shows,
+and the egress port is read inside a wrapper that leaves its data outputs open, so that the data path is
+removed. Assumptions stand for the callers' rules that the RTL asserts on its inputs (no push into a full
+FIFO, a take only with a grant, a free only of a slot handed out, a sender within its credits). In the
 Verilator runs every assumption is checked as an assertion. The properties are concurrent assertions of one
 Boolean expression each, with `$past` where needed, because that is the form Yosys reads. The RTL's own
 assertions use implications and are restated in that form in formal/bind.
@@ -155,6 +160,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Store acceptance, eight ports at full rate, bank equal to port | 100.0% of beats | at least 95% | `make test TESTS=store_traffic_port_banks` (unit) |
+| Back-to-back packets of 3 to 8 beats through a credit FIFO that holds beats, reader ready | 18,108 beats in 18,108 cycles with beats held, no cycle without a head (97 such cycles in 18,191 before the read-ahead fix) | no gap | `make test TESTS=ingress_buffer` (unit) |
 | Back-to-back one-beat result reads on one lane | 16 beats in 22 cycles | one request per cycle | `make test TESTS=store_bank` (unit) |
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
@@ -175,7 +181,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
-| Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 13 unbounded proofs pass (k-induction), `kin_bank_alloc` holds for 12 cycles (slots) and 5 cycles (counts) from reset and its two unbounded proofs are undecided after 300 s (listed known failures), 8 cover tasks reach every cover, 14 runs pass, 402 s | every proof passes | `make formal` |
+| Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 16 unbounded proofs pass (k-induction), `kin_bank_alloc` among them at 16 and 32 slots, and at 1,024 slots it holds for 12 cycles (slots) and 5 cycles (counts) from reset, 8 cover tasks reach every cover, 14 runs pass, no known failures, 444 s at a load average near 33 | every proof passes | `make formal JOBS=2` |
 | Line and branch coverage of the RTL by the unit tests, on commit 68b8cbb | 98.8% of 769 line points and 98.3% of 1,076 branch points over the common cells, registers, egress, ingress, store and chunk control; the reduction block not measured | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
@@ -285,7 +291,7 @@ top-level figures from the last run of `.ci/run`.
   is the second attempt on the block, and the reason is the depth of the grant between the two port budgets.
   The store as a whole, the standalone combiner, the full-width datapath and the whole engine were not
   synthesized, so timing at 480 MHz is not shown. Of the paths added by the latency change, the egress port
-  and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 611 ps of slack. The
+  and credit FIFO bypasses were timed in the egress and ingress port runs with 964 and 564 ps of slack. The
   express pick to the descriptor RAM and the alignment bypass lie inside the scheduler and sequencer runs,
   which meet with 275 ps and 144 ps.
 * The datapath is about 2.54 million Yosys cells at full size, estimated from the operator kinds of the
@@ -332,15 +338,17 @@ top-level figures from the last run of `.ci/run`.
   which starts the beat count at 31 after reset, is killed by `reduce_control` through the sequencer's
   assertion `a_align_order` within the first 40 cycles (`scripts/mutants_run.sh m27`, 1,587 s with the wait for a
   build slot, on the same revision).
-* The two unbounded proofs of the bank's slot allocator (`kin_bank_alloc.prove_slots` and
-  `kin_bank_alloc.prove_counts`) are listed in `formal/known_failures.txt`: their induction over the 1,024-slot
-  map did not finish within 300 s in `make formal`, nor within 600 and 900 s in earlier runs. The same
-  properties hold for 12 and 5 cycles from reset (`bmc_slots`, `bmc_counts`) and in the Verilator run of
-  `store_bank`. The allocator takes its sizes from the packages, so
-  it cannot be proven at a smaller size without a parameter in the RTL.
-* In the Yosys model a watched slot chosen with `anyconst` gave counterexamples to the allocator's slot
-  property that the same slot in Verilator does not show, so the slot is taken from a free input in the first
-  cycle and held. The cause was not found.
+* The bank's slot allocator is proven unbounded only at 16 and 32 slots. At 1,024 slots the induction did not
+  finish within 600 s, for the slot properties on Yices and for the count properties on Bitwuzla, nor in
+  earlier runs of up to 900 s, so the full size holds only for 12 and 5 cycles from reset (`bmc_slots`,
+  `bmc_counts`) and in the Verilator run of `store_bank`. The parameter leaves the default module unchanged,
+  which a Yosys equivalence check of the module before and after showed (`equiv_make`, `equiv_simple` and
+  `equiv_induct`, all 86,573 points proven, outside make). EQY was also run on the same pair, with a 20-minute
+  limit, and was stopped while it was still partitioning the 1,024-bit map, so it gave no result.
+* The allocator's watched slot cannot be an `anyconst` net. `read_slang` keeps the attribute but drives the
+  net with `x`, and the preparation of SymbiYosys turns that into a new free value in every cycle, so the
+  slot moves and the slot property fails within 3 cycles of reset at 16 slots. The slot is therefore taken
+  from a free input in the first cycle and held, which is what `anyconst` stands for.
 * The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
   the induction undecided after 15 minutes. The full channel runs with the port's properties only in
   Verilator (`ingress_port`).
