@@ -419,37 +419,81 @@ $(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Line and branch coverage of the RTL from the unit tests, each built with
-# Verilator's --coverage-line into its own folder, merged by verilator_coverage
-# and reported per unit by formal/coverage/report.py against the exclusions
-# of formal/coverage/exclusions.txt. Of the full-size builds only
-# reduce_control runs, because it is the one unit test of the reduction
-# block's control. The target fails below 90% of line or branch points, or
-# when a unit has no points.
-COVERAGE_DIR   := $(abspath $(BUILD))/coverage
+# Line and branch coverage of the RTL from the unit tests, each built again
+# with Verilator's --coverage-line, merged by verilator_coverage and reported
+# per RTL folder by formal/coverage/report.py against the exclusions of
+# formal/coverage/exclusions.txt. The same report reads the cover points of
+# the test plan (formal/coverage/cover_points.txt) from the logs of the
+# ordinary test runs. The target fails below 90% of line or branch points, on
+# a folder without points, on a cover point not reached and on a run that
+# does not pass, unless the run is listed in the known failures.
+COVERAGE_DIR    := $(abspath $(BUILD))/coverage
+COVERAGE_POINTS := formal/coverage/cover_points.txt
 # The coverage counters split signals that Verilator then reports as circular,
 # and the loops let the immediate assertions of kin_ffs see unsettled values
 # at time 0 in the store builds, so coverage builds leave assertions out. The
 # tests pass or fail on their own checks.
 COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT --no-assert
-COVERAGE_SKIP  := datapath_model
-COVERAGE_LARGE := reduce_control
+# Coverage builds compile at -O0, because their compile time is most of the
+# target's time and their runs are short
+COVERAGE_OPT_VFLAGS := $(subst OPT_FAST=-O1,OPT_FAST=-O0,$(TEST_OPT_VFLAGS))
+# datapath_model and top_bfm_loopback read no RTL. store_traffic_two_columns
+# is store_traffic with two staging columns. Every line and branch point of
+# its build, reached or not, is also a point of the store_traffic build and
+# reached there (make coverage on commit 4fa41e4), so its build, the second
+# longest at 454 s on the loaded machine, is left out.
+COVERAGE_SKIP   := datapath_model top_bfm_loopback store_traffic_two_columns
+
+# Reduced builds of the reduction block
+# ---------------------------------------
+# The full-size tests of the block (reduce_control, datapath, datapath_combiner)
+# hold 1,088 lane operators each and would need build slots. cov_reduce_control
+# is reduce_control with an INT32 stand-in for the lane operator, which keeps
+# the scheduler, sequencer, unpack, tree, pack and combiner real.
+# cov_datapath_quarter runs the datapath and the combiner at BEAT_W = 256 on
+# the low quarter of the softfloat and ml-dtypes vectors, and gives the lane
+# operator's own points.
+COVERAGE_REDUCED := cov_reduce_control cov_datapath_quarter
+
+cov_reduce_control_TOP         := tb_kin_reduce
+cov_reduce_control_FILELISTS   := formal/coverage/reduce_control.f
+cov_reduce_control_SOURCES     := dv/unit/reduce/tb_kin_reduce.sv
+cov_reduce_control_PLUSARGS    := $(reduce_control_PLUSARGS)
+cov_reduce_control_SEED        := $(reduce_control_SEED)
+cov_datapath_quarter_TOP       := tb_kin_datapath_quarter
+cov_datapath_quarter_FILELISTS := $(DATAPATH_TB)/tb_datapath.f
+cov_datapath_quarter_SOURCES   := formal/coverage/tb_kin_datapath_quarter.sv
+cov_datapath_quarter_PLUSARGS  := +vectors=$(DATAPATH_VECTORS)
+cov_datapath_quarter_SEED      := 31
+$(foreach name,$(COVERAGE_REDUCED),$(eval $(name)_KEY := \
+  $(shell printf '%s' '$($(name)_TOP)|$($(name)_FILELISTS)|$($(name)_SOURCES)|cov' | md5sum | cut -c1-12)))
+
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
-                    $(if $(filter $($(name)_TOP),$(LARGE_TOPS)),,$(name)))) $(COVERAGE_LARGE)
+                    $(if $(filter $($(name)_TOP),$(LARGE_TOPS)),,$(name)))) $(COVERAGE_REDUCED)
+
+# Tests whose ordinary runs print the cover points of the test plan
+COVERAGE_COVER_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && NF >= 4 {print $$2}' $(COVERAGE_POINTS) 2> /dev/null))
 
 .PHONY: coverage coverage-report
-coverage: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status)
+coverage: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status) \
+          $(foreach name,$(COVERAGE_COVER_TESTS),$(BUILD)/test/$(name)/status)
 	@$(MAKE) --no-print-directory coverage-report
 
-# The report alone, from the run data already in COVERAGE_DIR
+# The report alone, from the run data already in COVERAGE_DIR and BUILD/test
 coverage-report:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
-	@data=$$(for name in $(COVERAGE_TESTS); do \
+	@mkdir -p $(COVERAGE_DIR); failed=0; \
+	 data=$$(for name in $(COVERAGE_TESTS); do \
 	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] && echo $(COVERAGE_DIR)/run/$$name/coverage.dat; done); \
 	 for name in $(COVERAGE_TESTS); do \
 	   status=$$(cat $(COVERAGE_DIR)/run/$$name/status 2> /dev/null || echo "FAIL no status written"); \
 	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] || echo "coverage: $$name wrote no coverage data ($$status)"; \
-	   [ "$$status" = PASS ] || echo "coverage: $$name did not pass ($$status), its coverage data is counted if written"; \
+	   [ "$$status" = PASS ] && continue; \
+	   if grep -q "^$$name[[:space:]]" $(KNOWN_FAILURES); then \
+	     echo "coverage: $$name did not pass ($$status), a listed known failure, its data is counted if written"; \
+	   else \
+	     echo "coverage: $$name did not pass ($$status)"; failed=1; \
+	   fi; \
 	 done; \
 	 [ -n "$$data" ] || { echo "coverage: no coverage data"; exit 1; }; \
 	 verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$data > $(COVERAGE_DIR)/merge.log 2>&1 || \
@@ -457,15 +501,22 @@ coverage-report:
 	 rm -rf $(COVERAGE_DIR)/annotated; \
 	 verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null 2>&1; \
 	 $(PYTHON) formal/coverage/report.py $(COVERAGE_DIR)/merged.dat formal/coverage/exclusions.txt \
-	   --missed $(COVERAGE_DIR)/missed.txt; status=$$?; \
-	 echo "coverage: $(words $(COVERAGE_TESTS)) tests, missed points in $(COVERAGE_DIR)/missed.txt," \
+	   --missed $(COVERAGE_DIR)/missed.txt --points $(COVERAGE_POINTS) --logs $(abspath $(BUILD))/test \
+	   --known $(KNOWN_FAILURES) --times $(COVERAGE_DIR) || failed=1; \
+	 echo "coverage: $(words $(COVERAGE_TESTS)) coverage runs, missed points in $(COVERAGE_DIR)/missed.txt," \
 	      "annotated sources in $(COVERAGE_DIR)/annotated"; \
-	 exit $$status
+	 exit $$failed
 
+# Coverage builds never take a build slot, because none of them is full size.
+# Each build and run leaves its wall-clock and CPU seconds beside its status.
 define coverage_build_rule
 $(COVERAGE_DIR)/build/$($(1)_KEY)/status: FORCE
-	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
-	  scripts/run_test.sh build $$(@D) $(call build_args,$(1)) $(COVERAGE_VFLAGS)
+	@mkdir -p $$(@D); start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
+	 { time VERILATOR=$(VERILATOR) KIN_LARGE=0 CCACHE_DIR=$(BUILD)/test/ccache \
+	   scripts/run_test.sh build $$(@D) $($(1)_TOP) $(TEST_VFLAGS) $(COVERAGE_OPT_VFLAGS) \
+	   --build-jobs $(TEST_BUILD_JOBS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES) \
+	   $(COVERAGE_VFLAGS); } 2> $$(@D)/cpu; \
+	 echo "$$$$(( $$$$(date +%s) - start )) $$$$(awk '{printf "%d", $$$$1 + $$$$2}' $$(@D)/cpu) $(1)" > $$(@D)/seconds
 endef
 
 $(foreach name,$(COVERAGE_TESTS),$(if $(COVERAGE_BUILT_$($(name)_KEY)),,\
@@ -473,12 +524,16 @@ $(foreach name,$(COVERAGE_TESTS),$(if $(COVERAGE_BUILT_$($(name)_KEY)),,\
 
 define coverage_run_rule
 $(COVERAGE_DIR)/run/$(1)/status: $(COVERAGE_DIR)/build/$($(1)_KEY)/status
-	@rm -f $$(@D)/coverage.dat
-	@scripts/run_test.sh run $$(@D) $(COVERAGE_DIR)/build/$($(1)_KEY) $($(1)_SEED) $(TEST_TIMEOUT) \
-	  $($(1)_PLUSARGS) +verilator+coverage+file+$$(@D)/coverage.dat
+	@rm -f $$(@D)/coverage.dat; mkdir -p $$(@D)
+	@start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
+	 { time scripts/run_test.sh run $$(@D) $(COVERAGE_DIR)/build/$($(1)_KEY) $($(1)_SEED) $(TEST_TIMEOUT) \
+	   $($(1)_PLUSARGS) +verilator+coverage+file+$$(@D)/coverage.dat; } 2> $$(@D)/cpu; \
+	 echo "$$$$(( $$$$(date +%s) - start )) $$$$(awk '{printf "%d", $$$$1 + $$$$2}' $$(@D)/cpu) $(1)" > $$(@D)/seconds
 endef
 
 $(foreach name,$(COVERAGE_TESTS),$(eval $(call coverage_run_rule,$(name))))
+
+$(COVERAGE_DIR)/run/cov_datapath_quarter/status: $(DATAPATH_VECTORS)/counts.hex
 
 # -----------------------------------------------------------------------------
 # Targets not built yet

@@ -53,6 +53,28 @@ def read_rules(path):
     return rules
 
 
+def read_known(path):
+    known = set()
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
+    return known
+
+
+def read_cover_table(path):
+    """Cover points of the test plan: point, test, case and event."""
+    table = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = line.split("\t")
+        if len(parts) != 4 or not all(part.strip() for part in parts):
+            sys.exit(f"coverage: {path}:{number} needs point, test, case and event")
+        table.append(tuple(part.strip() for part in parts))
+    return table
+
+
 def excluded_lines(source, rules, root):
     """Lines of one RTL file that a rule leaves out, with the rule that does."""
     lines = {}
@@ -89,6 +111,74 @@ def excluded_lines(source, rules, root):
 
 
 # -----------------------------------------------------------------------------
+# Cover points of the test plan
+# -----------------------------------------------------------------------------
+def report_points(table_path, logs, known):
+    """Counts of each point from its test's log, one COVER line per point."""
+    table = read_cover_table(table_path)
+    if not table:
+        print(f"coverage: no cover points in {table_path}")
+        return True
+    pattern = re.compile(r"^COVER (\S+) (\d+)$")
+    counts = {}
+    print()
+    print(f"{'cover point':<28} {'test':<24} {'case':<20} {'count':>7}  state")
+    failed = False
+    for point, test, case, _event in table:
+        if test not in counts:
+            counts[test] = None
+            log = logs / test / "run.log"
+            if log.exists():
+                counts[test] = {}
+                for line in log.read_text(errors="replace").splitlines():
+                    match = pattern.match(line.strip())
+                    if match:
+                        counts[test][match.group(1)] = int(match.group(2))
+        status_file = logs / test / "status"
+        status = status_file.read_text().strip() if status_file.exists() else "no status"
+        seen = counts[test]
+        if seen is None:
+            count, state = "-", "test not run"
+        elif point not in seen:
+            count, state = "-", "no count in the log"
+        else:
+            count = seen[point]
+            state = "reached" if count > 0 else "not reached"
+        if state == "reached" and status != "PASS":
+            state = "reached, test failed"
+        bad = state != "reached"
+        if bad and test in known:
+            state += ", test listed as a known failure"
+        elif bad:
+            failed = True
+        print(f"{point:<28} {test:<24} {case:<20} {count:>7}  {state}")
+    reached = sum(1 for point, test, _case, _event in table
+                  if counts.get(test) and counts[test].get(point, 0) > 0)
+    print(f"coverage: {reached} of {len(table)} cover points reached")
+    if failed:
+        print("coverage: a cover point is not reached, not counted or its test did not pass")
+    return failed
+
+
+def report_times(folder):
+    """Wall-clock and CPU seconds of the coverage builds and runs."""
+    for kind in ("build", "run"):
+        times = []
+        for path in sorted((folder / kind).glob("*/seconds")):
+            fields = path.read_text().split()
+            if len(fields) != 3 or not (fields[0].isdigit() and fields[1].isdigit()):
+                sys.exit(f"coverage: unparsed time in {path}")
+            times.append((int(fields[1]), int(fields[0]), fields[2]))
+        if not times:
+            continue
+        times.sort(reverse=True)
+        # A build is named by the first test that uses it
+        slowest = ", ".join(f"{name} {cpu}" for cpu, _wall, name in times[:5])
+        print(f"coverage: {len(times)} {kind}s, {sum(t[1] for t in times)} s of wall clock and "
+              f"{sum(t[0] for t in times)} CPU seconds in all, most CPU seconds in {slowest}")
+
+
+# -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
 def percent(hit, total):
@@ -101,6 +191,10 @@ def main():
     parser.add_argument("exclusions")
     parser.add_argument("--root", default=".")
     parser.add_argument("--missed", help="file for the list of missed points")
+    parser.add_argument("--points", help="table of the test plan's cover points")
+    parser.add_argument("--logs", default="build/test", help="folder of the test runs")
+    parser.add_argument("--known", help="list of known test failures")
+    parser.add_argument("--times", help="coverage folder whose builds and runs hold seconds")
     args = parser.parse_args()
     root = Path(args.root)
 
@@ -168,6 +262,11 @@ def main():
         Path(args.missed).write_text("\n".join(missed) + "\n")
 
     failed = False
+    if args.points:
+        failed |= report_points(args.points, Path(args.logs), read_known(args.known))
+    if args.times:
+        report_times(Path(args.times))
+
     listed = [source for source in silent if unit_of[source] not in unmeasured]
     if listed:
         # A module of instances and assigns alone has no line or branch points
