@@ -272,3 +272,73 @@ the engine does.
 * The stress test sends a late duplicate on another port only after the original's header has left its
   FIFO, and the other children of a chunk with a late error wait until the faulty packet's last beat has
   left its FIFO. Otherwise the copy could be decided first, or a contribution admitted before the discard.
+
+5. Cover points
+===============
+
+Each case above has a cover point that counts the event the case exists to reach. The top-level testbench
+counts its points in a module bound into it, and ``tb_chunk_control`` counts the unit points. Every run prints
+one line per point (``COVER <point> <count>``) at its end, and ``make coverage`` reads the count of each point
+from the ordinary ``make test`` run of the test named below, so the top level needs no coverage build of its
+own. The target fails when a point is not reached, when its line is missing or when its test does not pass,
+unless the test is listed in ``dv/tests/known_failures.txt``. The points are kept in
+``formal/coverage/cover_points.txt``.
+
+The points of the protocol model cases (section 1) are given in the following table.
+
+========  ==========================  ===========================================================================
+Case      Point                       Event counted
+========  ==========================  ===========================================================================
+T-MC-1    ack_during_replay           An acknowledgement admitted for an entry while a replay job of the entry runs
+T-MC-2    replay_drop_result_open     A contribution dropped as ``REPLAY`` while the result job of its entry runs
+T-MC-3    result_dup_during_resend    A parent's result dropped as ``DUPLICATE`` while a resend of its entry runs
+T-MC-4    timeout_after_count_drop    A chunk timeout after a contribution was dropped for its element count
+T-MC-5    discard_after_seen          A late-error discard of an entry after two contributions to it were admitted
+T-PL-1    same_entry_same_cycle       Two contributions to one entry taken by admission in the same cycle
+T-PL-2    next_chunk_result_open      A contribution to chunk s + 4 admitted while the result job of chunk s runs
+T-PL-3    ack_with_release            The acknowledgement of chunk s taken in the cycle of a contribution to s + 4
+T-AB-1    abort_while_landing         A group abort started while a packet of the group is landing
+T-INS-1   install_out_of_order        After an install, a contribution admitted behind a later chunk of the window
+========  ==========================  ===========================================================================
+
+The points of the further directed cases (section 2) are given in the following table.
+
+=====================  ======================  ================================================================
+Test                   Point                   Event counted
+=====================  ======================  ================================================================
+top_duplicate_done     ack_duplicate           An acknowledgement dropped as ``DUPLICATE``
+top_discard_landing    discard_beside_landing  A late-error discard while another port's packet of the entry lands
+top_replay_four        replay_four_entries     Replay jobs for four entries of one group
+top_late_errors        late_error_result       A late error on a parent's result
+top_retire             retire_busy             A retire answered ``BUSY``
+top_errlog_overflow    log_overflow_set        Cycles with the error log's overflow flag set
+top_nonroot_sizes      wide_send_up            A send-up of a chunk of more than eight children
+top_permutations       all_orders              The 24th distinct arrival order of a four-child chunk
+top_port_mix           result_beside_contrib   A parent's result and a contribution taken in the same cycle
+top_concurrent         dup_while_landing       A contribution dropped as ``DUPLICATE`` while its entry lands
+top_concurrent         retransmit_in_tree      A retransmission decided while its chunk is in the reduction
+top_abort_multicast    abort_result_open       A group abort started while a result job of the group runs
+top_reset_busy         header_every_port       Cycles with a header offered to admission on all eight ports
+top_pool_share         no_space                Contributions refused for space
+top_replay_half        replay_over_half        A ``REPLAY`` answer while more than 8 of 16 multicast places are taken
+top_release_order      release_wait            Candidate cycles held for the release of the chunk four behind
+=====================  ======================  ================================================================
+
+The points of the chunk control unit cases (section 3) are given in the following table.
+
+========================  ========================  ==========================================================
+Test                      Point                     Event counted
+========================  ========================  ==========================================================
+track_timeout_full        track_timeout_full_lane0  A lane 0 timeout while every discard slot is taken
+track_timeout_full_odd    track_timeout_full_lane1  A lane 1 timeout while every discard slot is taken
+track_event_bound         track_late_queue_bound    Cycles with a port's late-error queue at its bound of 10
+track_event_bound         track_final_queue_bound   Cycles with a port's final-event queue at its bound of 6
+track_start_bound         track_start_queue_full    Cycles with a lane's result start queue at its 64 places
+track_replay_half         track_replay_over_half    A ``REPLAY`` answer while more than 8 of 16 multicast places are taken
+track_replay_half         track_replay_queued       A replay job queued
+track_free_reuse          track_free_hold           Candidate cycles held while a result free of the entry is pending
+track_release_order       track_release_wait        Candidate cycles held for the release of the chunk four behind
+========================  ========================  ==========================================================
+
+A point counts a necessary event of its case, not the whole case. The checks of each test decide whether the
+engine handled the case correctly.

@@ -218,6 +218,17 @@ module tb_chunk_control;
   int unsigned  max_release_level = 0;
   int unsigned  max_res_start = 0;
   int unsigned  n_replay_jobs = 0;
+
+  // Cover points of the test plan, printed at the end of every run
+  int unsigned  cover_timeout_full [2] = '{0, 0};
+  int unsigned  cover_late_bound = 0;
+  int unsigned  cover_final_bound = 0;
+  int unsigned  cover_start_full = 0;
+  int unsigned  cover_replay_half = 0;
+  int unsigned  cover_replay_queued = 0;
+  int unsigned  cover_free_hold = 0;
+  int unsigned  cover_release_wait = 0;
+
   int unsigned  result_frees[int];
   int unsigned  n_counted = 0;
   int unsigned  n_expect_counted = 0;
@@ -1073,6 +1084,7 @@ module tb_chunk_control;
                ));
         n_rsp++;
         n_reason[got.reason]++;
+        if (got.reason == DROP_REPLAY && u_dut.job_count[1] > JOB_QUEUE_DEPTH / 2) cover_replay_half++;
         if (!got.write) n_expect_counted++;
         if (debug)
           $display(
@@ -1994,6 +2006,55 @@ module tb_chunk_control;
 
   // Results from the parent land a little later and pass their checks
   always @(posedge clk) begin
+  end
+
+  // ===========================================================================
+  // Cover points of the test plan
+  // ===========================================================================
+  // A result free of the entry queued or sent to its bank
+  function automatic bit free_pending(input logic [ENTRY_W-1:0] entry);
+    for (int slot = 0; slot < kin_track_pkg::FREE_DEPTH; slot++) begin
+      if ((u_dut.u_tracker.queue_pend_valid[slot] && u_dut.u_tracker.queue_pend_entry[slot] == entry) ||
+          (u_dut.u_tracker.sent_valid_r[slot] && u_dut.u_tracker.sent_entry_r[slot] == entry))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < $size(u_dut.u_tracker.hold_valid_r); slot++) begin
+        cover_free_hold += u_dut.u_tracker.hold_valid_r[slot] && free_pending(u_dut.u_tracker.hold_r[slot].entry);
+      end
+      if (u_dut.u_recovery.o_discard_count == kin_track_pkg::DISCARD_DEPTH) begin
+        cover_timeout_full[0] += u_dut.u_tracker.g_lane[0].u_lane.o_timeout;
+        cover_timeout_full[1] += u_dut.u_tracker.g_lane[1].u_lane.o_timeout;
+      end
+      for (int port = 0; port < P; port++) begin
+        cover_late_bound  += (u_dut.u_admission.late_count[port] == LATE_BOUND);
+        cover_final_bound += (u_dut.u_admission.final_count[port] == FINAL_BOUND);
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        cover_start_full    += (u_dut.u_admission.res_start_count[lane] == RES_START_DEPTH);
+        cover_replay_queued += u_dut.u_tracker.lane_job_valid[lane][1] &&
+            (u_dut.u_tracker.lane_job[lane][1].kind == JOB_REPLAY);
+        cover_free_hold     += u_dut.u_tracker.lane_cand_valid[lane] &&
+            free_pending(u_dut.u_tracker.lane_cand[lane].entry);
+        cover_release_wait  += u_dut.u_tracker.cand_release[lane];
+      end
+    end
+  end
+
+  final begin
+    $display("COVER track_timeout_full_lane0 %0d", cover_timeout_full[0]);
+    $display("COVER track_timeout_full_lane1 %0d", cover_timeout_full[1]);
+    $display("COVER track_late_queue_bound %0d", cover_late_bound);
+    $display("COVER track_final_queue_bound %0d", cover_final_bound);
+    $display("COVER track_start_queue_full %0d", cover_start_full);
+    $display("COVER track_replay_over_half %0d", cover_replay_half);
+    $display("COVER track_replay_queued %0d", cover_replay_queued);
+    $display("COVER track_free_hold %0d", cover_free_hold);
+    $display("COVER track_release_wait %0d", cover_release_wait);
   end
 
   initial begin
