@@ -290,12 +290,12 @@ The points of the protocol model cases (section 1) are given in the following ta
 Case      Point                       Event counted
 ========  ==========================  ===========================================================================
 T-MC-1    ack_during_replay           An acknowledgement admitted for an entry while a replay job of the entry runs
-T-MC-2    replay_drop_result_open     A contribution dropped as ``REPLAY`` while the result job of its entry runs
+T-MC-2    replay_drop_tx_held         A contribution dropped as ``REPLAY`` while a port holds a beat it may not send
 T-MC-3    result_dup_during_resend    A parent's result dropped as ``DUPLICATE`` while a resend of its entry runs
 T-MC-4    timeout_after_count_drop    A chunk timeout after a contribution was dropped for its element count
-T-MC-5    discard_after_seen          A late-error discard of an entry after two contributions to it were admitted
+T-MC-5    discard_after_seen          A late-error discard of a chunk already handed to the reduction as complete
 T-PL-1    same_entry_same_cycle       Two contributions to one entry taken by admission in the same cycle
-T-PL-2    next_chunk_result_open      A contribution to chunk s + 4 admitted while the result job of chunk s runs
+T-PL-2    next_chunk_after_result     A contribution to chunk s + 4 admitted within 100 cycles of result s's job end
 T-PL-3    ack_with_release            The acknowledgement of chunk s taken in the cycle of a contribution to s + 4
 T-AB-1    abort_while_landing         A group abort started while a packet of the group is landing
 T-INS-1   install_out_of_order        After an install, a contribution admitted behind a later chunk of the window
