@@ -349,6 +349,15 @@ top-level figures from the last run of `.ci/run`.
   net with `x`, and the preparation of SymbiYosys turns that into a new free value in every cycle, so the
   slot moves and the slot property fails within 3 cycles of reset at 16 slots. The slot is therefore taken
   from a free input in the first cycle and held, which is what `anyconst` stands for.
+* The scheduler's group arbiter (`kin_rr_arb2`, 32 blocks of 32 groups) picks its next block from a block
+  summary registered a cycle earlier, so a group that becomes ready in another block while the arbiter has
+  nothing to grant is granted a cycle late. With few ready groups, each in its own block, this costs one cycle
+  per round of grants. A testbench of the arbiter alone with the scheduler's timing (a taken group's ready bit
+  falls two cycles after the take), which is not in the repository, made each group ready again 16 cycles
+  after its bit fell. It left 20.0% of the cycles with a grantable group idle for 4 groups, 11.1% for 8, 5.9%
+  for 16 and one cycle in 20,000 for 24, and none with the groups in one block. Removing the cycle would put
+  the reduction of the 1,024 requests back on the grant path, so it was not changed. Its effect at the top
+  level was not measured, and the measured top-level chunk rates are far below one per cycle.
 * The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
   the induction undecided after 15 minutes. The full channel runs with the port's properties only in
   Verilator (`ingress_port`).
