@@ -330,6 +330,7 @@ SYN_CELLS_V := $(SYN_STDCELL)/asap7sc7p5t_AO_RVT_TT_201020.v \
                $(SYN_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
                $(SYN_STDCELL)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
 SYN_MACRO_V := dv/unit/common/fakeregfile_128x64.sv dv/unit/common/fakeram7_64x21.sv
+SYN_GATE_PKG := rtl/kin_pkg.sv rtl/egress/kin_egress_pkg.sv
 
 .PHONY: synth-reset
 synth-reset:
@@ -337,7 +338,7 @@ synth-reset:
 	 [ -f $$bench ] || { echo "synth-reset: no gate-level reset bench for $(SYN_TOP)"; exit 1; }; \
 	 [ -f $$netlist ] || { echo "synth-reset: $$netlist missing, run make synth first"; exit 1; }; \
 	 mkdir -p $(SYN_WORK)/gate; \
-	 if ! iverilog -g2012 -o $(SYN_WORK)/gate/reset.vvp -s tb_reset_$(SYN_TOP) rtl/kin_pkg.sv $$bench \
+	 if ! iverilog -g2012 -o $(SYN_WORK)/gate/reset.vvp -s tb_reset_$(SYN_TOP) $(SYN_GATE_PKG) $$bench \
 	      $$netlist $(SYN_CELLS_V) $(SYN_MACRO_V) > $(SYN_WORK)/gate/compile.log 2>&1; then \
 	   tail -n 20 $(SYN_WORK)/gate/compile.log; echo "synth-reset: compile failed"; exit 1; \
 	 fi; \
@@ -536,11 +537,139 @@ $(foreach name,$(COVERAGE_TESTS),$(eval $(call coverage_run_rule,$(name))))
 $(COVERAGE_DIR)/run/cov_datapath_quarter/status: $(DATAPATH_VECTORS)/counts.hex
 
 # -----------------------------------------------------------------------------
-# Targets not built yet
+# Place and route with the stock OpenROAD flow
 # -----------------------------------------------------------------------------
+# make pnr PNR_TOP=<block> takes one block from syn/config.mk and
+# syn/constraint.sdc through the flow to its routed and extracted layout, and
+# make pnr alone runs every entry of PNR_BLOCKS. syn/pnr_report.tcl times the
+# layout at the slow and fast corners and counts the routed nets, and
+# syn/pnr_summary.sh fails the run on a missing figure, an unrouted net, a
+# router violation or a negative setup or hold slack. Each run holds the
+# machine's place and route lock and is stopped above PNR_MEMORY megabytes.
+PNR_TOP      ?=
+PNR_FILELIST ?= rtl/kin_top.f
+PNR_FLAGS    ?=
+PNR_NAME     ?= $(PNR_TOP)
+PNR_CORES    ?= 4
+PNR_MEMORY   ?= 6144
+PNR_WORK     := $(BUILD)/pnr/$(PNR_NAME)
+PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
+PNR_BC_LIBS  := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+                $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+                $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz \
+                $(ELAB_LIBS)
+
+# Blocks of make pnr, one entry each as NAME:TOP or NAME:TOP:FLAGS, where
+# FLAGS is a comma-separated list of -G options
+PNR_BLOCKS := \
+    kin_fifo:kin_fifo:-GWIDTH=16,-GDEPTH=5 \
+    kin_rr_arb:kin_rr_arb:-GN=5 \
+    kin_rr_arb2:kin_rr_arb2:-GBLOCKS=32,-GPER_BLOCK=32 \
+    kin_egress_port:kin_egress_port \
+    kin_lane_op_all:kin_lane_op:-GFORMATS=63 \
+    kin_lane_op_narrow:kin_lane_op:-GFORMATS=30 \
+    kin_lane_op_fp8:kin_lane_op:-GFORMATS=24 \
+    kin_lane_op_narrow_widened:kin_lane_op:-GFORMATS=30,-GWIDENED=1 \
+    kin_lane_op_fp8_widened:kin_lane_op:-GFORMATS=24,-GWIDENED=1 \
+    kin_ingress_buffer:kin_ingress_buffer:-GWIDTH=1155,-GDEPTH=32,-GRAM_DEPTH=32
+
+# Gate-level runs on the routed netlist, as NAME:BENCH:MODULE. A reset bench
+# starts the netlist from X and needs every control output known after reset,
+# and a unit testbench runs as it does on the RTL.
+PNR_GATE := \
+    kin_fifo:syn/gate/tb_reset_kin_fifo.sv:tb_reset_kin_fifo \
+    kin_fifo:dv/unit/common/tb_kin_fifo.sv:tb_kin_fifo \
+    kin_rr_arb:dv/unit/common/tb_kin_rr_arb.sv:tb_kin_rr_arb \
+    kin_egress_port:syn/gate/tb_reset_kin_egress_port.sv:tb_reset_kin_egress_port
+
+ORFS_PNR := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+    KIN_TOP=$(PNR_TOP) KIN_FILELIST=$(PNR_FILELIST) KIN_FLAGS='$(PNR_FLAGS)'
+
+.PHONY: pnr-block pnr-gate
+ifeq ($(PNR_TOP),)
 pnr:
-	@echo "make $@: not built yet"
-	@exit 1
+	@failed=""; \
+	 for entry in $(PNR_BLOCKS); do \
+	   name=$$(echo $$entry | cut -d: -f1); top=$$(echo $$entry | cut -d: -f2); \
+	   flags=$$(echo $$entry | cut -d: -f3 | tr ',' ' '); \
+	   $(MAKE) --no-print-directory pnr PNR_TOP=$$top PNR_NAME=$$name PNR_FLAGS="$$flags" \
+	     || failed="$$failed $$name"; \
+	 done; \
+	 if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	 echo "pnr: $(words $(PNR_BLOCKS)) blocks routed and timed clean"
+else
+pnr: pnr-block
+	@$(MAKE) --no-print-directory pnr-gate
+endif
+
+pnr-block:
+	@[ -f $(PNR_FILELIST) ] || { echo "pnr: $(PNR_FILELIST) not found"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@rm -f $(PNR_WORK)/pnr.rpt; \
+	 if [ -s $(PNR_WORK)/time.txt ] && $(ORFS_PNR) -q -C $(PNR_WORK) $(PNR_LOGS)/6_report.log > /dev/null 2>&1; then \
+	   echo "pnr $(PNR_NAME): layout up to date, run time from its own run"; status=0; \
+	 else \
+	   rm -f $(PNR_WORK)/time.txt; \
+	   echo "pnr $(PNR_NAME): waiting for /tmp/kin_pnr.lock"; \
+	   flock /tmp/kin_pnr.lock syn/pnr_guard.sh $(PNR_MEMORY) /usr/bin/time -v -o $(PNR_WORK)/time.txt \
+	     $(ORFS_PNR) -C $(PNR_WORK) $(PNR_LOGS)/6_report.log \
+	     > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
+	 fi; \
+	 if [ $$status -eq 3 ]; then \
+	   tail -n 5 $(PNR_WORK)/flow.log; echo "pnr $(PNR_NAME): stopped above $(PNR_MEMORY) MB"; exit 1; \
+	 elif [ $$status -ne 0 ]; then \
+	   tail -n 30 $(PNR_WORK)/flow.log; echo "pnr $(PNR_NAME): flow failed, see $(PNR_WORK)/flow.log"; exit 1; \
+	 fi; \
+	 if ! KIN_WC_LIBS='$(SYN_WC_LIBS)' KIN_BC_LIBS='$(PNR_BC_LIBS)' KIN_ODB=$(PNR_RESULTS)/6_final.odb \
+	      KIN_SDC=$(PNR_RESULTS)/5_route.sdc KIN_SPEF=$(PNR_RESULTS)/6_final.spef \
+	      KIN_REPORT=$(PNR_WORK)/pnr.rpt openroad -no_init -exit syn/pnr_report.tcl \
+	      > $(PNR_WORK)/report.log 2>&1; then \
+	   tail -n 30 $(PNR_WORK)/report.log; echo "pnr $(PNR_NAME): report failed, see $(PNR_WORK)/report.log"; exit 1; \
+	 fi; \
+	 syn/pnr_summary.sh $(PNR_NAME) $(PNR_WORK)/pnr.rpt $(PNR_LOGS)/5_2_route.json $(PNR_WORK)/time.txt \
+	   $(PNR_LOGS); \
+	 status=$$?; echo "pnr $(PNR_NAME): paths in $(PNR_WORK)/pnr.rpt"; \
+	 case $$status in \
+	   0) ;; \
+	   2) echo "pnr $(PNR_NAME): FAILED"; exit 1 ;; \
+	   *) echo "pnr $(PNR_NAME): report incomplete"; exit 1 ;; \
+	 esac
+
+# A unit testbench sets the block's parameters, which the netlist no longer
+# has. The netlist's copy for these runs therefore declares them, unused, with
+# the values of the build, and the testbench is given the same values.
+pnr-gate:
+	@netlist=$(PNR_RESULTS)/6_final.v; \
+	 params=$$(echo '$(PNR_FLAGS)' | tr ' ' '\n' | sed -n 's/^-G//p'); \
+	 for entry in $(filter $(PNR_NAME):%,$(PNR_GATE)); do \
+	   bench=$$(echo $$entry | cut -d: -f2); module=$$(echo $$entry | cut -d: -f3); \
+	   [ -f $$bench ] || { echo "pnr-gate: $$bench not found"; exit 1; }; \
+	   [ -f $$netlist ] || { echo "pnr-gate: $$netlist missing"; exit 1; }; \
+	   mkdir -p $(PNR_WORK)/gate; \
+	   design=$$netlist; overrides=""; \
+	   if [ "$${bench#dv/unit/}" != "$$bench" ]; then \
+	     design=$(PNR_WORK)/gate/6_final_params.v; \
+	     header=$$(for param in $$params; do printf 'parameter %s = %s, ' $${param%%=*} $${param#*=}; done); \
+	     sed "s/^module $(PNR_TOP) *(/module $(PNR_TOP) #($${header%, }) (/" $$netlist > $$design; \
+	     grep -q "^module $(PNR_TOP) #(" $$design || { echo "pnr-gate: no module $(PNR_TOP) in $$netlist"; exit 1; }; \
+	     overrides=$$(for param in $$params; do printf -- '-P%s.%s ' $$module $$param; done); \
+	   fi; \
+	   if ! iverilog -g2012 -o $(PNR_WORK)/gate/$$module.vvp -s $$module $$overrides $(SYN_GATE_PKG) \
+	        $(SYN_CELLS_V) $(SYN_MACRO_V) $$design $$bench > $(PNR_WORK)/gate/$$module.compile.log 2>&1; then \
+	     tail -n 20 $(PNR_WORK)/gate/$$module.compile.log; echo "pnr-gate $(PNR_NAME): $$module does not compile"; \
+	     exit 1; \
+	   fi; \
+	   vvp -n $(PNR_WORK)/gate/$$module.vvp > $(PNR_WORK)/gate/$$module.log 2>&1; \
+	   if ! grep -q "^PASS\|^TEST PASSED" $(PNR_WORK)/gate/$$module.log || \
+	      grep -q "FATAL\|FAILED\|^FAIL\|^ERROR" $(PNR_WORK)/gate/$$module.log; then \
+	     tail -n 20 $(PNR_WORK)/gate/$$module.log; echo "pnr-gate $(PNR_NAME): $$module FAILED"; exit 1; \
+	   fi; \
+	   echo "pnr-gate $(PNR_NAME): $$module on the routed netlist: $$(grep -m1 '^PASS\|^TEST PASSED' $(PNR_WORK)/gate/$$module.log)"; \
+	 done
 
 # -----------------------------------------------------------------------------
 # Mutants
