@@ -343,8 +343,9 @@ top-level figures from the last run of `.ci/run`.
   earlier runs of up to 900 s, so the full size holds only for 12 and 5 cycles from reset (`bmc_slots`,
   `bmc_counts`) and in the Verilator run of `store_bank`. The parameter leaves the default module unchanged,
   which a Yosys equivalence check of the module before and after showed (`equiv_make`, `equiv_simple` and
-  `equiv_induct`, all 86,573 points proven, outside make). EQY was also run on the same pair, with a 20-minute
-  limit, and was stopped while it was still partitioning the 1,024-bit map, so it gave no result.
+  `equiv_induct`, all 86,573 points proven, outside make). EQY then proved the same pair equivalent in 179 s
+  with only the ports and registers matched, after a run with every net matched was stopped at its 20-minute
+  limit while still partitioning the 1,024-bit map.
 * The allocator's watched slot cannot be an `anyconst` net. `read_slang` keeps the attribute but drives the
   net with `x`, and the preparation of SymbiYosys turns that into a new free value in every cycle, so the
   slot moves and the slot property fails within 3 cycles of reset at 16 slots. The slot is therefore taken
