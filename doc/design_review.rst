@@ -143,10 +143,13 @@ RV-2    A prepared job that absorbed the tracker's      serious   A tracker job 
                                                                   result twice when the tracker's job came first.
                                                                   ``a_free_owes_done`` requires the done on every
                                                                   free of a slot that absorbed a job.
-RV-3    An ingress bypass beat takes the output entry   serious   The bypass waits for reads in flight: a beat goes   ingress_buffer and
-        that a read-ahead already in flight will fill,            straight to an output register only when the RAM    ingress_buffer_16 (unit level,
-        so one beat is lost or reordered.                         is empty and no read is in flight. The RTL first    over 200 pushes into a read
-                                                                  built already had this condition.                   in flight per run)
+RV-3    An ingress bypass beat takes the output entry   serious   A bypass beat never takes the place of a read in    ingress_buffer and
+        that a read-ahead already in flight will fill,            flight. A read that returns in the same cycle       ingress_buffer_16 (unit level,
+        so one beat is lost or reordered.                         takes the first free output register and the beat   over 200 pushes into a read
+                                                                  the one behind it, and with both taken the beat     in flight per run, and no
+                                                                  goes to the RAM. The first RTL made the bypass      cycle without a head while
+                                                                  wait for reads in flight, which left the head       the FIFO holds beats)
+                                                                  empty for a cycle under back-to-back pops.
 RV-4    Two parents' results to one bank interleave     serious   Holds in the engine: the landing engine keeps a     store_bank (three landings
         beat by beat in the result staging, and one               cursor per stream (port and virtual channel), so    at once, interleaved beat by
         landing cursor writes one into the other's                interleaved beats follow their own chains. The      beat)
