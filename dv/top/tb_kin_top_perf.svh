@@ -61,7 +61,9 @@ endtask
 // after every result, mode 3 delays child 7 of every group by 800 cycles, and
 // mode 4 sends to 16 groups of 32 children. A seeded shuffle gives every port
 // the same number of children. +chunk_timeout installs every group with that
-// timeout, and +group_on_one_port puts every child of a group on one port.
+// timeout, +group_on_one_port puts every child of a group on one port, and
+// +ack makes every child acknowledge each result on receipt. +drain_only
+// reports the window's figures and fails only when the drain does.
 //
 // Every beat slot of the window on every port counts as offered, because a
 // port falls idle only while its children wait for results. The accepted
@@ -118,9 +120,14 @@ longint      perf_headers;
 longint      perf_chunks;
 longint      perf_completed;
 longint      perf_first_result;
+longint      perf_window_refused;
+longint      perf_window_refused_at;
 int          perf_last[PERF_MAX_GROUPS];
 bit          perf_draining;
 int          perf_placement;
+bit          perf_ack;
+bit          perf_drain_only;
+int          perf_acked_seq[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
 int          perf_latest_reason[longint];
 string       perf_log_tail[$];
 
@@ -207,6 +214,14 @@ function automatic void perf_feed(input int mode, input bit stop);
         if (perf_first_result < 0) perf_first_result = cycle;
         else perf_chunks++;
       end
+    end
+    if (perf_ack && packet.hdr.kind == KIND_RESULT && g < perf_groups &&
+        perf_acked_seq[g][child][packet.hdr.seq % 8] != int'(packet.hdr.seq)) begin
+      kin_packet ack;
+      perf_acked_seq[g][child][packet.hdr.seq % 8] = packet.hdr.seq;
+      ack      = acknowledgement(g, packet.hdr.seq, child);
+      ack.port = perf_port[g][child];
+      send(ack);
     end
     if (packet.hdr.kind == KIND_RESULT && g < perf_groups && perf_blocked[g][child] &&
         perf_next[g][child] - CHUNK_WINDOW == int'(packet.hdr.seq)) begin
@@ -348,6 +363,11 @@ task automatic perf_sample(input longint chunks, inout longint result_beats[NUM_
   for (int k = 0; k < NUM_BANKS; k++) address.push_back(host.REG_POOL + 16'(16 * k + 4));
   for (int p = 0; p < NUM_PORTS; p++) address.push_back(host.REG_PORT_COUNT + 16'(64 * p + 4 * DROP_NO_SPACE));
   host.read_burst(address, value, response);
+  if (perf_window_refused < 0 && cycle >= perf_window_end) begin
+    perf_window_refused    = 0;
+    perf_window_refused_at = cycle;
+    for (int p = 0; p < NUM_PORTS; p++) perf_window_refused += value[2 * NUM_BANKS + p];
+  end
   sent = "";
   for (int p = 0; p < NUM_PORTS; p++) begin
     sent            = {sent, $sformatf(" %5d", mon[p].beats[VC_RESULT] - result_beats[p])};
@@ -404,19 +424,24 @@ task automatic perf_report_stuck(output longint stuck);
   for (int g = 0; g < perf_groups; g++) begin
     for (int s = 0; s <= perf_last[g]; s++) begin
       int    missing;
+      int    beats;
       string drops;
       missing = 0;
+      beats   = 0;
       drops   = "";
       for (int c = 0; c < perf_children; c++) begin
         longint key;
+        if (perf_sent[g][c][s % 8] != null && int'(perf_sent[g][c][s % 8].hdr.seq) == (s & 16'hFFFF)) begin
+          beats = perf_sent[g][c][s % 8].beats();
+        end
         if (!perf_held(g, c, s)) missing++;
         key   = perf_key(g, c, s);
         drops = {drops, " ", perf_latest_reason.exists(key) ? drop_name(perf_latest_reason[key]) : "-"};
       end
       if (missing == 0) continue;
       if (stuck < STUCK_LISTED) begin
-        $display("%s stuck: group %0d chunk %0d, %0d of %0d children without the result, latest drops:%s",
-                 perf_name, g, s, missing, perf_children, drops);
+        $display("%s stuck: group %0d chunk %0d of %0d payload beats, %0d of %0d children without the result, latest drops:%s",
+                 perf_name, g, s, beats, missing, perf_children, drops);
       end
       stuck++;
     end
@@ -498,8 +523,11 @@ task automatic test_throughput(input int mode);
   void'($value$plusargs("drain_rounds=%d", rounds));
   void'($value$plusargs("chunk_timeout=%d", timeout));
   perf_placement = $test$plusargs("group_on_one_port") ? 1 : 0;
+  perf_ack       = $test$plusargs("ack");
+  perf_drain_only = $test$plusargs("drain_only");
   if (timeout != 0) perf_name = {perf_name, "_timeout"};
   if (perf_placement == 1) perf_name = {perf_name, "_one_port"};
+  if (perf_ack) perf_name = {perf_name, "_ack"};
   start_engine();
   for (int g = 0; g < perf_groups; g++) begin
     kin_context ctx;
@@ -514,6 +542,7 @@ task automatic test_throughput(input int mode);
     for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
       perf_count_seq[g][e]  = -1;
       perf_result_seq[g][e] = -1;
+      for (int c = 0; c < MAX_CHILDREN; c++) perf_acked_seq[g][c][e] = -1;
     end
   end
   perf_draw_ports();
@@ -538,6 +567,8 @@ task automatic test_throughput(input int mode);
   perf_chunks       = 0;
   perf_completed    = 0;
   perf_first_result = -1;
+  perf_window_refused    = -1;
+  perf_window_refused_at = -1;
   host.write(host.REG_IRQ_STATUS, 32'h4);
 
   // Measured window
@@ -639,6 +670,10 @@ task automatic test_throughput(input int mode);
   headers_x100 = int'((perf_headers * 100) / window);
   $display("%s: %0d groups of %0d children, %0d cycles, %0d retransmissions, %0d packets refused for space, %0d credit stall cycles",
            perf_name, perf_groups, perf_children, window, perf_retransmits, refused, stalls);
+  if (perf_window_refused >= 0) begin
+    $display("%s: %0d packets refused for space by cycle %0d of the run, the first sample after the window",
+             perf_name, perf_window_refused, perf_window_refused_at - perf_start);
+  end
   for (int p = 0; p < NUM_PORTS; p++) begin
     $display("%s: port %0d, %3d children, %7d beats sent, %6d stall cycles, %7d beats accepted", perf_name, p,
              port_children[p], port_sent[p], port_stalls[p], port_accepted[p]);
@@ -704,8 +739,8 @@ task automatic test_throughput(input int mode);
   if (lost != 0 && (mode == 0 || mode == 4) && percent_x100 >= target * 100) begin
     kin_fail($sformatf("%s: %0d drops were not matched to a packet, so the figure is undecided", perf_name, lost));
   end
-  if (perf_placement != 0) begin
-    $display("%s: no target for this placement, the figure is reported only", perf_name);
+  if (perf_placement != 0 || perf_ack || perf_drain_only) begin
+    $display("%s: the window's figure is reported only, this variant checks the drain", perf_name);
     return;
   end
   case (mode)

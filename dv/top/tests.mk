@@ -80,6 +80,10 @@ $(eval $(call kin_test,top_one_beat_rate_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),
 $(eval $(call kin_test,top_skew_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW),124,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_throughput32_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput32 $(TOP_CI_WINDOW),126,$(TOP_VFLAGS)))
 
+# The same windows checked only for their drain, without a chunk timeout
+$(eval $(call kin_test,top_throughput_drain_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW) +drain_only,122,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_skew_drain_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW) +drain_only,124,$(TOP_VFLAGS)))
+
 # The same windows with groups installed with a chunk timeout of 8,192 cycles,
 # so that discards can free the slots of partly collected chunks
 TOP_CI_TIMEOUT := +chunk_timeout=8
@@ -89,6 +93,10 @@ $(eval $(call kin_test,top_skew_timeout_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+
 
 # Every child of a group on one port, a figure without a target
 $(eval $(call kin_test,top_throughput_one_port_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW) +group_on_one_port,122,$(TOP_VFLAGS)))
+
+# Children that acknowledge each result, figures without a target
+$(eval $(call kin_test,top_throughput_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW) +ack,122,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_skew_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW) +ack,124,$(TOP_VFLAGS)))
 
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails

@@ -165,14 +165,15 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 4fa41e4 |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 4fa41e4 |
-| Throughput as above with every child of a group on one port (group g on port g mod 8), 20,000 cycles | 27.82% of the beat slots accepted, ports busy in 35.94% of them | none set | `make test TESTS=top_throughput_one_port_ci`, design of commit 4fa41e4 |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 7dd1df8 |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 7dd1df8 |
+| Throughput as above with every child of a group on one port (group g on port g mod 8), 20,000 cycles | 27.82% of the beat slots accepted, ports busy in 35.94% of them | none set | `make test TESTS=top_throughput_one_port_ci`, design of commit 7dd1df8 |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 7,310 refused for space over the window and the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 4fa41e4 |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.97 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci`, design of commit 4fa41e4 |
-| Drain after each window: no new chunk, every child sends the chunks its group started and retransmits every 30,000 cycles, bound of four retransmission rounds (120,000 cycles) | started chunks without a result at the bound: 220 of 409 (throughput), 63 of 174 (32 children), 250 of 281 (skew), 176 of 397 (one port per group); one-beat chunks all answered 570 cycles after the window | every started chunk answered | `make test TESTS="top_throughput_ci top_throughput32_ci top_skew_ci top_throughput_one_port_ci top_one_beat_rate_ci"`, design of commit 4fa41e4 |
-| Drain as above with every group's chunk timeout at 8 units | 64 of 409 (throughput, 299 timeouts) and 233 of 281 (skew, 667 timeouts) started chunks without a result at the bound | every started chunk answered | `make test TESTS="top_throughput_timeout_ci top_skew_timeout_ci"`, design of commit 4fa41e4 |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 1,482 refused for space by the end of the window and 7,310 with the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 7dd1df8 |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.97 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci`, design of commit 7dd1df8 |
+| Throughput of 64 eight-child groups, counted as above, with every child acknowledging each result on receipt, 20,000 cycles | 72.80% of the beat slots accepted, ports busy in 99.99% of them, no refusal for space | none set | `make test TESTS=top_throughput_ack_ci`, design of commit 7dd1df8 |
+| Drain after each window: no new chunk, every child sends the chunks its group started and retransmits every 30,000 cycles, bound of four retransmission rounds (120,000 cycles) | started chunks without a result at the bound: 220 of 409 (throughput), 63 of 174 (32 children), 250 of 281 (skew), 176 of 397 (one port per group), 250 of 281 (skew with acknowledgements); all answered 570 cycles after the window for one-beat chunks and 781 cycles after it for the throughput window with acknowledgements | every started chunk answered | `make test TESTS="top_throughput_drain_ci top_skew_drain_ci top_throughput32_ci top_throughput_one_port_ci top_skew_ack_ci top_one_beat_rate_ci top_throughput_ack_ci"`, design of commit 7dd1df8 |
+| Drain as above with every group's chunk timeout at 8 units | 64 of 409 (throughput, 299 timeouts) and 233 of 281 (skew, 667 timeouts) started chunks without a result at the bound | every started chunk answered | `make test TESTS="top_throughput_timeout_ci top_skew_timeout_ci"`, design of commit 7dd1df8 |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
@@ -196,7 +197,7 @@ crossbar by 61 ps. The other blocks and the whole engine were not synthesized.
 
 Each line holds an issue and its reason. Tests that fail are also listed in `dv/tests/known_failures.txt`,
 so that they stay in the suite without failing `make test`. The figures of the top-level measurement windows
-below come from `make test` on the design of commit 4fa41e4, unless another design is named, and the other
+below come from `make test` on the design of commit 7dd1df8, unless another design is named, and the other
 top-level figures from the last run of `.ci/run`.
 
 * The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
@@ -242,8 +243,13 @@ top-level figures from the last run of `.ci/run`.
   (`top_throughput_timeout_ci`, `top_skew_timeout_ci`), the discards let 72, 63, 42 and 7 chunks complete after
   the four retransmission rounds of the eight-child run, and 64 of 409 still have no result at the bound. Under
   skew 233 of 281 have none, while the banks then hold 292 to 426 free shared slots each. Why the re-collected
-  chunks do not complete there was not traced. One-beat chunks drain within 570 cycles
-  (`top_one_beat_rate_ci`).
+  chunks do not complete there was not traced. When every child acknowledges each result on receipt, the
+  eight-child window is never refused for space and drains 781 cycles after the window
+  (`top_throughput_ack_ci`), so there the retained results are what fills the shared slots. Under skew the
+  partly collected first chunks of the groups fill them before any result exists, and the run with
+  acknowledgements stays stuck as well (`top_skew_ack_ci`). One-beat chunks drain within 570 cycles
+  (`top_one_beat_rate_ci`). `top_throughput_drain_ci` and `top_skew_drain_ci` check only the drain of the two
+  windows.
 * Back-to-back one-beat chunks reach 0.11 chunks per cycle against one (`top_one_beat_rate_ci`). The engine
   admits 0.97 contributions per cycle where the specification gives two, while every port waits for credit in
   76% of its cycles, and two would still hold eight-child groups to 0.25 chunks per cycle. The result to child
