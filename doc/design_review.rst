@@ -170,3 +170,26 @@ RV-7    The staging's 768 register-file macros are in   minor     Open for the b
                                                                   room counter uses 128 beats, and the head only
                                                                   holds beats already counted in it.
 ======  ==============================================  ========  ==================================================  ============================
+
+5. Finding of the drain measurement
+===================================
+
+The fault below was found at the top level by the drain phase of the throughput measurement, after the
+reviews. A fix was designed and given to a reviewer who had no part in it, and the review found that it can
+still deadlock, so it was not adopted and the fault is open.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix or reason for none                              Covered by
+======  ==============================================  ========  ==================================================  ============================
+DM-1    With chunk timeout 0 and the pool exhausted,    serious   Open. An escape chunk (the last 128 shared slots    top_throughput_drain_ci and
+        partly collected chunks of many groups hold               of each bank kept for one chunk at a time, elected  top_skew_drain_ci fail
+        every shared slot, each missing a payload                 by a refusal for space) was reviewed and not        (known issue)
+        that was refused for space. Every                         adopted: a former escape chunk's retained result
+        retransmission of a missing payload is                    keeps part of the 128 slots, so the next escape
+        refused again and no chunk completes.                     chunk can fail to fit for ever, election has no
+                                                                  fairness, and the drain runs at one chunk per
+                                                                  retransmission period. The review proposes to
+                                                                  charge a chunk as a whole at its first payload,
+                                                                  in every bank the group uses, so that no chunk is
+                                                                  ever partly collected for lack of space.
+======  ==============================================  ========  ==================================================  ============================

@@ -545,9 +545,12 @@ Code  Name           Cause
 Admission charges all ``B`` payload slots of a packet to the group's account in the packet's bank before any
 beat is written, so a landing beat always finds a free slot. A group below its reservation in that bank is
 always admitted. Above it, the group draws on the bank's shared slots only while its shared use, including the
-new packet, stays within ``FAIR_NUM/16`` of the shared slots still free. A packet that is refused is dropped at
-once as ``NO_SPACE``. It never waits at the head of its credit FIFO. Slots return to the account as they are
-freed.
+new packet, stays within ``FAIR_NUM/16`` of the shared slots still free (16/16 when ``FAIR_NUM`` is 0). A
+packet that crosses its reservation takes the part within it under the first rule and the rest under the
+second. The shared slots still free are the bank's slots that are neither charged nor held by an unfilled
+reservation (``POOL_AVAIL`` less ``POOL_UNFILLED``), counted before the packet. A packet that is refused is
+dropped at once as ``NO_SPACE``. It never waits at the head of its credit FIFO. Slots return to the account as
+they are freed.
 
 The result of chunk ``s`` of group ``g`` overwrites, beat for beat, the contribution of child
 ``((s + g) mod 8) mod min(n, 8)``, and the other children's slots are freed as they are read. Results never
@@ -681,7 +684,7 @@ CAPS1        15:0    RO      1024     Slots per bank
 CAPS1        23:16   RO      32       Largest child count
 CAPS1        31:24   RO      128      Bytes per beat
 CTRL         0       W1S     0        ENABLE: set to raise link-ready; cleared only by reset
-CTRL         11:8    RW      8        FAIR_NUM: shared-pool fraction, in sixteenths
+CTRL         11:8    RW      8        FAIR_NUM: shared-pool fraction, in sixteenths, 0 for 16
 STATUS       0       RO      0        ENABLE
 STATUS       1       RO      0        CMD_BUSY
 STATUS       15:8    RO      0        Link-ready of ports 0 to 7
