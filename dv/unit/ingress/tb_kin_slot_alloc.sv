@@ -148,6 +148,7 @@ module tb_kin_slot_alloc;
   charge_t stage2             [2];
   charge_t stage3             [2];
   kin_credit_t [BANKS-1:0] credit_last;
+  kin_credit_t [BANKS-1:0] credit_before;
   bit      exact_mode;
   int      admitted;
   int      refused;
@@ -155,11 +156,15 @@ module tb_kin_slot_alloc;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // The answers were decided a cycle before they are seen, so the credits
-      // of the last edge are taken out while they are checked
+      // An answer leaves a cycle after its decision, which counts the credits
+      // given up to the cycle of the charge, so the credits of the last two
+      // edges are taken out while the answers are checked
       for (int bank = 0; bank < BANKS; bank++) begin
         if (credit_last[bank].valid) begin
           account[bank][credit_last[bank].group] += int'(credit_last[bank].count);
+        end
+        if (credit_before[bank].valid) begin
+          account[bank][credit_before[bank].group] += int'(credit_before[bank].count);
         end
       end
 
@@ -170,7 +175,10 @@ module tb_kin_slot_alloc;
           int after;
           r     = resv_in(stage3[lane].group, stage3[lane].bank);
           after = account[stage3[lane].bank][stage3[lane].group] + stage3[lane].beats;
-          if (after <= r && !charge_ok[lane]) fail("charge within the reservation refused");
+          if (after <= r && !charge_ok[lane]) begin
+            fail($sformatf("charge within the reservation refused (lane %0d bank %0d group %0d)", lane,
+                           stage3[lane].bank, stage3[lane].group));
+          end
           if (charge_ok[lane]) begin
             int free;
             free = shared_free(stage3[lane].bank);
@@ -204,10 +212,14 @@ module tb_kin_slot_alloc;
         if (credit_last[bank].valid) begin
           account[bank][credit_last[bank].group] -= int'(credit_last[bank].count);
         end
+        if (credit_before[bank].valid) begin
+          account[bank][credit_before[bank].group] -= int'(credit_before[bank].count);
+        end
       end
 
       // Credits apply as they are given
-      credit_last = credit;
+      credit_before = credit_last;
+      credit_last   = credit;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (credit[bank].valid) begin
           account[bank][credit[bank].group] -= int'(credit[bank].count);
@@ -446,7 +458,8 @@ module tb_kin_slot_alloc;
     stage1[1].valid = 0;
     stage2 = stage1;
     stage3 = stage1;
-    credit_last = '0;
+    credit_last   = '0;
+    credit_before = '0;
 
     repeat (4) @(posedge clk);
     @(negedge clk);
