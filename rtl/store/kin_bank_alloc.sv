@@ -36,26 +36,26 @@ module kin_bank_alloc
     return slot[INDEX_BITS-1:0];
   endfunction
 
-  logic [QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_r;
-  logic [QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_nxt;
-  logic [QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_r;
-  logic [QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_nxt;
-  logic [QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_r;
-  logic [QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_nxt;
-  logic [COUNT_BITS-1:0]                                 free_count_r;
-  logic [COUNT_BITS-1:0]                                 free_count_nxt;
-  logic [COUNT_BITS-1:0]                                 free_count_base;
-  logic [           3:0][COUNT_BITS-1:0]                 free_count_step;
+  logic [  QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_r;
+  logic [  QUARTERS-1:0][QUARTER_SIZE-1:0]                 map_nxt;
+  logic [  QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_r;
+  logic [  QUARTERS-1:0][  POOL_DEPTH-1:0][INDEX_BITS-1:0] pool_nxt;
+  logic [  QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_r;
+  logic [  QUARTERS-1:0][  POOL_CNT_W-1:0]                 pool_count_nxt;
+  logic [COUNT_BITS-1:0]                                   free_count_r;
+  logic [COUNT_BITS-1:0]                                   free_count_nxt;
+  logic [COUNT_BITS-1:0]                                   free_count_base;
+  logic [           3:0][  COUNT_BITS-1:0]                 free_count_step;
 
-  logic [QUARTERS-1:0] avail0;
-  logic [QUARTERS-1:0] avail1;
-  logic [QUARTERS-1:0] refill_found;
-  logic [QUARTERS-1:0][INDEX_BITS-1:0] refill_index;
-  logic [QUARTER_W-1:0] quarter0;
-  logic [QUARTER_W-1:0] quarter1;
-  logic found0;
-  logic found1;
-  logic second1;
+  logic [  QUARTERS-1:0]                                   avail0;
+  logic [  QUARTERS-1:0]                                   avail1;
+  logic [  QUARTERS-1:0]                                   refill_found;
+  logic [  QUARTERS-1:0][  INDEX_BITS-1:0]                 refill_index;
+  logic [ QUARTER_W-1:0]                                   quarter0;
+  logic [ QUARTER_W-1:0]                                   quarter1;
+  logic                                                    found0;
+  logic                                                    found1;
+  logic                                                    second1;
 
   // ---------------------------------------------------------------------------
   // Offers from the pools
@@ -220,8 +220,13 @@ module kin_bank_alloc
     logic result;
     result = map_r[slot_quarter(slot)][slot_index(slot)];
     for (int entry = 0; entry < POOL_DEPTH; entry++) begin
-      if (POOL_CNT_W'(entry) < pool_count_r[slot_quarter(slot)] &&
-          pool_r[slot_quarter(slot)][entry] == slot_index(slot)) begin
+      if (POOL_CNT_W'(entry) < pool_count_r[slot_quarter(
+              slot
+          )] && pool_r[slot_quarter(
+              slot
+          )][entry] == slot_index(
+              slot
+          )) begin
         result = 1'b1;
       end
     end
