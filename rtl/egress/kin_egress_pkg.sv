@@ -9,11 +9,13 @@ package kin_egress_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
+  // The emit FIFO holds the jobs whose reads are issued. Six of them cover a
+  // read latency of 8 cycles in a run of one-beat results at two cycles each.
   // verilog_format: off
   localparam int JOB_QUEUE_DEPTH  = 8;
   localparam int PREP_DEPTH       = 4;
   localparam int STARTED_DEPTH    = 2;
-  localparam int EMIT_DEPTH       = 4;
+  localparam int EMIT_DEPTH       = 6;
   localparam int RUN_DEPTH        = 8;
   localparam int PORT_FIFO_DEPTH  = 2;
   localparam int CREDIT_W         = 8;

@@ -15,9 +15,14 @@ module tb_kin_egress;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int BANK_FIFO_DEPTH = 4;
   localparam int BANK_PENDING = 2;
-  localparam int STARTED_AHEAD = 6;
+  // A bank's read lane queues 4 requests and holds 4 more looked up
+  localparam int RLANE_PENDING = 8;
+  localparam int RLANE_LATENCY = 5;
+  localparam int RLANE_LATENCY_SLOW = 8;
+  localparam int STARTED_AHEAD = 8;
 
   int                                         random_jobs;
+  bit                                         back_to_back;
   int                                         cyc;
 
   // ===========================================================================
@@ -450,6 +455,7 @@ module tb_kin_egress;
   rbeat_t bank_out       [K][2][$];
   int     bank_stall_pct;
   int     bank_latency;
+  int     bank_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -512,7 +518,7 @@ module tb_kin_egress;
             end
           end
 
-          rread_ready[bank][lane] <= (reads[bank][lane].size() < BANK_PENDING) && ($urandom_range(
+          rread_ready[bank][lane] <= (reads[bank][lane].size() < bank_pending) && ($urandom_range(
               0, 99
           ) >= bank_stall_pct);
           rbeat_valid[bank][lane] <= (bank_out[bank][lane].size() != 0);
@@ -1069,8 +1075,8 @@ module tb_kin_egress;
   // ---------------------------------------------------------------------------
   task automatic step_cancel_busy();
     int first;
-    int groups [12] = '{100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 109};
-    bit removed[12] = '{0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 0, 1};
+    int groups [14] = '{100, 101, 102, 103, 104, 105, 106, 107, 108, 109, 110, 111, 112, 111};
+    bit removed[14] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 0, 1};
     first = job_count;
     hold[0][1] = 1;
     relink();
@@ -1078,23 +1084,23 @@ module tb_kin_egress;
       ctx_table[groups[index]] = make_ctx(1, 1);
     end
     // Job 0 is long, so it is still reading when the lane stalls
-    for (int index = 0; index < 12; index++) begin
+    for (int index = 0; index < 14; index++) begin
       queue_job(1, JOB_MULTICAST, groups[index], 8 * index + 1, (index == 0) ? 4096 : 256,
                 int'(DT_E4M3), 0, index % K, (index == 0) ? 32 : 2);
     end
     wait_cycles(80);
-    if (job_count != first + 12) fail("cancel step: jobs not accepted");
+    if (job_count != first + 14) fail("cancel step: jobs not accepted");
     ask_busy(100, 1);
     ask_busy(100 + STARTED_AHEAD - 1, 1);
     ask_busy(100 + STARTED_AHEAD, 0);
     ask_busy(200, 0);
-    // Started job 1 runs, queued jobs 7, 9 and 11 are removed, 6, 8 and 10 stay
+    // Started job 1 runs, queued jobs 9, 11 and 13 are removed, 8, 10 and 12 stay
     cancel_q_group.push_back(0);
     cancel_q_entry.push_back(101 * 8 + 1);
     cancel_q_group.push_back(0);
-    cancel_q_entry.push_back(107 * 8 + 1);
+    cancel_q_entry.push_back(109 * 8 + 1);
     cancel_q_group.push_back(1);
-    cancel_q_entry.push_back(109 * 8);
+    cancel_q_entry.push_back(111 * 8);
     wait_cycles(20);
     foreach (groups[index]) begin
       if (removed[index] && jobs[first+index].dones != 1) begin
@@ -1105,7 +1111,7 @@ module tb_kin_egress;
       end
     end
     ask_busy(100, 1);
-    ask_busy(109, 0);
+    ask_busy(111, 0);
     hold[0][1] = 0;
     drain();
     check_jobs("cancel");
@@ -1544,11 +1550,156 @@ module tb_kin_egress;
     $display("step port depth: 3 payload beats read with tready low, 2 with no credit");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Back-to-back multicast rounds, B of 1 to 32 with runs of one-beat chunks
+  // ---------------------------------------------------------------------------
+  // Every port has credit and tready high and every result is written, so
+  // once the first job has ended, each port and the result lane must send a
+  // beat in every cycle until the last job ends.
+  bit  stream_on;
+  int  stream_port_beats  [P];
+  int  stream_port_between[P];
+  int  stream_port_inside [P];
+  bit  stream_port_open   [P];
+  int  stream_port_total  [P];
+  int  stream_lane_beats;
+  int  stream_lane_between;
+  int  stream_lane_inside;
+  int  stream_lane_total;
+  bit  stream_lane_open;
+  bit  stream_lane_started;
+
+  always @(posedge clk) begin
+    if (stream_on) begin
+      for (int port = 0; port < P; port++) begin
+        if (tx_tvalid[port] && tx_tready[port]) begin
+          stream_port_beats[port]++;
+          if (tx_tlast[port]) stream_port_open[port] = 1;
+        end else if (stream_port_open[port] && stream_port_beats[port] < stream_port_total[port]) begin
+          if (in_packet[port][1]) stream_port_inside[port]++;
+          else stream_port_between[port]++;
+        end
+      end
+      if (stream_lane_started && stream_lane_beats < stream_lane_total && u_dut.lane_push[1] == '0) begin
+        if (stream_lane_open) stream_lane_inside++;
+        else stream_lane_between++;
+      end
+      if (u_dut.lane_push[1] != '0) begin
+        stream_lane_beats++;
+        stream_lane_open = !u_dut.lane_beat[1].last;
+        if (u_dut.lane_beat[1].last) stream_lane_started = 1;
+      end
+    end
+  end
+
+  // One-beat runs of 2 to 12 jobs between single jobs of 1 to 32 beats
+  function automatic int stream_beats(inout int run_left);
+    if (run_left > 0) begin
+      run_left--;
+      return 1;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      run_left = $urandom_range(1, 11);
+      return 1;
+    end
+    return $urandom_range(1, 32);
+  endfunction
+
+  // Eight jobs per group, so that every result in the bank model has its own entry
+  task automatic back_to_back_phase(input string name, input int first_group, input int count,
+                                    input int children_low, input int children_high);
+    int run_left;
+    int bank;
+    int first;
+    bit failed;
+    string line;
+    run_left = 0;
+    bank = 0;
+    first = job_count;
+    for (int group = first_group; group < first_group + (count + 7) / 8; group++) begin
+      ctx_table[group] = make_ctx($urandom_range(children_low, children_high), 1);
+    end
+    stream_port_beats   = '{default: 0};
+    stream_port_between = '{default: 0};
+    stream_port_inside  = '{default: 0};
+    stream_port_total   = '{default: 0};
+    stream_lane_beats   = 0;
+    stream_lane_between = 0;
+    stream_lane_inside  = 0;
+    stream_lane_total   = 0;
+    stream_lane_open    = 0;
+    stream_lane_started = 0;
+    stream_port_open    = '{default: 0};
+    for (int index = 0; index < count; index++) begin
+      int beats;
+      int group;
+      int children;
+      beats = stream_beats(run_left);
+      group = first_group + index / 8;
+      children = int'(ctx_table[group].children);
+      // Consecutive results share a bank in about one case in three
+      if ($urandom_range(0, 2) != 0) bank = $urandom_range(0, K - 1);
+      queue_job(1, JOB_MULTICAST, group, next_seq, beats * 32, int'(DT_FP32), 0, bank, beats);
+      next_seq++;
+      for (int child = 0; child < children; child++) stream_port_total[child%P] += beats + 1;
+      stream_lane_total += (beats + 1) * ((children + P - 1) / P);
+    end
+    stream_on = 1;
+    drain();
+    stream_on = 0;
+    check_jobs(name);
+    if (job_count != first + count) fail($sformatf("%s: %0d of %0d jobs accepted", name, job_count - first, count));
+
+    failed = 0;
+    for (int port = 0; port < P; port++) begin
+      if (stream_port_beats[port] != stream_port_total[port]) begin
+        fail($sformatf("%s: port %0d sent %0d beats, expected %0d", name, port, stream_port_beats[port],
+                       stream_port_total[port]));
+      end
+    end
+    if (stream_lane_beats != stream_lane_total) begin
+      fail($sformatf("%s: lane pushed %0d beats, expected %0d", name, stream_lane_beats, stream_lane_total));
+    end
+    $display("measured: %s, %0d jobs, %0d beats on the result lane, idle cycles after the first job %0d between rounds and %0d inside packets",
+             name, count, stream_lane_total, stream_lane_between, stream_lane_inside);
+    if (stream_lane_between + stream_lane_inside != 0) failed = 1;
+    if (children_high <= P) begin
+      line = $sformatf("measured: %s, idle slots per port between rounds", name);
+      for (int port = 0; port < P; port++) line = {line, $sformatf(" %0d", stream_port_between[port])};
+      line = {line, ", inside packets"};
+      for (int port = 0; port < P; port++) line = {line, $sformatf(" %0d", stream_port_inside[port])};
+      $display("%s", line);
+      for (int port = 0; port < P; port++) begin
+        if (stream_port_between[port] + stream_port_inside[port] != 0) failed = 1;
+      end
+    end
+    if (failed) fail($sformatf("%s: idle beat slots in a back-to-back stream of jobs", name));
+  endtask
+
+  // The read lane answers 5 cycles after it takes a request when the bank's
+  // head table is free, and the slow case stands for a busy head table.
+  task automatic step_back_to_back();
+    int latency[2] = '{RLANE_LATENCY, RLANE_LATENCY_SLOW};
+    set_core(16, 2, 100, 0);
+    bank_stall_pct = 0;
+    bank_pending   = RLANE_PENDING;
+    relink();
+    foreach (latency[index]) begin
+      bank_latency = latency[index];
+      back_to_back_phase($sformatf("eight children, read latency %0d", bank_latency), 500 + 100 * index, 400,
+                         8, 8);
+      back_to_back_phase($sformatf("9 to 32 children, read latency %0d", bank_latency), 560 + 100 * index,
+                         120, 9, 32);
+    end
+    $display("step back to back: multicast rounds with no idle cycle");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
     if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 400;
+    back_to_back   = $test$plusargs("back_to_back");
     cyc            = 0;
     job_count      = 0;
     next_seq       = 8;
@@ -1564,10 +1715,12 @@ module tb_kin_egress;
     arm_entry      = '0;
     bank_stall_pct = 10;
     bank_latency   = 4;
+    bank_pending   = BANK_PENDING;
     prev_stall     = '0;
     lossy_port     = -1;
     lossy_from     = 0;
     measure_from   = 0;
+    stream_on         = 0;
     stall_port     = -1;
     rbeats_read    = '{0, 0};
     set_core(4, 6, 80, 0);
@@ -1586,6 +1739,13 @@ module tb_kin_egress;
     wait_cycles(5);
     enable = 1'b1;
     link_ready = '1;
+
+    if (back_to_back) begin
+      step_back_to_back();
+      $display("jobs %0d, packets %0d, cycles %0d", job_count, count_received(), cyc);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     step_multicast();
     step_parent_jobs();
