@@ -572,11 +572,27 @@ tree levels and without the changes of this section and section 4, ``top_latency
 9. Egress
 =========
 
-Each replicator lane holds a queue of 8 jobs, starts up to 6 ahead, and issues one result read per round of
-a multicast. For a job accepted in cycle t the context lookup starts at t+1, the read request leaves at t+5 and
-the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of
-the round has room. Each egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per
-channel. A beat pushed into an empty FIFO can be sent in the same cycle, and is then not written.
+Each replicator lane holds a queue of 8 jobs and starts up to 8 of them ahead of the job being sent. A
+started job has its context looked up and waits in a FIFO of 2 jobs for the read stage. The read stage issues
+the job's result reads, one per round of a multicast, and moves the job into the emit FIFO of 6 jobs, from
+whose head the emit stage forms the header of each round and sends the round's beats. For a job accepted in
+cycle t the context lookup starts at t+1, the read request leaves at t+5 and the header is on the bus at t+8
+when the port holds a credit. A multicast round moves only when every port of the round has room. Each egress
+port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per channel. A beat pushed into an
+empty FIFO can be sent in the same cycle, and is then not written.
+
+When jobs wait, the reads of a job are issued while the jobs ahead of it in the emit FIFO are still being sent,
+so the next header follows the last beat of a round and the job's first result beat is back before its header
+has left. The shortest rounds set the depth of the emit FIFO. A run of one-beat results takes two cycles per
+job, and six jobs cover a read latency of up to 8 cycles from the request taken by the bank to beat 0 offered,
+against 5 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
+(unit) sends 400 eight-child jobs and 120 jobs of 9 to 32 children back to back, with chunks of 1 to 32 beats
+and runs of one-beat chunks, at read latencies of 5 and 8 cycles. After the first job no port and no cycle of
+the result lane is idle. With the emit FIFO of 4 jobs of the previous revision the 8-cycle case left 213 idle
+cycles inside packets on every port. The test lets a bank take 8 requests ahead of its reads, as the read lane
+does with 4 requests queued and 4 looked up. While the head table holds the lookups back the lane takes only 4,
+and a trial of the test with 4 left 25 idle cycles inside packets over 30 seeds at 8 cycles of latency, and
+none at 7.
 
 9.1 Prepared jobs
 -----------------
