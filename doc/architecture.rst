@@ -704,7 +704,7 @@ kin_sequencer           956,200    23      122,245     +144        0          Wr
 kin_datapath            598,573    0       72,679      +607        0          ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807        0
 kin_csr                 51,830     0       6,816       +877        0
-kin_egress              323,899    0       45,567      +385        0          ``SYN_STAGES`` in the text
+kin_egress              330,630    0       46,584      +374        0          ``SYN_STAGES`` in the text
 ======================  =========  ======  ==========  ==========  =========  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
@@ -729,7 +729,7 @@ kin_sequencer           Input ``i_dp_tag``                             Combiner 
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
 kin_csr                 Input ``i_error``                              Error log entry register            +877        13 (6)
-kin_egress              Input ``i_job`` (result lane)                  Emit FIFO of the lane               +385        28 (14)
+kin_egress              Input ``i_cancel_valid``                       Output ``o_ctx_group``              +374        12 (5)
 ======================  =============================================  ==================================  ==========  ==========
 
 The bank failed by 1,189 ps at 5,049 endpoints before the changes of section 7.3. Its worst path ran from the
@@ -794,15 +794,16 @@ have 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
-lookup output. Its worst path runs from the tracker's job through the prepared jobs' absorb check into the emit
-FIFO. One path from an input to an output is left, from ``i_cancel_valid`` through the queue head's start to
-``o_ctx_group``, with 386 ps of logic (397 ps of slack with the port budgets), which a report from inputs to
-outputs on the netlist of the same run gave after the same buffering. The cancel now leaves the chunk
-control block from a register, so this path now starts at a register. The run was made with
-``SYN_STAGES="g_port*.u_port/o_tx_t*"``, and the worst path into the egress ports' output registers, which the
-bypass of section 9 writes straight from the replicator lane, arrives at 1,059 ps (964 ps of slack). The
-earlier row of this block, 258,838 cells and 380 ps of slack at ``i_rbeat_valid`` to ``o_rbeat_ready``, was
-taken on an earlier revision.
+lookup output. The row is the run with the emit FIFO of 6 jobs (section 9), which took 556 s. Its worst path
+is the one path from an input to an output that is left, from ``i_cancel_valid`` through the queue head's start
+to ``o_ctx_group``, with 374 ps of slack with the port budgets. The cancel now leaves the chunk control block
+from a register, so this path starts at a register. From register to register the block has 670 ps to spare,
+on a path from the emit FIFO of lane 0 through the end of its job and the choice of the done pulse to the job
+queue's cancel marks. The run was made with ``SYN_STAGES="g_port*.u_port/o_tx_t*"``, and the worst path into
+the egress ports' output registers, which the bypass of section 9 writes straight from the replicator lane,
+arrives at 1,059 ps (964 ps of slack). The run before, with an emit FIFO of 4 jobs, had 323,899 cells and
+385 ps of slack on a path from the tracker's job through the prepared jobs' absorb check into the emit FIFO,
+and the same input-to-output path with 397 ps of slack in a report from inputs to outputs.
 
 The context table's worst path runs from the command copy's read row register through the command's checks
 into the write data of every copy. The register block's row is the same as on the earlier revision.
