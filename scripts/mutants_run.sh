@@ -82,6 +82,7 @@ run_copy() {
   local name=$1 test=$2 file=$3 line=$4 old=$5 new=$6
   local work=$build/$name
   local start=$SECONDS
+  local moved=""
   rm -rf "$work"
   mkdir -p "$work/src" "$work/build/test"
   ln -s "$build/ccache" "$work/build/test/ccache"
@@ -102,7 +103,7 @@ run_copy() {
     # A line moved by edits above it is followed to the nearest line with the
     # same text, and a tie between two such lines counts as gone
     local -a text
-    local index distance nearest="" best="" tie=0 moved=""
+    local index distance nearest="" best="" tie=0
     mapfile -t text < "$work/src/$file"
     for index in "${!text[@]}"; do
       current=${text[index]}
