@@ -206,11 +206,16 @@ top-level figures from the last run of `.ci/run`.
   against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
   drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
   7,310 packets are refused for space over the window and the drain and 112 credit stall cycles counted,
-  against none of either (`top_skew_ci`). Three causes were measured. First, before any refusal the engine completes fewer chunks
-  than arrive. With full-rate arrival 114 eight-child chunks are needed per 2,000 cycles, the design before
-  the bank's held beats completed 94 and 108 in the first two intervals, and egress ran at 90.5% of its beat
-  slots while ingress ran at full rate, about 1.8 idle cycles per multicast round. Where the gap lies (between
-  rounds, in the job hand-over or upstream of egress) was not traced. Second, the backlog fills the banks with
+  against none of either (`top_skew_ci`). Three causes were measured. First, before any refusal the engine
+  completes fewer chunks than arrive. With full-rate arrival 114 eight-child chunks are needed per 2,000
+  cycles, the design before the bank's held beats completed 94 and 108 in the first two intervals, and egress
+  ran at 90.5% of its beat slots while ingress ran at full rate. A temporary probe, not kept in the
+  repository, placed the gap on the design of commit 7dd1df8. Between cycles 8,000 and 10,000 of
+  `top_throughput_ci` egress sent 70.9% of its beat slots, 65 of 79 rounds followed the one before with no
+  idle cycle, and egress waited inside packets for result beats not yet written, while result writes were
+  refused in 560 bank-cycles. The eight-child window is thus held by the write-back of results into the banks.
+  In `top_throughput32_ci` egress always had a job and sent 68.6% to 75.3% of its slots, waiting on the
+  bank's result read lane for results already written. Second, the backlog fills the banks with
   partly collected chunks, because a window of four chunks per group can hold about four times a bank's slots
   at full rate, and every refused contribution then jams its group until its retransmission 30,000 cycles
   later. No chunk completes after cycle 8,100 (6,000 under skew) until the first retransmission round, and
@@ -235,11 +240,11 @@ top-level figures from the last run of `.ci/run`.
   cycles. Four retransmission rounds (120,000 cycles) after the window, 220 of 409 started chunks have no
   result in `top_throughput_ci`, 63 of 174 in `top_throughput32_ci` and 250 of 281 in `top_skew_ci`. The latest
   logged drops of the stuck chunks' retransmissions are NO_SPACE, or DUPLICATE where the contribution is
-  already stored. At the end each bank
-  of the eight-child run holds 118 to 137 free slots, of which all but 3 to 9 are unfilled reservations of
-  other groups (8 slots per group), while the missing contributions need up to 32 slots. Partly collected
-  chunks thus hold every shared slot, and the slot accounts of the specification (Khoper-INA In-Network
-  All-Reduce Engine, section 6.7) place no bound on them. With every group's chunk timeout at 8 units
+  already stored. At the end each bank of the eight-child run holds 118 to 137 free slots, of which all but 3
+  to 9 are unfilled reservations of other groups (8 slots per group), while the missing contributions need up
+  to 32 slots. Partly collected chunks and retained results thus hold every shared slot, and the slot accounts
+  of the specification (Khoper-INA In-Network All-Reduce Engine, section 6.7) place no bound on them. The fault
+  is open as DM-1 of the design review record (Khoper-INA Design Review Record, section 5). With every group's chunk timeout at 8 units
   (`top_throughput_timeout_ci`, `top_skew_timeout_ci`), the discards let 72, 63, 42 and 7 chunks complete after
   the four retransmission rounds of the eight-child run, and 64 of 409 still have no result at the bound. Under
   skew 233 of 281 have none, while the banks then hold 292 to 426 free shared slots each. Why the re-collected
