@@ -101,19 +101,33 @@ Verilator runs every assumption is checked as an assertion. The properties are c
 Boolean expression each, with `$past` where needed, because that is the form Yosys reads. The RTL's own
 assertions use implications and are restated in that form in formal/bind.
 
-`make coverage` builds each unit test with Verilator's line coverage, runs it, merges the results with
+`make coverage` builds each unit test again with Verilator's line coverage, runs it, merges the results with
 verilator_coverage and prints a table of line and branch points per RTL folder. Line points are Verilator's,
 one per block of statements, and branch points are one per arm of each if and case. The rules of
 formal/coverage/exclusions.txt leave out the assertion sections, the RAM wrappers' macro choice (made while
-parameters are elaborated), the lane operator checker and the top-level wiring, each with its reason. The
-coverage builds leave assertions out, because the coverage counters form loops that let immediate assertions
-see unsettled values, so the runs pass or fail on the testbenches' own checks. The test plan states its cases
-as tests, which `make test` runs, so there are no cover points of the test plan for the target to count. Of
-the full-size testbenches only `reduce_control` runs, through a build slot, because it is the one unit test of
-the reduction block's control. The target fails below 90% of line or branch points over the measured RTL, or
-when an RTL folder has no points. `make coverage-report` prints the table again from the run data already
-built. The target runs outside CI, because its 30 coverage builds, one of them full size, took about 30
-minutes on the shared machine.
+parameters are elaborated), the lane operator checker, the top-level wiring and four functions of the
+datapath's unpack and pack, each with its reason. Those four are chains of returns whose later arms Verilator
+5.052 never counts, although they run. The coverage builds leave assertions out, because the coverage counters
+form loops that let immediate assertions see unsettled values, so the runs pass or fail on the testbenches' own
+checks. They compile at -O0, which took the largest unit build (`csr_registers`) from 234 to 127 CPU seconds
+in two builds made side by side, while the runs are short at either level.
+
+The full-size tests of the reduction block are replaced by two reduced builds, so that no coverage build needs
+a build slot. `cov_reduce_control` is `reduce_control` with an INT32 stand-in for the lane operator
+(formal/coverage), so its scheduler, sequencer, write-back queue, unpack, tree, pack and combiner are the RTL.
+`cov_datapath_quarter` runs the datapath and the combiner at BEAT_W = 256 on the low quarter of the softfloat
+and ml-dtypes vectors and checks the low quarter of each result, which gives the lane operator's points. The
+build of `store_traffic_two_columns` is left out, because every point of it is also a point of `store_traffic`
+and reached there, and `top_bfm_loopback` reads no RTL.
+
+The report also counts the cover points of the test plan (test plan, section 5). Each test prints one line
+per point at its end, and the report reads the count from the log of the ordinary `make test` run, so the
+top-level points need no coverage build of the full-size engine. `make coverage` therefore depends on those
+test runs, and run alone it builds the full-size engine for them. The target fails below 90% of line or branch
+points over the measured RTL, when an RTL folder has no points, when a cover point is not reached or not
+counted, and when a coverage run or the test of a cover point does not pass, unless the test is listed in
+`dv/tests/known_failures.txt`. `make coverage-report` prints the report again from the data already built,
+with the wall-clock and CPU seconds of every build and run. The target runs outside CI.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
@@ -183,7 +197,9 @@ Each figure below names the make target that measured it. Figures from unit test
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 16 unbounded proofs pass (k-induction), `kin_bank_alloc` among them at 16 and 32 slots, and at 1,024 slots it holds for 12 cycles (slots) and 5 cycles (counts) from reset, 8 cover tasks reach every cover, 14 runs pass, no known failures, 444 s at a load average near 33 | every proof passes | `make formal JOBS=2` |
-| Line and branch coverage of the RTL by the unit tests, on commit 68b8cbb | 98.8% of 769 line points and 98.3% of 1,076 branch points over the common cells, registers, egress, ingress, store and chunk control; the reduction block not measured | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
+| Line and branch coverage of the RTL by the unit tests and the two reduced builds of the reduction block | 99.1% of 968 line points and 98.2% of 1,310 branch points over the seven RTL folders, the reduction block 100.0% of 154 and 98.4% of 192 | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
+| Cover points of the test plan, counted in the `make test` runs | 34 of 35 reached, `replay_over_half` not counted because `top_replay_half` stops before its end (listed) | every point reached | `make coverage` |
+| `make coverage` on the shared machine at load average 16 to 20, without the runs of the cover point tests | 1,245 s, 29 builds of 1,320 CPU seconds and 53 runs of 523 CPU seconds | none set | `make coverage JOBS=4 COVERAGE_COVER_TESTS=` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
@@ -373,11 +389,16 @@ top-level figures from the last run of `.ci/run`.
 * The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
   the induction undecided after 15 minutes. The full channel runs with the port's properties only in
   Verilator (`ingress_port`).
-* `make coverage` fails because the reduction block has no points. Its one unit test at the measured
-  revision, `reduce_control`, is a full-size build, which waited over 15 minutes for a build slot and was
-  stopped. The reduced-size tests of the sequencer's write-back queue (`reduce_queue`, `reduce_queue_macros`)
-  and the changes to the store, the chunk control block and the scheduler that came after commit 68b8cbb are
-  not in the figures. Per folder, the common cells and the registers reach 100% of both, egress 94.9% of line
-  and 95.7% of branch points, ingress 99.0% and 99.2%, the store 99.4% and 98.3%, and chunk control 99.1% and
+* `make coverage` is not in CI. Its line and branch figures were measured on commit 720aa7d with the coverage
+  changes. The cover points were counted on two full-size builds (commits 4fa41e4 and 5e06665) with
+  formal/coverage/kin_top_cover.sv given to the top-level build on the command line, and they are counted in
+  `make test` only once the top-level build reads that file. `replay_over_half` has no count while
+  `top_replay_half` fails. The reduction block is measured on reduced builds, so the lane operator's points
+  come from the quarter-width datapath alone and the control build carries INT32 passes only. Its three missed
+  branch points are the all-zero input of two leading-zero counts, which their callers never give, and the
+  credit of a scheduler read killed by a withdraw. A cover point counts an event that its case needs, not the
+  whole case, and the checks of each test still decide whether the case was handled. Per folder, the common
+  cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch points, ingress 99.0%
+  and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk control 99.1% and
   98.1%. Modules made only of instances and assigns have no points.
 * The pnr target is not built and fails with "not built yet".
