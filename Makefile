@@ -426,8 +426,9 @@ $(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
 # formal/coverage/exclusions.txt. The same report reads the cover points of
 # the test plan (formal/coverage/cover_points.txt) from the logs of the
 # ordinary test runs. The target fails below 90% of line or branch points, on
-# a folder without points, on a cover point not reached and on a run that
-# does not pass, unless the run is listed in the known failures.
+# a folder or a file with always blocks without points, on a cover point not
+# reached and on a run that does not pass, unless the run is listed in the
+# known failures.
 COVERAGE_DIR    := $(abspath $(BUILD))/coverage
 COVERAGE_POINTS := formal/coverage/cover_points.txt
 # The coverage counters split signals that Verilator then reports as circular,

@@ -271,6 +271,14 @@ def main():
     if listed:
         # A module of instances and assigns alone has no line or branch points
         print("coverage: no points in " + " ".join(listed))
+    # A file whose procedural code outside its exclusions gave no point was built by no coverage run
+    unbuilt = [source for source in listed
+               if any(re.search(r"\balways(_ff|_comb|_latch)?\b", body)
+                      for number, body in enumerate((root / source).read_text().splitlines(), 1)
+                      if number not in exclusions[source])]
+    if unbuilt:
+        print("coverage: procedural code with no points in " + " ".join(unbuilt))
+        failed = True
     if unmeasured:
         print(f"coverage: no points for {' '.join(unmeasured)}")
         failed = True

@@ -120,14 +120,14 @@ and ml-dtypes vectors and checks the low quarter of each result, which gives the
 build of `store_traffic_two_columns` is left out, because every point of it is also a point of `store_traffic`
 and reached there, and `top_bfm_loopback` reads no RTL.
 
-The report also counts the cover points of the test plan (test plan, section 5). Each test prints one line
-per point at its end, and the report reads the count from the log of the ordinary `make test` run, so the
-top-level points need no coverage build of the full-size engine. `make coverage` therefore depends on those
-test runs, and run alone it builds the full-size engine for them. The target fails below 90% of line or branch
-points over the measured RTL, when an RTL folder has no points, when a cover point is not reached or not
-counted, and when a coverage run or the test of a cover point does not pass, unless the test is listed in
-`dv/tests/known_failures.txt`. `make coverage-report` prints the report again from the data already built,
-with the wall-clock and CPU seconds of every build and run. The target runs outside CI.
+The report also counts the cover points of the test plan (test plan, section 5). Each test prints one line per
+point at its end, and the report reads the count from the log of the ordinary `make test` run, so the top-level
+points need no coverage build of the full-size engine. `make coverage` therefore depends on those test runs,
+and run alone it builds the full-size engine for them. The target fails below 90% of line or branch points over
+the measured RTL, when an RTL folder or a file with always blocks has no points, when a cover point is not
+reached or not counted, and when a coverage run or the test of a cover point does not pass, unless the test is
+listed in `dv/tests/known_failures.txt`. `make coverage-report` prints the report again from the data already
+built, with the wall-clock and CPU seconds of every build and run. The target runs outside CI.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
