@@ -191,9 +191,10 @@ under the reason of table 6.6.
 
 * Magic other than 8'hA1, reserved kind, opcode or data type, count of zero or above the type's maximum, or a
   kind on the wrong virtual channel: the packet is malformed.
-* A contribution or result with ``tlast`` on its header beat, or an acknowledgement without it: malformed.
-* ``tlast`` before beat ``B`` or missing on beat ``B``, or a ``tkeep`` that breaks the rules of section 3.1:
-  length error. When this is found after the packet was admitted and its payload began to land, it is a late
+* A contribution or result with ``tlast`` on its header beat, an acknowledgement without it, or a header beat
+  without every bit of ``tkeep[15:0]`` set: malformed.
+* ``tlast`` before beat ``B`` or missing on beat ``B``, or a payload beat whose ``tkeep`` breaks the rules of
+  section 3.1: length error. When this is found after the packet was admitted and its payload began to land, it is a late
   error (section 6.4).
 * ``poison`` on the ``tlast`` beat: poisoned. On an admitted packet this is a late error.
 
