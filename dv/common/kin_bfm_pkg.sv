@@ -108,7 +108,9 @@ package kin_bfm_pkg;
   // Transmit port monitor
   // ---------------------------------------------------------------------------
   // Ready mode 0 holds tready high, 1 drives it randomly with ready_percent,
-  // 2 holds it low, and 3 takes ready_budget more beats and then holds it low
+  // 2 holds it low, and 3 takes ready_budget more beats and then holds it low.
+  // credit_hold keeps back every credit pulse of its channel, the allotment
+  // given at the rise of link-ready included.
   class kin_monitor_state;
     int        port;
     int        ready_mode;
@@ -117,6 +119,7 @@ package kin_bfm_pkg;
     int        round_trip;
     int        credit_period;
     int        ready_budget;
+    bit        credit_hold[NUM_VCS];
 
     kin_packet received[$];
     kin_packet assembling[NUM_VCS];

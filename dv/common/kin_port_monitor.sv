@@ -178,7 +178,7 @@ module kin_port_monitor
         end
         state.period_count[v]++;
         if (state.return_due[v].size() != 0 && state.return_due[v][0] <= cycle &&
-            state.period_count[v] >= state.credit_period) begin
+            state.period_count[v] >= state.credit_period && !state.credit_hold[v]) begin
           void'(state.return_due[v].pop_front());
           state.held[v]++;
           pulse                 = 1'b1;

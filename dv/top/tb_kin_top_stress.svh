@@ -589,6 +589,8 @@ task automatic test_stress();
   int     status;
   int     pick[$];
   int     forced_children;
+  int     nonroot_every;
+  int     wide_percent;
   st_groups           = 48;
   st_chunks           = 32;
   st_loss_rate        = 2;
@@ -611,6 +613,11 @@ task automatic test_stress();
   void'($value$plusargs("trace_group=%d", trace_group));
   void'($value$plusargs("trace_port=%d", st_trace_port));
   void'($value$plusargs("children=%d", forced_children));
+  nonroot_every = 4;
+  wide_percent  = 0;
+  void'($value$plusargs("nonroot_every=%d", nonroot_every));
+  void'($value$plusargs("wide=%d", wide_percent));
+  if (nonroot_every < 1) kin_fail($sformatf("+nonroot_every=%0d out of range", nonroot_every));
   if (st_groups < 1 || st_groups > STRESS_MAX_GROUPS) kin_fail($sformatf("+groups=%0d out of range", st_groups));
   if (forced_children > MAX_CHILDREN) kin_fail($sformatf("+children=%0d out of range", forced_children));
 
@@ -628,7 +635,9 @@ task automatic test_stress();
     mon[p].round_trip    = $urandom_range(24, 4);
   end
 
-  // Groups: every opcode and type, 1 to 32 children, a quarter not root
+  // Groups: every opcode and type, 1 to 32 children, one in nonroot_every not
+  // root. The share of 32-child groups is drawn only when +wide is given, so
+  // that the seeds without it keep their groups.
   for (int g = 0; g < NUM_GROUPS; g++) st_index[g] = -1;
   for (int g = 0; g < STRESS_SPARE; g++) pick.push_back(g);
   pick.shuffle();
@@ -641,13 +650,13 @@ task automatic test_stress();
       1:       children = 32;
       2:       children = 8;
       3:       children = 9;
-      default: children = $urandom_range(32, 1);
+      default: children = (wide_percent > 0 && $urandom_range(99) < wide_percent) ? 32 : $urandom_range(32, 1);
     endcase
     if (forced_children > 0) children = forced_children;
     st_gid[i]             = pick[i];
     st_index[pick[i]]     = i;
     st_children[i]        = children;
-    st_root[i]            = (i % 4 != 3) || $test$plusargs("all_root");
+    st_root[i]            = (i % nonroot_every != nonroot_every - 1) || $test$plusargs("all_root");
     st_reserve[i]         = $urandom_range(12, 4);
     st_start[i]           = (i % 5 == 0) ? 16'hFFFF - $urandom_range(12) : $urandom_range(16'hFFFF);
     ctx                   = root_context(children, i % 3, (i / 3) % 6, $urandom_range(255), st_start[i],
