@@ -5,7 +5,7 @@
 TOP_TB  := dv/top
 TOP_SRC := dv/model/kin_model_arith.c dv/model/kin_model_pkg.sv dv/common/kin_bfm_pkg.sv \
            dv/common/kin_port_driver.sv dv/common/kin_port_monitor.sv dv/common/kin_axil_host.sv \
-           $(TOP_TB)/tb_kin_top.sv
+           $(TOP_TB)/tb_kin_top.sv formal/coverage/kin_top_cover.sv
 TOP_VFLAGS := +incdir+dv/model +incdir+$(TOP_TB) -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-WIDTHCONCAT
 
 # Directed tests
