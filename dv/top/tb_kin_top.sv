@@ -538,6 +538,7 @@ module tb_kin_top;
   `include "tb_kin_top_perf.svh"
   `include "tb_kin_top_stress.svh"
   `include "tb_kin_top_cases.svh"
+  `include "tb_kin_top_features.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -602,6 +603,16 @@ module tb_kin_top;
   `KIN_TOP_TEST("pool_share",      test_case_pool_share())
   `KIN_TOP_TEST("replay_half",     test_case_replay_half())
   `KIN_TOP_TEST("release_order",   test_case_release_order())
+  `KIN_TOP_TEST("fair_share",      test_fair_share())
+  `KIN_TOP_TEST("drop_log",        test_drop_log())
+  `KIN_TOP_TEST("irq",             test_irq())
+  `KIN_TOP_TEST("commands",        test_commands())
+  `KIN_TOP_TEST("egress_stall",    test_egress_stall())
+  `KIN_TOP_TEST("credit_same_cycle", test_credit_same_cycle())
+  `KIN_TOP_TEST("passthrough_nonroot", test_passthrough_nonroot())
+  `KIN_TOP_TEST("wide_all",        test_wide_all())
+  `KIN_TOP_TEST("release_replay",  test_release_replay())
+  `KIN_TOP_TEST("ops_flood",       test_ops_flood())
   `KIN_TOP_TEST("latency",         test_latency())
   `KIN_TOP_TEST("throughput",      test_throughput(0))
   `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))

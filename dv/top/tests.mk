@@ -54,6 +54,18 @@ $(eval $(call kin_test,top_pool_share,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=
 $(eval $(call kin_test,top_replay_half,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=replay_half,154,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_release_order,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=release_order,155,$(TOP_VFLAGS)))
 
+# Single features and rules of the specification
+$(eval $(call kin_test,top_fair_share,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=fair_share,156,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_drop_log,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=drop_log,157,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_irq,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=irq,158,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_commands,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=commands,159,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_egress_stall,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=egress_stall,160,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_credit_same_cycle,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=credit_same_cycle,161,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_passthrough_nonroot,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=passthrough_nonroot,162,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_wide_all,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=wide_all,163,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_release_replay,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=release_replay,164,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_ops_flood,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ops_flood,165,$(TOP_VFLAGS)))
+
 # Measurements, each printing its figure
 $(eval $(call kin_test,top_latency,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency,121,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_throughput,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput,122,$(TOP_VFLAGS)))
@@ -70,6 +82,9 @@ $(eval $(call kin_test,top_throughput_release,tb_kin_top,rtl/kin_top.f,$(TOP_SRC
 $(eval $(call kin_test,top_stress_1,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,131,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_stress_2,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,132,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_stress_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress,133,$(TOP_VFLAGS)))
+
+# Half the groups not root and about a third with 32 children
+$(eval $(call kin_test,top_stress_4,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress +nonroot_every=2 +wide=30,134,$(TOP_VFLAGS)))
 
 # The measurements over a window that fits CI. Each fails below its target
 # as the full window does, and make measure runs the 200,000-cycle figures.
