@@ -27,22 +27,25 @@ DR-1    A multicast started at result beat 0 reads      serious   The bank count
         non-root it overtakes the parent's result as              result becomes final only after its tlast checks.
         it lands.
 DR-2    Back-to-back one-beat chunks on every port      serious   Admission takes two headers per cycle. Chunks of    top_one_beat_rate_ci, which
-        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   fails: 1.06 headers admitted
-        admitted.                                                 one-beat traffic is admitted at half rate, which    per cycle (known issue)
-                                                                  the specification states.
+        offer four headers per cycle against one                  three beats or more stream at full rate, and all-   fails: 0.95 contributions
+        admitted.                                                 one-beat traffic is admitted at half rate, which    admitted per cycle (known
+                                                                  the specification states.                           issue)
 DR-3    Reclaiming a retained result under pressure     serious   No reclaim. A retained result is freed only at its  track_basic and track_random
-        frees the wrong bank's slot, and a child that             release or once every child has acknowledged it.    (unit level)
-        lost the result can never get it back, so its             Release of s-4 needs every child seen for s,
+        frees the wrong bank's slot, and a child that             release or once every child has acknowledged it.    (unit level), top_acks and
+        lost the result can never get it back, so its             Release of s-4 needs every child seen for s,        top_ops_flood
         group hangs.                                              stored or not.
-DR-4    A non-root's partial waiting for contribution   serious   The replicator has one lane per virtual channel,    egress_unit (unit level)
-        credits blocks a multicast queued behind it.              each with its own job queue and read stream.
+DR-4    A non-root's partial waiting for contribution   serious   The replicator has one lane per virtual channel,    egress_unit (unit level),
+        credits blocks a multicast queued behind it.              each with its own job queue and read stream.        top_egress_stall (a result
+                                                                                                                      passes a partial without
+                                                                                                                      credit)
 DR-5    A discard frees the slots of a packet still     serious   The entry refuses contributions while discarding,   ingress_port and track_late
-        landing, whose later beats then overwrite                 landing packets stop at their next beat, and the    (unit level)
-        another group's operands.                                 slots are freed only once none is landing.
-DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level)
-        each block the other group's admitted child.              and its credits return. It never waits at the head
-                                                                  of its FIFO.
-DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors               yet run)
+        landing, whose later beats then overwrite                 landing packets stop at their next beat, and the    (unit level),
+        another group's operands.                                 slots are freed only once none is landing.          top_discard_landing and
+                                                                                                                      top_drop_log
+DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level),
+        each block the other group's admitted child.              and its credits return. It never waits at the head  top_pool_share and
+                                                                  of its FIFO.                                        top_drop_log
+DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors
         multicast started sends bad data with a clean             checks, and a late error discards the chunk for
         tlast.                                                    the children's retransmissions to repair.
 DR-8    A group-wide base pointer makes results that    serious   No base pointer. Each tracker entry holds its own   track_random (unit level)
@@ -50,8 +53,8 @@ DR-8    A group-wide base pointer makes results that    serious   No base pointe
         needed retransmission or overrun a legal
         chunk.
 DR-9    A reset of the engine alone leaves the switch   serious   A link-ready output per port. While it is low the   ingress_port and egress_unit
-        core's credit counters out of step, and an                switch core zeroes its credits and abandons         (unit level)
-        unfinished output packet runs into the next               packets in both directions. When it rises both
+        core's credit counters out of step, and an                switch core zeroes its credits and abandons         (unit level), top_reset and
+        unfinished output packet runs into the next               packets in both directions. When it rises both      top_reset_busy
         header.                                                   sides hold their full allotment.
 DR-10   The store cannot hold the worst-case skew plus  serious   No reclaim. The skew target uses a random offset    Not yet: the skew tests do
         four retained results per group.                          per child of 0 to 800 cycles. The pattern in which  not pass yet
@@ -76,8 +79,8 @@ DR-15   A 16-beat credit FIFO has no margin over the    minor     FIFOs of 32 co
         head leaves a gap after every packet.
 DR-16   A single-cycle round-robin over 1,024 groups    minor     Two-level arbiter over 32 blocks of 32 groups with  common_rr_arb2_full (unit
         is about 23 logic levels.                                 registered summaries.                               level)
-DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level)
-        release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when
+DR-17   A queued replay of result s-4 delays its        minor     Release advances the sequence at once and cancels   track_basic (unit level),
+        release, so every child's chunk s+4 overruns.             queued jobs. A running job's slots are freed when   top_release_replay
                                                                   it ends.
 DR-18   A job started between an abort's epoch bump     minor     Jobs carry the epoch captured for the group's       top_abort_multicast
         and its cancel sends old data with the new                entries, which an abort does not change, and the
@@ -93,22 +96,22 @@ specification now settles them as below.
 ======  ==============================================  ========  ==================================================  ============================
 ID      Failing case                                    Severity  Fix                                                 Covered by
 ======  ==============================================  ========  ==================================================  ============================
-SR-1    Idle groups keep their last four results for    serious   Children acknowledge each result with a header-     track_random (unit level)
-        good. With enough idle groups a bank fills                only packet. Once every child has acknowledged,
+SR-1    Idle groups keep their last four results for    serious   Children acknowledge each result with a header-     track_random (unit level),
+        good. With enough idle groups a bank fills                only packet. Once every child has acknowledged,     top_acks and top_ops_flood
         with retained results and a live group's chunk            the result's slots are freed and the entry stays
         is refused on every retransmission.                       complete until its release.
 SR-2    Admission counts free slots per bank, but a     serious   When the preferred quarter has no free slot, the    store_bank (unit level)
         chain's next beat needs a slot in one quarter,            next beat is placed in the next quarter that has
         which may be full while others have room.                 one, and the rotation continues from there.
 SR-3    Installing a group under traffic reserves       serious   Install succeeds only if, in every bank the group   ingress_slot_alloc (unit
-        slots that other groups already occupy, so a              uses, the available slots less all unfilled         level)
-        later beat within the reservation finds no                reservations cover the new reservation, claimed in
+        slots that other groups already occupy, so a              uses, the available slots less all unfilled         level), top_install_space
+        later beat within the reservation finds no                reservations cover the new reservation, claimed in  and top_commands
         slot.                                                     the same step. Otherwise it ends NO_SPACE.
-SR-4    Children of one chunk send different element    serious   The first admitted contribution fixes the chunk's   track_classes (unit level)
-        counts, so the sequencer reads past a short               count. A later contribution or parent's result
-        chain into another group's slots.                         with another count is dropped as COUNT.
-SR-5    An abort frees the slots that a running         serious   The abort's quiesce also waits until no replicator  track_abort (unit level)
-        multicast still reads, so children receive                job of the group runs on either lane.
+SR-4    Children of one chunk send different element    serious   The first admitted contribution fixes the chunk's   track_classes (unit level),
+        counts, so the sequencer reads past a short               count. A later contribution or parent's result      top_drops and
+        chain into another group's slots.                         with another count is dropped as COUNT.             top_count_timeout
+SR-5    An abort frees the slots that a running         serious   The abort's quiesce also waits until no replicator  track_abort (unit level),
+        multicast still reads, so children receive                job of the group runs on either lane.               top_abort_multicast
         another group's data.
 SR-6    Groups at the same sequence retain their        serious   The result of chunk s of group g overwrites child   track_random (unit level)
         results in the same banks, which overflow                 ((s + g) mod 8) mod min(n, 8), so groups at one
@@ -159,12 +162,12 @@ RV-5    A late error in the middle of a parent's        serious   Holds by the c
         overwritten, and a reader could send it as a              error discards the chunk, which the children's
         valid result.                                             retransmissions repair. No reader is started on
                                                                   a chain that is not final.
-RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput_ci fails at
-        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   12.40%, from a fault of the
-        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     admission rule (known issue)
+RV-6    The store's 97.8% over 20,000 cycles does not   minor     The acceptance target is measured at the top        top_throughput_ci, which
+        show 95% at the engine over 200,000 cycles,               level over 200,000 cycles with children on random   fails at no more than 28.43%
+        since a saturated bank drains 0.74 beats per              ports. A second payload lane that takes another     (known issue)
         cycle.                                                    stream's beat on a quarter conflict is not built.
 RV-7    The staging's 768 register-file macros are in   minor     Open for the budget. The macros take 78,447 um2     store_traffic_two_columns
-        no budget, and the stated capacity (128)                  (Khoper-INA Microarchitecture, section 7.6). A      (two grants accept 88.8%)
+        no budget, and the stated capacity (128)                  (Khoper-INA Microarchitecture, section 7.6). A      (two grants accept 88.7%)
         differs from body plus head (136).                        deeper, narrower staging of two columns saves 19%
                                                                   but accepts too few beats, so none is built. The
                                                                   room counter uses 128 beats, and the head only

@@ -1,5 +1,5 @@
 =======================================
-Khoper-INA Test Plan: Protocol Cases
+Khoper-INA Test Plan
 =======================================
 
 1. Cases from the protocol models
@@ -20,6 +20,8 @@ T-MC-5   top_discard_seen        The error log must stay empty
 T-PL-1   top_same_entry          Either copy may be the admitted one
 T-PL-2   top_next_chunk          Each child sends chunk s + 4 at the negedge after result s arrives
 T-PL-3   top_ack_release         The ACK may be admitted or dropped as UNEXPECTED
+PL-3     top_ops_flood           Headers on every port while issue, completion, acknowledgement free and
+                                 release run (no stimulus below, because the case is a load)
 T-AB-1   top_abort_half          Also checks SLVERR for a command written while the abort runs
 T-INS-1  top_install_first       Chunks start to start + 3 are sent in a random order
 =======  ======================  =========================================================================
@@ -199,6 +201,30 @@ top_replay_half        Retransmissions while fourteen multicasts hold the result
                        resend on the contribution channel
 top_release_order      A two-child group sends chunk s + 4 as soon as each child holds result s,
                        while sixteen acknowledged results of 32 beats are freed in its bank
+top_fair_share         FAIR_NUM set to 3, 12 and 0 (16/16) in turn. A 32-child group without a
+                       reservation fills bank 0 until refused, every decision checked against the
+                       fair share, while a group within its reservation is still admitted
+top_drop_log           Every lookup drop (reasons 5 to 14) with its counter and error log entry,
+                       the order of the group checks, two copies in one cycle where the first is
+                       refused for space, a second parent's result while the first lands, and the
+                       drops that are counted but not logged
+top_irq                Every IRQ_STATUS bit set with every enable clear, then each enable alone,
+                       write-one-to-clear per bit, and reset values of the status registers
+top_commands           Every command and status code, the read-back of every staged field, the
+                       epoch kept by retire and moved by abort, CMD_STATUS while a command runs,
+                       and ENABLE kept when written as zero
+top_egress_stall       Both rows of the egress stall table with a result of the listed length and
+                       one beat longer, and a result passing a partial without credit on its port
+top_credit_same_cycle  Transmit credit pulses that meet beats, then exactly two beats on the last
+                       two credits of every port and channel. Receive credits reused at once while
+                       eight ports fill bank 0, with NO_CREDIT zero
+top_passthrough_nonroot  One-child non-root groups of every type and opcode with special values
+top_wide_all           Root groups of every child count from 9 to 32, with special values and with
+                       reserved header bits, header bits above 127 and header tkeep above bit 15 set
+top_release_replay     Release of a result while its replay is stalled after the header, with the
+                       result's slots still allocated until the replay ends
+top_ops_flood          Sixteen eight-child groups of one-beat chunks, each child acknowledging
+                       result s and sending chunk s + 4 as soon as it holds result s
 =====================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
@@ -342,3 +368,103 @@ track_release_order       track_release_wait        Candidate cycles held for th
 
 A point counts a necessary event of its case, not the whole case. The checks of each test decide whether the
 engine handled the case correctly.
+6. Features and rules at the top level
+======================================
+
+Every feature of the README and every rule of the interface specification, sections 3 to 8, is exercised by a
+top-level test that checks the engine against the reference model. The first table maps the features to the
+tests, and the second maps the rules. A test listed in ``dv/tests/known_failures.txt`` does not pass and
+shows the feature only as the known issue it records. Tests of the measurement windows are named only where
+they are the one top-level test of a feature.
+
+========================================================  ============================================================
+Feature                                                   Top-level tests
+========================================================  ============================================================
+Credit FIFOs of 32 and 16 beats, credit return            Every test, which checks the whole allotment back at the
+                                                          switch when idle. top_credit_same_cycle, top_no_credit
+Link-ready                                                Every test (enable), top_reset, top_reset_busy
+Header checks, landing registers, stop and late errors    top_drops, top_drop_log, top_late_errors,
+                                                          top_discard_landing, top_abort_half
+Headers admitted ahead of the FIFO head                   Every test with back-to-back packets. The rate is measured
+                                                          by top_one_beat_rate_ci, which fails
+Two-lane admission and group lookup                       top_same_entry, top_concurrent, top_drop_log
+Chunk protocol: duplicate, stale, overrun, count          top_drops, top_drop_log
+Replay and resend                                         top_retransmit, top_replay_four, top_nonroot,
+                                                          top_nonroot_sizes
+Half-free rule on both channels                           top_replay_half, which fails
+Acknowledgement, release and retention                    top_acks, top_duplicate_done, top_install_first,
+                                                          top_next_chunk, top_replay_four, top_release_replay
+Slot charges and immediate drops                          top_pool, top_pool_share, top_fair_share, top_drop_log
+Backpressure bounds on internal event queues              top_ops_flood and the stress seeds. The bounds are driven
+                                                          to their limits only in unit tests (section 3)
+Reservations, fair share with FAIR_NUM programmed         top_pool_share, top_fair_share
+Install check that refuses with NO_SPACE                  top_install_space, top_commands
+Context table: install, read back, retire, abort          top_commands, top_basic, top_retire, top_abort
+Operand store, landing engine and free walker             Every test, with the accounts read back by
+                                                          check_pools_model. Parents' results: top_nonroot,
+                                                          top_port_mix. Frees under a running job: top_ack_replay,
+                                                          top_release_replay, top_egress_stall
+Scheduler and sequencer for 1 to 32 children              top_passthrough, top_passthrough_nonroot, top_types,
+                                                          top_wide_all, top_one_beat. Express issue: top_latency
+Datapath and partial combiner                             top_types, top_specials, top_vectors, top_permutations,
+                                                          top_wide, top_wide_all
+Replicator: a lane per channel, multicast rounds,         top_egress_stall, top_wide_all (rounds of up to eight
+header rewrite                                            children), every test (headers against the model)
+Egress ports with per-channel credits                     top_backpressure, top_credit_same_cycle, top_egress_stall
+Registers, counters per port and reason                   top_registers, top_commands, and every test through
+                                                          check_counters
+Error log and its overflow                                top_drop_log, top_errlog_overflow
+Level interrupt                                           top_irq, top_registers
+========================================================  ============================================================
+
+The rules of the interface specification are mapped in the following table.
+
+========================================================  ============================================================
+Rule (interface specification section)                    Top-level tests
+========================================================  ============================================================
+Packet framing, reserved bits ignored on input, zero      top_drops, top_drop_log, top_wide_all. Every transmitted
+on output, bytes beyond the count zero (3.1 to 3.3)       packet is checked by the port monitor
+Header checks of the port (3.5)                           top_drops, top_drop_log
+NO_CREDIT per beat (4.1)                                  top_no_credit
+Credit pulse and beat in one cycle (4.1, 4.2, 7)          top_credit_same_cycle
+Round-robin of the channels, result passing a             top_egress_stall
+contribution without credit (4.2)
+Egress stall table, both rows (4.2)                       top_egress_stall
+Link-ready within 8 cycles, first beat in the first       Every test (enable), top_reset_busy
+cycle after it rises (4.3)
+Reset with every port busy, AXI4-Lite access in the       top_reset_busy, top_reset
+first cycle after reset (4.4)
+Reset values of counters, error log and status (4.4)      top_reset, top_irq
+Arithmetic, all six types with each opcode (5)            top_types, top_specials, top_vectors
+One-child passthrough at the root and not at the root     top_passthrough, top_passthrough_nonroot
+(5.2)
+Groups of 9 to 32 children at the root (5.2)              top_wide_all (every count), top_wide
+Every command status (6.2)                                top_commands, top_install_space, top_retire
+Window, release and retention (6.3)                       top_next_chunk, top_install_first, top_replay_four
+Outcome table of a contribution (6.4)                     top_drop_log, top_retransmit, top_nonroot,
+                                                          top_duplicate_done
+Two copies within three cycles, the first refused (6.4)   top_drop_log
+Second parent's result while the first lands (6.4)        top_drop_log
+Chunk timeout and TIMEOUTS (6.4)                          top_count_timeout, top_irq
+Order of the group checks (6.5)                           top_drop_log
+Every drop reason with its counter and error log entry    top_drop_log (5 to 15), top_drops (2 to 4), top_no_credit
+(6.6, 8.5)                                                (1)
+Fair share with FAIR_NUM programmed (6.7, 8.3)            top_fair_share
+Result ports, sideband and header rewrite (6.8)           Every test
+Concurrent requests (7)                                   top_same_entry, top_concurrent, top_release_replay,
+                                                          top_abort_multicast, top_discard_landing, top_abort_half,
+                                                          top_commands, top_credit_same_cycle
+AXI4-Lite read and write in one cycle (7)                 top_concurrent
+Register access and responses (8.1 to 8.4)                top_registers, top_commands
+Interrupt status and mask (8.5)                           top_irq
+Error log overflow (8.5)                                  top_errlog_overflow, top_irq
+Counterexamples of the protocol models (10.5)             Section 1
+========================================================  ============================================================
+
+The rules below have no top-level test.
+
+* At most four discards run at once, and a chunk that times out while four run is freed at a later sweep visit
+  (6.4). Reaching four discards needs four late errors whose packets keep landing, which the unit tests
+  ``track_timeout_full`` and ``track_timeout_full_odd`` drive and a top-level test was not written for.
+* The bounds of the internal event queues (microarchitecture, section 6) are reached only in the unit tests of
+  section 3, because the ports cannot be held at the bound from outside the engine.
