@@ -40,11 +40,11 @@ DR-4    A non-root's partial waiting for contribution   serious   The replicator
                                                                                                                       credit)
 DR-5    A discard frees the slots of a packet still     serious   The entry refuses contributions while discarding,   ingress_port and track_late
         landing, whose later beats then overwrite                 landing packets stop at their next beat, and the    (unit level),
-        another group's operands.                                 slots are freed only once none is landing.          top_discard_landing and
-                                                                                                                      top_drop_log
+        another group's operands.                                 slots are freed only once none is landing.          top_discard_landing
+
 DR-6    Two refused packets at the heads of two ports   serious   A refused packet is dropped and counted at once,    track_space (unit level),
-        each block the other group's admitted child.              and its credits return. It never waits at the head  top_pool_share and
-                                                                  of its FIFO.                                        top_drop_log
+        each block the other group's admitted child.              and its credits return. It never waits at the head  top_pool_share
+                                                                  of its FIFO.
 DR-7    A parent's result poisoned on tlast after the   serious   The parent's result is final only after its tlast   top_late_errors
         multicast started sends bad data with a clean             checks, and a late error discards the chunk for
         tlast.                                                    the children's retransmissions to repair.

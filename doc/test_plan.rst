@@ -374,7 +374,8 @@ engine handled the case correctly.
 Every feature of the README and every rule of the interface specification, sections 3 to 8, is exercised by a
 top-level test that checks the engine against the reference model. The first table maps the features to the
 tests, and the second maps the rules. A test listed in ``dv/tests/known_failures.txt`` does not pass and
-shows the feature only as the known issue it records. Tests of the measurement windows are named only where
+shows the feature only as the known issue it records. ``top_drop_log`` is listed because its last step, a
+header tkeep error, is counted as ``MALFORMED``, and every step before it passes. Tests of the measurement windows are named only where
 they are the one top-level test of a feature.
 
 ========================================================  ============================================================
@@ -391,7 +392,7 @@ Two-lane admission and group lookup                       top_same_entry, top_co
 Chunk protocol: duplicate, stale, overrun, count          top_drops, top_drop_log
 Replay and resend                                         top_retransmit, top_replay_four, top_nonroot,
                                                           top_nonroot_sizes
-Half-free rule on both channels                           top_replay_half, which fails
+Half-free rule on both channels                           top_replay_half
 Acknowledgement, release and retention                    top_acks, top_duplicate_done, top_install_first,
                                                           top_next_chunk, top_replay_four, top_release_replay
 Slot charges and immediate drops                          top_pool, top_pool_share, top_fair_share, top_drop_log

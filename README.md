@@ -168,7 +168,7 @@ Each figure below names the make target that measured it. Figures from unit test
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests on their fixed seeds, self-checking against the reference model | 43 of 44 pass, `top_replay_half` fails | every test passes | `make test` |
+| Directed top-level tests on their fixed seeds, self-checking against the reference model (all of `dv/top/tests.mk` but the stress seeds and measurements) | 52 of 53 pass, `top_drop_log` fails on its last step | every test passes | `make test` |
 | Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 43 cycles in each of 32 cases | at most 48 | `make test TESTS=top_latency` |
 | Datapath against softfloat and ml-dtypes vectors | bit-exact | bit-exact | `make test TESTS=datapath` (unit) |
 | Partial combiner against the same vectors | bit-exact | bit-exact | `make test TESTS=datapath_combiner` (unit) |
@@ -277,7 +277,7 @@ top-level figures from the last run of `.ci/run`.
   c leaves on port c mod 8 and a multicast round takes B + 1 cycles on every port it uses, so no root workload
   at the top level can pass 0.5 chunks per cycle, and only the tree alone shows one chunk per cycle
   (`reduce_control`).
-* The three stress seeds run to their end, pool check, retire and abort included, after faults of the
+* The four stress seeds run to their end, pool check, retire and abort included, after faults of the
   testbench and the model were fixed. Under stress load the engine decides a header up to about 120 cycles
   after the packet's last beat, when the header leaves the port's credit FIFO, while the model decided at the
   last beat. A late duplicate on another port could then be decided ahead of its original, and a repeat could
@@ -285,14 +285,9 @@ top-level figures from the last run of `.ci/run`.
   repeats be replayed (test plan, section 4). A discard can also outlast 64 cycles after the last beat of the
   packet that caused it has left its FIFO, and the specification gives no bound for it, so the other children
   of the chunk now wait 256 cycles.
-* `top_replay_half` fails: a retransmission while fourteen multicasts wait for two stalled ports still gets a
-  replay, against the half-free rule of the job queue. The specification counts a job's place until the job
-  has read its whole result, but the tracker returns the place when the job leaves its queue for the
-  replicator, which holds the stalled jobs. Counting each place until the replicator reports the job done made
-  the test pass, but it stalled the non-root groups 698 and 893 of `top_stress_1` (seed 131): their parents'
-  results were admitted and neither the multicast nor the acknowledgement up was sent for 20,000 cycles, and
-  with the place returned at hand-over the same seed runs to its end. Which job's place was never returned was
-  not traced, so the change was taken back.
+* `top_drop_log` fails on its last step: a header beat whose tkeep[15:0] is not all set is counted as
+  `MALFORMED`, where the interface specification (sections 3.1 and 3.5) makes every tkeep error a length error.
+  Every earlier step, each lookup drop with its counter and error log entry included, passes.
 * The reference model bounds the replicator's job queues only from above, so a replay or resend near the
   half-free limit is optional. The outcome of a packet still landing when its chunk is discarded or aborted is
   given by the test. A refusal for space is followed only when the test reports it, so under sustained
