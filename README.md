@@ -179,14 +179,14 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 7dd1df8 |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 54.91% of the beat slots accepted (the error log lost some drops), ports busy in 64.68% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 7dd1df8 |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 7dd1df8 and again on 6dbb2f7 |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 56.92% of the beat slots accepted (the error log lost some drops), ports busy in 67.03% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 6dbb2f7 |
 | Throughput as above with every child of a group on one port (group g on port g mod 8), 20,000 cycles | 27.82% of the beat slots accepted, ports busy in 35.94% of them | none set | `make test TESTS=top_throughput_one_port_ci`, design of commit 7dd1df8 |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
-| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 1,482 refused for space by the end of the window and 7,310 with the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 7dd1df8 |
-| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.97 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci`, design of commit 7dd1df8 |
-| Throughput of 64 eight-child groups, counted as above, with every child acknowledging each result on receipt, 20,000 cycles | 72.80% of the beat slots accepted, ports busy in 99.99% of them, no refusal for space | none set | `make test TESTS=top_throughput_ack_ci`, design of commit 7dd1df8 |
-| Drain after each window: no new chunk, every child sends the chunks its group started and retransmits every 30,000 cycles, bound of four retransmission rounds (120,000 cycles) | started chunks without a result at the bound: 220 of 409 (throughput), 63 of 174 (32 children), 250 of 281 (skew), 176 of 397 (one port per group), 250 of 281 (skew with acknowledgements); all answered 570 cycles after the window for one-beat chunks and 781 cycles after it for the throughput window with acknowledgements | every started chunk answered | `make test TESTS="top_throughput_drain_ci top_skew_drain_ci top_throughput32_ci top_throughput_one_port_ci top_skew_ack_ci top_one_beat_rate_ci top_throughput_ack_ci"`, design of commit 7dd1df8 |
+| Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 1,482 refused for space by the end of the window and 7,310 with the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 7dd1df8 and again on 6dbb2f7 |
+| Back-to-back one-beat chunks, 64 eight-child groups, 20,000 cycles | 0.11 chunks per cycle (0.97 contributions per cycle) | one chunk per cycle | `make test TESTS=top_one_beat_rate_ci`, design of commit 7dd1df8 and again on 6dbb2f7 |
+| Throughput of 64 eight-child groups, counted as above, with every child acknowledging each result on receipt, 20,000 cycles | 72.71% of the beat slots accepted, ports busy in 99.99% of them, no refusal for space | none set | `make test TESTS=top_throughput_ack_ci`, design of commit 6dbb2f7 |
+| Drain after each window: no new chunk, every child sends the chunks its group started and retransmits every 30,000 cycles, bound of four retransmission rounds (120,000 cycles) | started chunks without a result at the bound: 220 of 409 (throughput), 64 of 200 (32 children, design of commit 6dbb2f7), 250 of 281 (skew), 176 of 397 (one port per group), 250 of 281 (skew with acknowledgements); all answered 570 cycles after the window for one-beat chunks and 1,038 cycles after it for the throughput window with acknowledgements (design of commit 6dbb2f7) | every started chunk answered | `make test TESTS="top_throughput_drain_ci top_skew_drain_ci top_throughput32_ci top_throughput_one_port_ci top_skew_ack_ci top_one_beat_rate_ci top_throughput_ack_ci"`, design of commit 7dd1df8 |
 | Drain as above with every group's chunk timeout at 8 units | 64 of 409 (throughput, 299 timeouts) and 233 of 281 (skew, 667 timeouts) started chunks without a result at the bound | every started chunk answered | `make test TESTS="top_throughput_timeout_ci top_skew_timeout_ci"`, design of commit 7dd1df8 |
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
@@ -218,7 +218,7 @@ top-level figures from the last run of `.ci/run`.
 
 * The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
   groups with 64 children on every port get at most 28.43% of the beat slots accepted against 95%, with the
-  ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 54.91%
+  ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 56.92%
   against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
   drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
   7,310 packets are refused for space over the window and the drain and 112 credit stall cycles counted,
@@ -237,7 +237,8 @@ top-level figures from the last run of `.ci/run`.
   later. No chunk completes after cycle 8,100 (6,000 under skew) until the first retransmission round, and
   the runs then do not drain (next item). Third, the bank's write path, pipelined for timing, decides payload writes a
   cycle ahead, so result writes and the free walker wait behind full payload traffic. This cost the 32-child
-  window its pass (83.01% before, 50.69% after, 54.91% in the last `.ci/run`) and the eight-child window 36.08% to 28.43%
+  window its pass (83.01% before, 50.69% after, 54.91% in the last `.ci/run`, 56.92% with the replicator
+  lane's emit FIFO of six jobs on the design of commit 6dbb2f7) and the eight-child window 36.08% to 28.43%
   (`make test TESTS="top_throughput32_ci top_throughput_ci"` on the designs before and after). A change that
   keeps the quarter of a result write's next beat and of a refused walker read free of the next payload write
   brought them to 61.44% and 32.12%, but `top_stress_3` failed with it and the bank then failed timing by 79
@@ -254,7 +255,7 @@ top-level figures from the last run of `.ci/run`.
 * Results do not always drain, which the requirements forbid. After each window no chunk is started, every
   child still sends the chunks its group started, and unanswered contributions are retransmitted every 30,000
   cycles. Four retransmission rounds (120,000 cycles) after the window, 220 of 409 started chunks have no
-  result in `top_throughput_ci`, 63 of 174 in `top_throughput32_ci` and 250 of 281 in `top_skew_ci`. The latest
+  result in `top_throughput_ci`, 64 of 200 in `top_throughput32_ci` and 250 of 281 in `top_skew_ci`. The latest
   logged drops of the stuck chunks' retransmissions are NO_SPACE, or DUPLICATE where the contribution is
   already stored. At the end each bank of the eight-child run holds 118 to 137 free slots, of which all but 3
   to 9 are unfilled reservations of other groups (8 slots per group), while the missing contributions need up
@@ -265,7 +266,7 @@ top-level figures from the last run of `.ci/run`.
   the four retransmission rounds of the eight-child run, and 64 of 409 still have no result at the bound. Under
   skew 233 of 281 have none, while the banks then hold 292 to 426 free shared slots each. Why the re-collected
   chunks do not complete there was not traced. When every child acknowledges each result on receipt, the
-  eight-child window is never refused for space and drains 781 cycles after the window
+  eight-child window is never refused for space and drains 1,038 cycles after the window
   (`top_throughput_ack_ci`), so there the retained results are what fills the shared slots. Under skew the
   partly collected first chunks of the groups fill them before any result exists, and the run with
   acknowledgements stays stuck as well (`top_skew_ack_ci`). One-beat chunks drain within 570 cycles
