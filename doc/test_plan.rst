@@ -375,7 +375,8 @@ Every feature of the README and every rule of the interface specification, secti
 top-level test that checks the engine against the reference model. The first table maps the features to the
 tests, and the second maps the rules. A test listed in ``dv/tests/known_failures.txt`` does not pass and
 shows the feature only as the known issue it records. ``top_drop_log`` is listed because its last step, a
-header tkeep error, is counted as ``MALFORMED``, and every step before it passes. Tests of the measurement windows are named only where
+header tkeep error, was brought to the specification after its last run, in which every step before it
+passed. Tests of the measurement windows are named only where
 they are the one top-level test of a feature.
 
 ========================================================  ============================================================

@@ -331,12 +331,12 @@ task automatic test_drop_log();
   packet.last.delete(2);
   drop_on(7, packet, DROP_LENGTH);
 
-  // A header beat without all of tkeep[15:0] is a length error found at the
-  // header, so the chunk collects as before
+  // A header beat without all of tkeep[15:0] is malformed, so the chunk
+  // collects as before
   packet = contribution(120, 302, 1, count);
   packet.keep[0][9] = 1'b0;
-  packet.forced_outcome = DROP_LENGTH;
-  drop_on(1, packet, DROP_LENGTH);
+  packet.forced_outcome = DROP_MALFORMED;
+  drop_on(1, packet, DROP_MALFORMED);
   repeat (300) @(posedge clk);
   send_chunk(120, 302, count);
   drain();
