@@ -670,7 +670,11 @@ ten worst paths and the ten worst paths from register to register, where RAM mac
 The port budgets are set in ``syn/constraint.sdc``. An input arrives 30 percent into the cycle and an output
 is needed 30 percent before its end, which covers clock-to-output, a few gates and the wire between blocks
 whose outputs leave from registers. A path with more logic than that on both sides of a block boundary is
-checked only when the two blocks are timed together, which no run here has done. The flow's limit on an
+checked only when the two blocks are timed together, which no run here has done. The minimum delays, checked
+for hold, are 50 ps on inputs and 0 ps on outputs. All four delays are taken from the clock at one of the
+block's registers rather than at the clock port, because the neighbouring blocks' registers sit on the same
+clock tree and their outputs cannot change before its insertion delay. While the clock is ideal, as in
+synthesis, this adds nothing. The flow's limit on an
 inferred memory is raised to 8,192 bits, because the bank keeps beat FIFOs of four 1,042-bit beats in flops.
 
 The whole engine was not synthesized in one run. The datapath alone is about 2.54 million Yosys cells at full
@@ -909,5 +913,107 @@ Nothing here shows that the engine closes at 480 MHz.
 The netlist can also be checked for reset by ``make synth-reset SYN_TOP=<block>``. Icarus starts the
 synthesized netlist from X with the platform's cell models and the project's macro models, holds it in reset
 with idle requests and unknown data, and requires every control output to be known in each of the cycles
-after reset. ``kin_slot_alloc`` passes on the netlist of section 11.3, and ``kin_gct`` passed on an earlier
-revision. The check was not run on the other blocks.
+after reset. ``kin_slot_alloc`` passed on its netlist from before it was split into four modules, and
+``kin_gct`` on an earlier revision. Neither was run again on this revision. The egress port passes on the
+netlist of the synthesis step of its layout run (section 11.6), and the check was not run on the other
+blocks.
+
+11.6 Place and route
+--------------------
+
+``make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<options>`` takes one block through the whole OpenROAD
+flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
+11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. The floorplan is sized for
+40 percent utilization and global placement aims at a density of 0.60. The flow repairs setup and hold at both
+corners after clock tree synthesis and again after global routing. Every port, reset included, is timed with
+its minimum and maximum delays, and no false path or multicycle path is set for layout.
+
+``syn/pnr_report.tcl`` reads the final database with the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C)
+libraries and the parasitics extracted by OpenRCX. It reports the cells, area and utilization, the routed
+signal nets, and the worst setup and hold slack at each corner with the number of failing endpoints. Fillers,
+decaps and tap cells are left out of the cells and the area. ``syn/pnr_summary.sh`` adds the detailed router's
+violation count from the flow's metrics, and the time and peak memory of the flow's steps and of the whole
+call (``/usr/bin/time -v``). A block
+fails when a report, a section or a figure is missing or does not parse, when a signal net with two or more
+pins has no wire, when the router leaves a violation, or when a slack is negative at either corner. The RAM
+macros have a single timing view, which is read at both corners. Each run waits for the machine's place and
+route lock and is stopped when the processes of the flow together pass 6,144 MB (``PNR_MEMORY``).
+
+The results are listed below. Each row was measured by ``make pnr PNR_TOP=<block> PNR_NAME=<name>
+PNR_FLAGS=<flags>`` with the block's entry of ``PNR_BLOCKS``, with four threads on the shared machine at a
+load average between 8 and 20. Slack is in ps at the slow (SS) and fast (FF) corners, violations are those the
+detailed router leaves, and the time is the sum of the flow's steps.
+
+===============  ===============  =====  ======  ==========  =========  ========  =======  ========  =======  ==========  ========
+Block            Size             Cells  Macros  Area (um2)  Util. (%)  Setup SS  Hold SS  Setup FF  Hold FF  Violations  Time (s)
+===============  ===============  =====  ======  ==========  =========  ========  =======  ========  =======  ==========  ========
+``kin_fifo``     16 bits x 5      512    0       73          41.3       934       79       1,197     52       0           214
+``kin_rr_arb``   5 requesters     78     0       8           50.6       472       78       640       64       0           120
+``kin_lane_op``  every type       2,411  0       302         40.4       473       59       987       37       0           879
+``kin_lane_op``  BF16, FP16, FP8  2,358  0       293         40.8       476       63       983       36       0           540
+``kin_lane_op``  FP8              2,253  0       279         41.3       516       60       1,006     34       0           470
+``kin_lane_op``  FP8, widened     1,472  0       185         41.4       728       62       1,100     34       0           575
+===============  ===============  =====  ======  ==========  =========  ========  =======  ========  =======  ==========  ========
+
+Every block in the table has all its signal nets routed, no router violation and positive setup and hold
+slack at both corners. The FIFO and the arbiter are built at the sizes of their unit testbenches, which the
+gate step below reuses, and the lane operator in its kinds of section 11.4.
+
+Two blocks of ``PNR_BLOCKS`` fail, both in detailed routing, so ``make pnr`` fails. The figures of the flow
+before detailed routing are listed below, with its own estimate of the worst slack in ps over both corners
+after global routing. The cells here are the flow's count of standard cells at that step.
+
+=======================  ==========================  ======  ======  ==========  =========  ========  =======
+Block                    Size                        Cells   Macros  Area (um2)  Util. (%)  Setup     Hold
+=======================  ==========================  ======  ======  ==========  =========  ========  =======
+``kin_egress_port``      Full                        32,135  0       4,559       43         385       52
+``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,514  26      4,903       43         498       -7
+=======================  ==========================  ======  ======  ==========  =========  ========  =======
+
+The egress port's router passed the 6,144 MB limit with four threads and was stopped, and with two threads
+(``PNR_CORES=2``) it was killed at 6,158 MB, both times about 10 percent into its first pass. The ingress
+buffer, built at the size of one virtual channel of the ingress port with its 26 register-file macros, passed
+the limit at 6,306 MB 70 percent into the first pass, which then had 3,241 violations. Both blocks have more
+than 2,300 data pins, and pin access took 747 s and 327 s in global routing and about as long again in
+detailed routing. The cause of the router's memory was not traced. The flow's hold estimate for the ingress
+buffer after global routing was already 7 ps negative, so its hold is not shown to be met either.
+
+The other blocks were not placed and routed. The register block, the context table, the slot allocator, the
+chunk control block, the ingress port, the bank, one bank's block of the crossbar, the scheduler, the
+sequencer and egress as a whole each have more than 40,000 cells (section 11.2) and take their sizes from the
+package, so they have no reduced size to run. The datapath has one (``BEAT_W``), but at 32 bits, four lanes,
+it would be about 75,000 cells by the quarter-width run of section 11.4, more than twice the egress port.
+The narrow widened lane operator and ``kin_rr_arb2`` at its full 32 by 32 are in ``PNR_BLOCKS`` but were not
+run on this revision, for want of time.
+
+After a block is routed, ``make pnr`` runs its gate-level benches (``PNR_GATE``) in Icarus on the routed
+netlist, which holds the clock tree, the hold buffers and the resized cells, with the platform's cell models,
+which have no delays. No register is given an initial value. A reset bench in ``syn/gate`` holds the block
+in reset with idle requests and unknown data and requires every control output to be known in each of the 16
+cycles after reset, and the valid outputs to be low. A unit testbench runs unchanged from ``dv/unit``. It sets the
+block's parameters, which the netlist no longer has, so the copy of the netlist for these runs declares them,
+unused, with the values of the build, and the testbench is given the same values. The benches and their
+results are listed below.
+
+============================  ==========================================  ============  =========================
+Block                         Bench                                       Netlist       Result
+============================  ==========================================  ============  =========================
+``kin_fifo`` (16 x 5)         ``syn/gate/tb_reset_kin_fifo.sv``           Routed        Passes
+``kin_fifo`` (16 x 5)         ``dv/unit/common/tb_kin_fifo.sv``           Routed        Passes, 20,000 cycles
+``kin_rr_arb`` (5)            ``dv/unit/common/tb_kin_rr_arb.sv``         Routed        Passes, 20,000 cycles
+``kin_egress_port``           ``syn/gate/tb_reset_kin_egress_port.sv``    Synthesized   Passes
+============================  ==========================================  ============  =========================
+
+The egress port has no routed netlist (see above), so its reset bench was run by ``make synth-reset
+SYN_TOP=kin_egress_port`` on the netlist of the synthesis step of its ``make pnr`` run, the flow step that
+``make synth`` also runs. With reset never asserted, the same bench fails on 48 unknown control outputs. The
+unit testbench of the FIFO checks every output against its queue model in each cycle, so it also fails on a
+netlist built with other parameters. A first run whose flags did not reach synthesis, and so built the FIFO
+four entries deep against the bench's five, failed it at cycle 14 on ``o_ready``.
+
+No top-level test ran on a netlist. The engine has not been synthesized (section 11.5), because the datapath
+alone is about 2.54 million cells and Yosys and OpenROAD on a quarter of it took 30 minutes and 4.3 GB. The
+top-level testbench also calls the C reference model through DPI, which Icarus 13 does not accept. Icarus ran
+the FIFO's routed netlist (512 cells) at about 14,700 cycles per second. Scaled by the number of cells, which
+is only an estimate, the datapath alone would run near 3 cycles per second, against the 10,987 cycles of the
+shortest throughput run.

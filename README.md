@@ -63,6 +63,16 @@ of the same make. A survivor without a waiver, a build error or a time-out fails
 rumur models and `make synth SYN_TOP=<block> SYN_NAME=<block>` synthesizes and times one block, both
 outside CI.
 
+`make pnr` places and routes blocks at 480 MHz with the stock OpenROAD flow for ASAP7, from the one
+configuration and the one constraint file in syn/, also outside CI. `make pnr PNR_TOP=<block>
+PNR_NAME=<name> PNR_FLAGS="<-G options>"` runs one block, and `make pnr` alone runs the blocks of
+`PNR_BLOCKS` in the Makefile one after another: the FIFO and the round-robin arbiter at the sizes of their
+unit tests, the two-level arbiter at its full 32 by 32, the egress port, the five kinds of lane operator, and
+one virtual channel's ingress buffer with its 26 RAM macros. A block fails on an unrouted net, a router
+violation, a negative setup or hold slack at the slow or fast corner, a missing figure or a run above 6 GB.
+After routing, Icarus runs the block's gate-level benches on its routed netlist. The Place and route section
+of the microarchitecture gives the flow, the figures and the blocks that were not run.
+
 `make formal` runs SymbiYosys on the blocks below and then runs the same properties in Verilator, bound into
 the unit testbenches (and, for the bypass FIFO, into a small harness in formal/sim). The RTL is read as for
 synthesis, with the RAM wrapper replaced by a model whose read data is free except in the cycle after a clean
@@ -201,6 +211,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Cover points of the test plan, counted in the `make test` runs | 34 of 35 reached, `replay_over_half` not counted because `top_replay_half` stops before its end (listed) | every point reached | `make coverage` |
 | `make coverage` on the shared machine at load average 16 to 20, without the runs of the cover point tests | 1,245 s, 29 builds of 1,320 CPU seconds and 53 runs of 523 CPU seconds | none set | `make coverage JOBS=4 COVERAGE_COVER_TESTS=` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
+| Place and route at 480 MHz, block by block | the FIFO, the arbiter and four kinds of lane operator routed with no router violation and positive setup and hold slack at the slow and fast corners; the egress port and the ingress buffer stopped above 6 GB in detailed routing | every listed block routed, no router violation, no negative slack at either corner | `make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<flags>` with each entry of `PNR_BLOCKS` |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
@@ -397,4 +408,18 @@ top-level figures from the last run of `.ci/run`.
   cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch points, ingress 99.0%
   and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk control 99.1% and
   98.1%. Modules made only of instances and assigns have no points.
-* The pnr target is not built and fails with "not built yet".
+* Place and route: `make pnr` fails. The detailed routing of the egress port passed 6 GB with four threads and
+  with two, and that of one virtual channel's ingress buffer with four, and both were stopped. The cause of
+  the router's memory was not traced. The FIFO, the arbiter and four kinds of lane operator pass, and the
+  narrow widened lane operator and the two-level arbiter at 32 by 32 are listed but were not run. The register
+  block, the context table, the slot allocator, the chunk control block, the ingress port, the bank, the
+  crossbar, the scheduler, the sequencer, egress as a whole and the store have more than 40,000 cells and no
+  size parameter, and were not placed and routed. The datapath has one (`BEAT_W`) but was not run, because at
+  four lanes it would be about 75,000 cells, more than twice the egress port.
+* Gate level: the FIFO's unit testbench and reset bench and the arbiter's unit testbench pass on their routed
+  netlists in Icarus (`make pnr`), and the egress port's reset bench on its synthesized netlist (`make
+  synth-reset SYN_TOP=kin_egress_port`). No top-level test ran on a netlist, because the engine has not been
+  synthesized (its datapath alone is about 2.54 million cells, and a quarter of it took 30 minutes and 4.3 GB
+  to synthesize) and the top-level testbench calls the C reference model through DPI, which Icarus does not
+  accept. At the rate Icarus ran the FIFO's netlist, scaled by cells, the datapath alone would run near 3
+  cycles per second.
