@@ -232,7 +232,7 @@ module kin_top_cover;
               default: begin
                 if (reason == DROP_REPLAY && (tx_valid & ~tx_ready) != '0) replay_drop_tx_held++;
                 if (reason == DROP_REPLAY &&
-                    tb_kin_top.dut.u_chunk_control.job_count[1] > kin_track_pkg::JOB_QUEUE_DEPTH / 2)
+                    tb_kin_top.dut.u_chunk_control.job_places[1] > kin_track_pkg::JOB_QUEUE_DEPTH / 2)
                   replay_over_half++;
                 if (reason == DROP_DUPLICATE && landing_names(entry, -1)) dup_while_landing++;
                 if ((reason == DROP_DUPLICATE || reason == DROP_REPLAY) && reducing.exists(entry))

@@ -1084,7 +1084,7 @@ module tb_chunk_control;
                ));
         n_rsp++;
         n_reason[got.reason]++;
-        if (got.reason == DROP_REPLAY && u_dut.job_count[1] > JOB_QUEUE_DEPTH / 2) cover_replay_half++;
+        if (got.reason == DROP_REPLAY && u_dut.job_places[1] > JOB_QUEUE_DEPTH / 2) cover_replay_half++;
         if (!got.write) n_expect_counted++;
         if (debug)
           $display(
