@@ -208,7 +208,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 16 unbounded proofs pass (k-induction), `kin_bank_alloc` among them at 16 and 32 slots, and at 1,024 slots it holds for 12 cycles (slots) and 5 cycles (counts) from reset, 8 cover tasks reach every cover, 14 runs pass, no known failures, 444 s at a load average near 33 | every proof passes | `make formal JOBS=2` |
 | Line and branch coverage of the RTL by the unit tests and the two reduced builds of the reduction block | 99.1% of 968 line points and 98.2% of 1,310 branch points over the seven RTL folders, the reduction block 100.0% of 154 and 98.4% of 192 | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
-| Cover points of the test plan, counted in the `make test` runs | 34 of 35 reached, `replay_over_half` not counted because `top_replay_half` stops before its end (listed) | every point reached | `make coverage` |
+| Cover points of the test plan, counted in the `make test` runs | 34 of 35 reached on two full-size builds. `replay_over_half` counted 0 in a passing run of `top_replay_half`, because it read the job queue's count rather than the places that the half-free rule counts. It reads those places now and has not been run at the top level since | every point reached | `make coverage` |
 | `make coverage` on the shared machine at load average 16 to 20, without the runs of the cover point tests | 1,245 s, 29 builds of 1,320 CPU seconds and 53 runs of 523 CPU seconds | none set | `make coverage JOBS=4 COVERAGE_COVER_TESTS=` |
 | Timeout with every discard slot taken, aimed at the worst case | 34,804 cycles after admission | more than 1,024 and at most 34,832 (T = 1) | `make test TESTS=track_timeout_full` (unit) |
 | Place and route at 480 MHz, block by block | the FIFO, the arbiter and four kinds of lane operator routed with no router violation and positive setup and hold slack at the slow and fast corners; the egress port and the ingress buffer stopped above 6 GB in detailed routing | every listed block routed, no router violation, no negative slack at either corner | `make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<flags>` with each entry of `PNR_BLOCKS` |
@@ -398,16 +398,16 @@ top-level figures from the last run of `.ci/run`.
   Verilator (`ingress_port`).
 * `make coverage` is not in CI. Its line and branch figures were measured on commit 720aa7d with the coverage
   changes. The cover points were counted on two full-size builds (commits 4fa41e4 and 5e06665) with
-  formal/coverage/kin_top_cover.sv given to the top-level build on the command line, and they are counted in
-  `make test` only once the top-level build reads that file. `replay_over_half` has no count while
-  `top_replay_half` fails. The reduction block is measured on reduced builds, so the lane operator's points
-  come from the quarter-width datapath alone and the control build carries INT32 passes only. Its three missed
-  branch points are the all-zero input of two leading-zero counts, which their callers never give, and the
-  credit of a scheduler read killed by a withdraw. A cover point counts an event that its case needs, not the
-  whole case, and the checks of each test still decide whether the case was handled. Per folder, the common
-  cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch points, ingress 99.0%
-  and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk control 99.1% and
-  98.1%. Modules made only of instances and assigns have no points.
+  formal/coverage/kin_top_cover.sv given to the top-level build on the command line, and the top-level build of
+  `make test` reads that file since. `replay_over_half` now reads the places of the half-free rule and has not
+  been run at the top level with that change. The reduction block is measured on reduced builds, so the lane
+  operator's points come from the quarter-width datapath alone and the control build carries INT32 passes only.
+  Its three missed branch points are the all-zero input of two leading-zero counts, which their callers never
+  give, and the credit of a scheduler read killed by a withdraw. A cover point counts an event that its case
+  needs, not the whole case, and the checks of each test still decide whether the case was handled. Per folder,
+  the common cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch points,
+  ingress 99.0% and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk control
+  99.1% and 98.1%. Modules made only of instances and assigns have no points.
 * Place and route: `make pnr` fails. The detailed routing of the egress port passed 6 GB with four threads and
   with two, and that of one virtual channel's ingress buffer with four, and both were stopped. The cause of
   the router's memory was not traced. The FIFO, the arbiter and four kinds of lane operator pass, and the
