@@ -7,47 +7,47 @@ package kin_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int NUM_PORTS          = 8;
-  localparam int NUM_VCS            = 2;
-  localparam int BEAT_W             = 1024;
-  localparam int KEEP_W             = BEAT_W / 8;
-  localparam int HDR_W              = 128;
-  localparam int NUM_BANKS          = 8;
-  localparam int BANK_SLOTS         = 1024;
-  localparam int QUARTERS           = 4;
-  localparam int NUM_GROUPS         = 1024;
-  localparam int ENTRIES_PER_GROUP  = 8;
-  localparam int NUM_ENTRIES        = NUM_GROUPS * ENTRIES_PER_GROUP;
-  localparam int CHUNK_WINDOW       = 4;
-  localparam int MAX_CHILDREN       = 32;
-  localparam int MAX_BEATS          = 32;
+  localparam int NUM_PORTS = 8;
+  localparam int NUM_VCS = 2;
+  localparam int BEAT_W = 1024;
+  localparam int KEEP_W = BEAT_W / 8;
+  localparam int HDR_W = 128;
+  localparam int NUM_BANKS = 8;
+  localparam int BANK_SLOTS = 1024;
+  localparam int QUARTERS = 4;
+  localparam int NUM_GROUPS = 1024;
+  localparam int ENTRIES_PER_GROUP = 8;
+  localparam int NUM_ENTRIES = NUM_GROUPS * ENTRIES_PER_GROUP;
+  localparam int CHUNK_WINDOW = 4;
+  localparam int MAX_CHILDREN = 32;
+  localparam int MAX_BEATS = 32;
   localparam int CONTRIB_FIFO_DEPTH = 32;
-  localparam int RESULT_FIFO_DEPTH  = 16;
-  localparam int LAND_SLOTS         = 4;
-  localparam int ROWS               = MAX_CHILDREN / NUM_BANKS;
+  localparam int RESULT_FIFO_DEPTH = 16;
+  localparam int LAND_SLOTS = 4;
+  localparam int ROWS = MAX_CHILDREN / NUM_BANKS;
 
   // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
-  localparam int PORT_W      = $clog2(NUM_PORTS);
-  localparam int BANK_W      = $clog2(NUM_BANKS);
-  localparam int SLOT_W      = $clog2(BANK_SLOTS);
-  localparam int QUARTER_W   = $clog2(QUARTERS);
-  localparam int GROUP_W     = 10;
-  localparam int ENTRY_W     = GROUP_W + 3;
-  localparam int CHILD_W     = 5;
-  localparam int NCHILD_W    = 6;
-  localparam int SEQ_W       = 16;
-  localparam int EPOCH_W     = 8;
-  localparam int BEAT_IDX_W  = 5;
-  localparam int BEATS_W     = 6;
-  localparam int COUNT_W     = 13;
-  localparam int BYTES_W     = 8;
-  localparam int EXT_PORT_W  = 6;
-  localparam int LAND_TAG_W  = $clog2(LAND_SLOTS);
-  localparam int ACCOUNT_W   = SLOT_W + 1;
-  localparam int TIMEOUT_W   = 12;
-  localparam int FAIR_W      = 4;
+  localparam int PORT_W = $clog2(NUM_PORTS);
+  localparam int BANK_W = $clog2(NUM_BANKS);
+  localparam int SLOT_W = $clog2(BANK_SLOTS);
+  localparam int QUARTER_W = $clog2(QUARTERS);
+  localparam int GROUP_W = 10;
+  localparam int ENTRY_W = GROUP_W + 3;
+  localparam int CHILD_W = 5;
+  localparam int NCHILD_W = 6;
+  localparam int SEQ_W = 16;
+  localparam int EPOCH_W = 8;
+  localparam int BEAT_IDX_W = 5;
+  localparam int BEATS_W = 6;
+  localparam int COUNT_W = 13;
+  localparam int BYTES_W = 8;
+  localparam int EXT_PORT_W = 6;
+  localparam int LAND_TAG_W = $clog2(LAND_SLOTS);
+  localparam int ACCOUNT_W = SLOT_W + 1;
+  localparam int TIMEOUT_W = 12;
+  localparam int FAIR_W = 4;
 
   localparam logic [7:0] HDR_MAGIC = 8'hA1;
 
@@ -106,19 +106,19 @@ package kin_pkg;
   // Reduction header, low 128 bits of the header beat
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [50:0]  reserved_hi;  // [127:77]
-    logic [12:0]  count;        // [76:64]  elements, 1 to MAX_BEATS * 128 / size
-    logic [2:0]   reserved_c;   // [63:61]
-    logic [4:0]   child;        // [60:56]
-    logic [15:0]  seq;          // [55:40]
-    logic [7:0]   epoch;        // [39:32]
-    logic [5:0]   reserved_g;   // [31:26]
-    logic [9:0]   group;        // [25:16]
-    logic         reserved_t;   // [15]
-    logic [2:0]   dtype;        // [14:12]
-    logic [1:0]   opcode;       // [11:10]
-    logic [1:0]   kind;         // [9:8]
-    logic [7:0]   magic;        // [7:0]
+    logic [50:0] reserved_hi;  // [127:77]
+    logic [12:0] count;        // [76:64]  elements, 1 to MAX_BEATS * 128 / size
+    logic [2:0]  reserved_c;   // [63:61]
+    logic [4:0]  child;        // [60:56]
+    logic [15:0] seq;          // [55:40]
+    logic [7:0]  epoch;        // [39:32]
+    logic [5:0]  reserved_g;   // [31:26]
+    logic [9:0]  group;        // [25:16]
+    logic        reserved_t;   // [15]
+    logic [2:0]  dtype;        // [14:12]
+    logic [1:0]  opcode;       // [11:10]
+    logic [1:0]  kind;         // [9:8]
+    logic [7:0]  magic;        // [7:0]
   } kin_hdr_t;
 
   // tuser on every beat, both directions
@@ -134,9 +134,9 @@ package kin_pkg;
   // Group context
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    GS_INVALID  = 2'd0,
-    GS_ACTIVE   = 2'd1,
-    GS_CLOSING  = 2'd2
+    GS_INVALID = 2'd0,
+    GS_ACTIVE  = 2'd1,
+    GS_CLOSING = 2'd2
   } kin_group_state_e;
 
   typedef struct packed {
@@ -223,11 +223,11 @@ package kin_pkg;
 
   // Decision back to the port, in request order per port and VC
   typedef struct packed {
-    kin_drop_e           reason;     // DROP_NONE: admitted
-    logic                write;      // payload goes to the store
-    logic                overwrite;  // result from the parent over the retained partial
-    logic [ENTRY_W-1:0]  entry;
-    logic [BANK_W-1:0]   bank;
+    kin_drop_e          reason;     // DROP_NONE: admitted
+    logic               write;      // payload goes to the store
+    logic               overwrite;  // result from the parent over the retained partial
+    logic [ENTRY_W-1:0] entry;
+    logic [BANK_W-1:0]  bank;
   } kin_adm_rsp_t;
 
   // ---------------------------------------------------------------------------
@@ -284,11 +284,11 @@ package kin_pkg;
   // ---------------------------------------------------------------------------
   // Reduction row read: one child's chain, beat by beat
   typedef struct packed {
-    logic [ENTRY_W-1:0]  entry;
-    logic [CHILD_W-1:0]  child;
-    logic [BEATS_W-1:0]  beats;
-    logic                keep;     // result child: chain is kept for the in-place write
-    logic [1:0]          row;
+    logic [ENTRY_W-1:0] entry;
+    logic [CHILD_W-1:0] child;
+    logic [BEATS_W-1:0] beats;
+    logic               keep;   // result child: chain is kept for the in-place write
+    logic [1:0]         row;
   } kin_row_req_t;
 
   typedef struct packed {
@@ -336,9 +336,9 @@ package kin_pkg;
 
   // Slots returned to a group's account
   typedef struct packed {
-    logic                 valid;
-    logic [GROUP_W-1:0]   group;
-    logic [BEATS_W-1:0]   count;
+    logic               valid;
+    logic [GROUP_W-1:0] group;
+    logic [BEATS_W-1:0] count;
   } kin_credit_t;
 
   // Signed change of a slot account or pool total

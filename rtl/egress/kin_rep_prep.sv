@@ -275,12 +275,12 @@ module kin_rep_prep
               state_nxt[slot] = PS_FREE;
             end
           end
-          PS_HELD:            state_nxt[slot] = PS_FREE;
-          PS_CTX:             cancelled_nxt[slot] = 1'b1;
-          PS_ARMED:           state_nxt[slot] = absorbed_nxt[slot] ? PS_DONE : PS_FREE;
-          PS_RUN:             orphan_nxt[slot] = !absorbed_nxt[slot];
-          PS_ENDED:           state_nxt[slot] = job_hit[slot] ? PS_DONE : PS_FREE;
-          default:            ;
+          PS_HELD:  state_nxt[slot] = PS_FREE;
+          PS_CTX:   cancelled_nxt[slot] = 1'b1;
+          PS_ARMED: state_nxt[slot] = absorbed_nxt[slot] ? PS_DONE : PS_FREE;
+          PS_RUN:   orphan_nxt[slot] = !absorbed_nxt[slot];
+          PS_ENDED: state_nxt[slot] = job_hit[slot] ? PS_DONE : PS_FREE;
+          default:  ;
         endcase
       end
 

@@ -145,7 +145,9 @@ module kin_rep_queue
 
   a_pop_not_cancelled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop |-> !(i_cancel_valid && job_matches(job_r[head_r], i_cancel_group, i_cancel_entry)));
+      i_pop |-> !(i_cancel_valid && job_matches(
+      job_r[head_r], i_cancel_group, i_cancel_entry
+  )));
 
   a_cancel_only_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cancel_r & ~valid_r) == '0);
