@@ -68,9 +68,11 @@ DR-12   The chunk tracker needs more read-modify-       serious   Readiness come
         writes per chunk than one RAM port gives, and             The tracker runs two lanes, each taking one
         the timeout sweep starves.                                operation per cycle, and the sweep has a forced
                                                                   slot every 8 cycles.
-DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised and layout runs at a       Blocks in the Synthesis section
-        far too large for synthesis and layout here.              reduced size. Synthesis keeps the lane operator's
-                                                                  hierarchy. The combiner has 64 lanes used twice.
+DR-13   A 128-lane tree with a 128-lane combiner is     serious   The RTL is parameterised, and synthesis runs the    Blocks in the Synthesis section;
+        far too large for synthesis and layout here.              datapath at a quarter of its width and keeps the    layout of the datapath not run
+                                                                  lane operator's hierarchy. The combiner has 64
+                                                                  lanes used twice. Layout runs only for the lane
+                                                                  operators, not for a reduced datapath.
 DR-14   At a non-root every chunk costs 9(B + 1) beats  minor     Throughput targets are measured with the engine as  Not yet: the throughput test
         each way, so contributions cannot fill the                root.                                               does not pass yet
         ports.
