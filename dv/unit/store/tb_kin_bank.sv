@@ -20,9 +20,12 @@ module tb_kin_bank;
   // Cycles a landing may add to its beat count: lookup, the guessed quarter
   // of a first beat and the commit
   localparam int LAND_LATENCY = 8;
+  // Payload beats behind a walker rate run, within the slots left free
+  localparam int WALKER_PAYLOAD = 640;
 
   int unsigned seed;
   int          rounds;
+  string       rate;
   bit          verbose;
 
   // ---------------------------------------------------------------------------
@@ -180,6 +183,7 @@ module tb_kin_bank;
   int         payload_wait_slot;
   int         payload_wait_other;
   int         packets_out;
+  bit         payload_full;
 
   function automatic kin_wbeat_t beat_of(input packet_c packet, input int index);
     kin_wbeat_t beat;
@@ -301,15 +305,17 @@ module tb_kin_bank;
           land_last_stream = stream;
         end
       end
+      // The rate runs keep the staging full from every stream with beats
       pushed = 0;
       for (
-          int attempt = 0; attempt < 4 && pushed < 2 && stage_q.size() < STAGE_DEPTH; attempt++
+          int attempt = 0;
+          attempt < (payload_full ? 4 * STREAMS : 4) && pushed < 2 && stage_q.size() < STAGE_DEPTH;
+          attempt++
       ) begin
         int stream;
         stream = $urandom_range(STREAMS - 1);
-        if (stream_q[stream].size() != 0 && !stream_q[stream][0].overwrite && $urandom_range(
-                99
-            ) < 80) begin
+        if (stream_q[stream].size() != 0 && !stream_q[stream][0].overwrite &&
+            (payload_full || $urandom_range(99) < 80)) begin
           stage_q.push_back(beat_of(stream_q[stream][0], stream_pos[stream]));
           advance(stream);
           pushed++;
@@ -1001,6 +1007,246 @@ module tb_kin_bank;
     if (land_switches == start_switches) fail("no landing was interleaved with another");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Rates beside payload at full rate
+  // ---------------------------------------------------------------------------
+  int    lane_writes;
+  int    lanes_offered;
+  int    walker_frees;
+  bit    payload_sent;
+  string missed       [$];
+
+  // The window closes when the payload thread has nothing left to stage
+  bit measuring;
+  int window_cycles;
+  int window_frees;
+  int window_writes;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      lane_writes += int'(u_dut.lane_write[0]) + int'(u_dut.lane_write[1]);
+      if (wr_valid == 2'b11) lanes_offered++;
+      if (u_dut.free_valid[FREE_WALKER]) walker_frees++;
+      if (measuring && payload_sent && wr_valid != 2'b11) measuring = 1'b0;
+      if (measuring) begin
+        window_cycles++;
+        window_writes += int'(u_dut.lane_write[0]) + int'(u_dut.lane_write[1]);
+        if (u_dut.free_valid[FREE_WALKER]) window_frees++;
+      end
+    end
+  end
+
+  // Contributions of other entries, enough to keep both lanes busy for the
+  // whole measurement, sent from their own thread
+  task automatic start_payload(output chunk_t busy[$], input int budget);
+    int beats;
+    busy  = {};
+    beats = 0;
+    while (beats < budget) begin
+      chunk_t chunk;
+      chunk         = new_chunk(CHAINS_MAX, MAX_BEATS);
+      chunk.discard = 1'b0;
+      chunk.keep    = 1'b0;
+      beats += chunk.rows * chunk.beats;
+      free_entry(chunk.entry, FREE_CLEAR);
+      busy.push_back(chunk);
+    end
+    payload_sent = 1'b0;
+    payload_full = 1'b1;
+    fork
+      begin
+        foreach (busy[index]) send_chunk(busy[index]);
+        payload_sent = 1'b1;
+      end
+    join_none
+    while (stage_q.size() < STAGE_DEPTH) @(posedge clk);
+  endtask
+
+  task automatic finish_payload(input chunk_t busy[$]);
+    while (!payload_sent) @(posedge clk);
+    payload_full = 1'b0;
+    wait_landed();
+    finish_chunks(busy);
+  endtask
+
+  // Payload offered on both lanes in 95% of the window, or the figure does
+  // not count
+  task automatic check_payload(input string what, input int offered, input int writes,
+                               input int cycles);
+    $display("%s: payload offered on both lanes in %0d of %0d cycles, %0.2f beats written per cycle",
+             what, offered, cycles, real'(writes) / real'(cycles));
+    if (offered * 100 < cycles * 95) fail($sformatf("%s: payload ran dry in the window", what));
+  endtask
+
+  // Kept chains of full results, read as the tree does, ready for write-back
+  task automatic kept_results(input int count, output chunk_t kept[$]);
+    kept = {};
+    for (int index = 0; index < count; index++) begin
+      chunk_t chunk;
+      chunk = kept_chunk(MAX_BEATS, MAX_BEATS);
+      free_entry(chunk.entry, FREE_CLEAR);
+      send_chunk(chunk);
+      kept.push_back(chunk);
+    end
+    wait_landed();
+    foreach (kept[index]) read_rows(kept[index].entry, 1, kept[index].beats, 1'b1);
+  endtask
+
+  // Result beats offered back to back, one a cycle, as the write-back queue
+  // does when its head is for this bank
+  task automatic rwrite_rate(input int count, input bit busy);
+    chunk_t            kept    [$];
+    chunk_t            traffic [$];
+    logic [BEAT_W-1:0] data    [int] [$];
+    int                beats;
+    int                start;
+    int                first;
+    int                last;
+    int                offered;
+    int                writes;
+    string             what;
+
+    what = busy ? "result writes beside payload" : "result writes, no payload";
+    kept_results(count, kept);
+    beats = 0;
+    foreach (kept[index]) begin
+      for (int beat = 0; beat < kept[index].beats; beat++) begin
+        data[kept[index].entry].push_back(random_beat());
+      end
+      written_beats[kept[index].entry] = 0;
+      beats += kept[index].beats;
+    end
+    if (busy) start_payload(traffic, 3 * beats);
+
+    @(negedge clk);
+    offered = lanes_offered;
+    writes  = lane_writes;
+    start   = cycle;
+    first   = -1;
+    foreach (kept[index]) begin
+      for (int beat = 0; beat < kept[index].beats; beat++) begin
+        rwrite.entry = ENTRY_W'(kept[index].entry);
+        rwrite.slot  = SLOT_W'(kept_slots[kept[index].entry][beat]);
+        rwrite.beat  = BEAT_IDX_W'(beat);
+        rwrite.last  = (beat == kept[index].beats - 1);
+        rwrite.data  = data[kept[index].entry][beat];
+        rwrite_valid = 1'b1;
+        do @(posedge clk); while (!rwrite_ready);
+        if (first < 0) first = cycle;
+        last = cycle;
+        written_beats[kept[index].entry] = beat + 1;
+        @(negedge clk);
+      end
+    end
+    offered = lanes_offered - offered;
+    writes  = lane_writes - writes;
+    start   = cycle - start;
+    rwrite_valid = 1'b0;
+
+    $display("%s: %0d beats of %0d results taken in %0d cycles, %0.3f beats per cycle", what,
+             beats, count, last - first + 1, real'(beats) / real'(last - first + 1));
+    if (busy) check_payload(what, offered, writes, start);
+
+    foreach (kept[index]) begin
+      read_result(kept[index].entry, kept[index].beats, index % 2, data[kept[index].entry]);
+      written_beats.delete(kept[index].entry);
+    end
+    if (busy) finish_payload(traffic);
+    foreach (kept[index]) begin
+      free_entry(kept[index].entry, FREE_RESULT);
+      model_allocated -= kept[index].beats;
+    end
+    check_free_count(what);
+    if (busy && last - first + 1 > beats) begin
+      missed.push_back($sformatf("%s: %0d beats took %0d cycles, target one beat per cycle", what,
+                                 beats, last - first + 1));
+    end
+  endtask
+
+  // Walks of results and of whole entries back to back. The rate counts
+  // every cycle from the first request to the last done.
+  task automatic walker_rate(input int results, input int entries, input bit busy);
+    chunk_t kept   [$];
+    chunk_t held   [$];
+    chunk_t traffic[$];
+    int     slots;
+    int     first;
+    int     last;
+    int     offered;
+    int     writes;
+    int     frees;
+    string  what;
+
+    what = busy ? "walker beside payload" : "walker, no payload";
+    kept_results(results, kept);
+    slots = 0;
+    foreach (kept[index]) begin
+      logic [BEAT_W-1:0] data[$];
+      for (int beat = 0; beat < kept[index].beats; beat++) data.push_back(random_beat());
+      write_result(kept[index].entry, data);
+      written_beats.delete(kept[index].entry);
+      slots += kept[index].beats;
+    end
+    for (int index = 0; index < entries; index++) begin
+      chunk_t chunk;
+      chunk         = new_chunk(CHAINS_MAX, MAX_BEATS);
+      chunk.rows    = CHAINS_MAX;
+      chunk.discard = 1'b0;
+      chunk.keep    = 1'b0;
+      free_entry(chunk.entry, FREE_CLEAR);
+      send_chunk(chunk);
+      held.push_back(chunk);
+      slots += chunk.rows * chunk.beats;
+    end
+    wait_landed();
+    if (busy) start_payload(traffic, WALKER_PAYLOAD);
+
+    offered       = lanes_offered;
+    writes        = lane_writes;
+    frees         = walker_frees;
+    first         = cycle;
+    window_cycles = 0;
+    window_frees  = 0;
+    window_writes = 0;
+    measuring     = 1'b1;
+    foreach (kept[index]) begin
+      free_entry(kept[index].entry, FREE_RESULT);
+      model_allocated -= kept[index].beats;
+    end
+    foreach (held[index]) begin
+      free_entry(held[index].entry, FREE_ENTRY);
+      for (int row = 0; row < held[index].rows; row++) begin
+        chain_data[held[index].entry].delete(child_of_row(row));
+      end
+      model_allocated -= entry_allocated[held[index].entry];
+    end
+    last      = cycle;
+    measuring = 1'b0;
+    offered   = lanes_offered - offered;
+    writes    = lane_writes - writes;
+    frees     = walker_frees - frees;
+
+    $display("%s: %0d slots of %0d results and %0d entries freed in %0d cycles, %0.3f slots per cycle",
+             what, frees, results, entries, last - first, real'(frees) / real'(last - first));
+    if (frees != slots) fail($sformatf("%s: %0d slots freed, %0d held", what, frees, slots));
+    if (busy) begin
+      // Counted up to the end of the payload when the walk outlasts it
+      $display("%s: %0d slots freed in the %0d cycles with payload staged, %0.3f slots per cycle, %0.2f payload beats written per cycle",
+               what, window_frees, window_cycles, real'(window_frees) / real'(window_cycles),
+               real'(window_writes) / real'(window_cycles));
+      if (window_cycles * 2 < last - first) fail($sformatf("%s: payload ran dry in the walk", what));
+      finish_payload(traffic);
+      frees = window_frees;
+      first = 0;
+      last  = window_cycles;
+    end
+    check_free_count(what);
+    if (busy && frees < last - first) begin
+      missed.push_back($sformatf("%s: %0d slots freed in %0d cycles, target one slot per cycle",
+                                 what, frees, last - first));
+    end
+  endtask
+
   // Random rounds cut by a reset while packets are in flight. The model starts
   // again empty, and the bank must come back with every slot free.
   task automatic reset_mid_traffic();
@@ -1086,6 +1332,7 @@ module tb_kin_bank;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 12;
     verbose = $test$plusargs("verbose");
+    if (!$value$plusargs("rate=%s", rate)) rate = "";
     void'($urandom(seed));
 
     rst_n         = 1'b0;
@@ -1107,6 +1354,7 @@ module tb_kin_bank;
     free_req      = '0;
     landed_ready  = 1'b1;
     full_ready    = 1'b0;
+    payload_full  = 1'b0;
     next_group    = 1;
     for (int group = 0; group < NUM_GROUPS; group++) begin
       charged[group]  = 0;
@@ -1115,6 +1363,23 @@ module tb_kin_bank;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // Rate runs only
+    if (rate != "") begin
+      if (rate == "rwrite") begin
+        rwrite_rate(6, 1'b0);
+        rwrite_rate(6, 1'b1);
+      end else if (rate == "walker") begin
+        walker_rate(4, 1, 1'b0);
+        walker_rate(4, 1, 1'b1);
+      end else begin
+        fail($sformatf("unknown rate run %s", rate));
+      end
+      foreach (missed[index]) $display("missed: %s", missed[index]);
+      if (missed.size() != 0) fail($sformatf("%0d rate targets missed", missed.size()));
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Directed: one chain of every length, single row, kept and read back
     for (int beats = 1; beats <= MAX_BEATS; beats++) begin

@@ -7,6 +7,9 @@ STORE_TB   := dv/unit/store
 
 $(eval $(call kin_test,store_bank,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=61,61))
 $(eval $(call kin_test,store_bank_long,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=62 +rounds=24,62))
+# Result write-back and walker rates with both payload lanes busy
+$(eval $(call kin_test,store_rwrite_rate,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=66 +rate=rwrite,66))
+$(eval $(call kin_test,store_walker_rate,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=67 +rate=walker,67))
 # Staging and quarter figures: every packet to a random bank, and one child link per port
 $(eval $(call kin_test,store_traffic,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=63 +accept_floor=0.95,63))
 $(eval $(call kin_test,store_traffic_port_banks,tb_kin_store,$(STORE_TB_F),$(STORE_TB)/tb_kin_store.sv,+seed=64 +port_banks +accept_floor=0.95,64))
