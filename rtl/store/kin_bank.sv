@@ -138,9 +138,35 @@ module kin_bank
   logic                                             row_done;
   logic                                             row_hold;
 
-  logic                                             walker_request;
-  logic             [    SLOT_W-1:0]                walker_slot;
-  logic                                             walker_grant;
+  logic                                             walker_plan_valid;
+  logic             [ QUARTER_W-1:0]                walker_plan_quarter;
+  logic                                             walker_plan_grant;
+  logic                                             walker_reserved;
+  logic             [ QUARTER_W-1:0]                walker_reserved_quarter;
+  logic                                             walker_read;
+  logic             [   INDEX_W-1:0]                walker_index;
+  logic             [   ENTRY_W-1:0]                walker_entry;
+  logic                                             walker_hold;
+
+  logic                                             rbuf_plan_valid;
+  logic             [ QUARTER_W-1:0]                rbuf_plan_quarter;
+  logic                                             rbuf_plan_grant;
+
+  kin_rwrite_t [           1:0] rbuf_r;
+  logic                         rbuf_head_r;
+  logic        [           1:0] rbuf_count_r;
+  logic                         rbuf_reserved_r;
+  logic        [ QUARTER_W-1:0] rbuf_reserved_quarter_r;
+  kin_rwrite_t                  rbuf_head;
+  kin_rwrite_t                  rbuf_next;
+  logic                         rbuf_push;
+  logic                         rbuf_pop;
+  logic        [ QUARTER_W-1:0] rwrite_quarter;
+  logic                         rwrite_take;
+  logic                         rwrite_direct;
+  logic                         record_free;
+  logic                         result_write;
+  kin_rwrite_t                  result_beat;
 
   logic [OPEN_RESULTS-1:0]              write_active_r;
   logic [OPEN_RESULTS-1:0][ENTRY_W-1:0] write_entry_r;
@@ -180,16 +206,23 @@ module kin_bank
   end
 
   // A payload write held back by a reservation has its quarter next. Then the
-  // row reader goes first, and the two result lanes swap priority every cycle.
+  // row reader goes first, then a buffered result write, and the two result
+  // lanes swap priority every cycle. The landing and the walker come last.
   always_comb begin
     logic [QUARTERS-1:0] claimed;
     int                  first;
     int                  second;
-    claimed    = stalled;
-    plan_grant = '0;
+    claimed           = stalled;
+    plan_grant        = '0;
+    rbuf_plan_grant   = 1'b0;
+    walker_plan_grant = 1'b0;
     if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
       plan_grant[READER_ROW]            = 1'b1;
       claimed[plan_quarter[READER_ROW]] = 1'b1;
+    end
+    if (rbuf_plan_valid && !claimed[rbuf_plan_quarter]) begin
+      rbuf_plan_grant            = 1'b1;
+      claimed[rbuf_plan_quarter] = 1'b1;
     end
     first  = lane_priority_r ? READER_RES1 : READER_RES0;
     second = lane_priority_r ? READER_RES0 : READER_RES1;
@@ -202,7 +235,11 @@ module kin_bank
       claimed[plan_quarter[second]] = 1'b1;
     end
     if (plan_valid[READER_LAND] && !claimed[plan_quarter[READER_LAND]]) begin
-      plan_grant[READER_LAND] = 1'b1;
+      plan_grant[READER_LAND]            = 1'b1;
+      claimed[plan_quarter[READER_LAND]] = 1'b1;
+    end
+    if (walker_plan_valid && !claimed[walker_plan_quarter]) begin
+      walker_plan_grant = 1'b1;
     end
   end
 
@@ -218,19 +255,11 @@ module kin_bank
   // Quarter arbitration
   // ---------------------------------------------------------------------------
   // Payload writes are decided a cycle ahead and made from registers. The
-  // decision sees only registered state, and a write that meets a reader's
-  // reservation waits a cycle.
+  // decision sees only registered state, and a write that meets a reservation
+  // waits a cycle.
   logic [ QUARTERS-1:0]                reserved;
   logic [ QUARTERS-1:0]                written;
-  logic [ QUARTERS-1:0]                waiting;
-  logic [QUARTER_W-1:0]                rwrite_quarter;
-  logic                                rwrite_go;
-  logic [QUARTER_W-1:0]                walker_quarter;
   logic [          1:0][QUARTER_W-1:0] lane_quarter;
-  logic                                rwrite_wait_r;
-  logic [QUARTER_W-1:0]                rwrite_wait_quarter_r;
-  logic                                walker_wait_r;
-  logic [QUARTER_W-1:0]                walker_wait_quarter_r;
 
   always_comb begin
     reserved = '0;
@@ -238,6 +267,12 @@ module kin_bank
       if (reader_reserved[reader]) begin
         reserved[reader_quarter[reader]] = 1'b1;
       end
+    end
+    if (rbuf_reserved_r) begin
+      reserved[rbuf_reserved_quarter_r] = 1'b1;
+    end
+    if (walker_reserved) begin
+      reserved[walker_reserved_quarter] = 1'b1;
     end
   end
 
@@ -250,51 +285,65 @@ module kin_bank
     end
   end
 
-  // Result writes and the walker come after the payload writes of the cycle.
-  // One that was refused keeps the payload out of its quarter in the next
-  // decision, so it waits two cycles at most for payload.
-  assign rwrite_quarter = quarter_of(i_rwrite.slot);
-  assign o_rwrite_ready = !reserved[rwrite_quarter] && !written[rwrite_quarter];
-  assign rwrite_go = i_rwrite_valid && o_rwrite_ready;
-
-  assign walker_quarter = quarter_of(walker_slot);
-  assign walker_grant = walker_request && !reserved[walker_quarter] &&
-      !written[walker_quarter] && !(rwrite_go && rwrite_quarter == walker_quarter);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rwrite_wait_r <= 1'b0;
-      walker_wait_r <= 1'b0;
-    end else begin
-      rwrite_wait_r <= i_rwrite_valid && !rwrite_go;
-      walker_wait_r <= walker_request && !walker_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rwrite_wait_quarter_r <= rwrite_quarter;
-    walker_wait_quarter_r <= walker_quarter;
-  end
-
-  always_comb begin
-    waiting = '0;
-    if (rwrite_wait_r) begin
-      waiting[rwrite_wait_quarter_r] = 1'b1;
-    end
-    if (walker_wait_r) begin
-      waiting[walker_wait_quarter_r] = 1'b1;
-    end
-  end
-
   assign lane_quarter[0] = quarter_of(lane_slot[0]);
   assign lane_quarter[1] = quarter_of(lane_slot[1]);
 
   // A held write goes next cycle, so new writes keep out of its quarter
-  assign lane_grant[0] = lane_request[0] && !lane_stall[0] && !stalled[lane_quarter[0]] &&
-      !waiting[lane_quarter[0]];
+  assign lane_grant[0] = lane_request[0] && !lane_stall[0] && !stalled[lane_quarter[0]];
 
   assign lane_grant[1] = lane_request[1] && !lane_stall[1] && !stalled[lane_quarter[1]] &&
-      !waiting[lane_quarter[1]] && !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
+      !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
+
+  // ---------------------------------------------------------------------------
+  // In-place result writes
+  // ---------------------------------------------------------------------------
+  // A result beat is written at once when nothing is buffered and its quarter
+  // is free. Otherwise it waits in a buffer of two, whose head asks for its
+  // quarter a cycle ahead like a reader, so a result streams at one beat per
+  // cycle beside full payload traffic.
+  assign rbuf_head = rbuf_r[rbuf_head_r];
+  assign rbuf_next = rbuf_r[!rbuf_head_r];
+  assign rbuf_pop = rbuf_reserved_r;
+
+  // Beat 0 opens a written-beat record, so it needs a free one
+  assign record_free = (write_active_r != '1);
+  assign o_rwrite_ready = (rbuf_count_r != 2'd2 || rbuf_pop) && (i_rwrite.beat != '0 || record_free);
+  assign rwrite_take = i_rwrite_valid && o_rwrite_ready;
+
+  assign rwrite_quarter = quarter_of(i_rwrite.slot);
+  assign rwrite_direct = rwrite_take && (rbuf_count_r == '0) && !reserved[rwrite_quarter] &&
+      !written[rwrite_quarter];
+  assign rbuf_push = rwrite_take && !rwrite_direct;
+
+  // The beat that heads the buffer next cycle plans its quarter now
+  assign rbuf_plan_valid = rbuf_pop ? (rbuf_count_r == 2'd2) : (rbuf_count_r != '0);
+  assign rbuf_plan_quarter = quarter_of(rbuf_pop ? rbuf_next.slot : rbuf_head.slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rbuf_head_r     <= 1'b0;
+      rbuf_count_r    <= '0;
+      rbuf_reserved_r <= 1'b0;
+    end else begin
+      rbuf_head_r     <= rbuf_head_r ^ rbuf_pop;
+      rbuf_count_r    <= rbuf_count_r + 2'(rbuf_push) - 2'(rbuf_pop);
+      rbuf_reserved_r <= rbuf_plan_valid && rbuf_plan_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rbuf_reserved_quarter_r <= rbuf_plan_quarter;
+    if (rbuf_push) begin
+      rbuf_r[rbuf_head_r^rbuf_count_r[0]] <= i_rwrite;
+    end
+  end
+
+  assign result_write = rwrite_direct || rbuf_pop;
+  assign result_beat = rbuf_pop ? rbuf_head : i_rwrite;
+
+  // A walk waits while a result beat of its entry is buffered
+  assign walker_hold = (rbuf_count_r != '0 && rbuf_head.entry == walker_entry) ||
+      (rbuf_count_r == 2'd2 && rbuf_next.entry == walker_entry);
 
   // Quarter ports
   always_comb begin
@@ -307,17 +356,17 @@ module kin_bank
       q_wdata[q]   = lane_write_data[0];
       q_wlink[q]   = lane_write_link[0];
 
-      if (walker_grant && walker_quarter == QUARTER_W'(q)) begin
+      if (walker_read && walker_reserved_quarter == QUARTER_W'(q)) begin
         q_link_en[q] = 1'b1;
-        q_addr[q]    = index_of(walker_slot);
+        q_addr[q]    = walker_index;
       end
 
-      if (rwrite_go && rwrite_quarter == QUARTER_W'(q)) begin
+      if (result_write && quarter_of(result_beat.slot) == QUARTER_W'(q)) begin
         q_data_en[q] = 1'b1;
         q_data_we[q] = 1'b1;
         q_link_en[q] = 1'b0;
-        q_addr[q]    = index_of(i_rwrite.slot);
-        q_wdata[q]   = i_rwrite.data;
+        q_addr[q]    = index_of(result_beat.slot);
+        q_wdata[q]   = result_beat.data;
       end
 
       for (int lane = 0; lane < 2; lane++) begin
@@ -629,15 +678,20 @@ module kin_bank
   // Result beats written
   // ---------------------------------------------------------------------------
   // A direct result can overtake the tail of a combined one in the write-back
-  // queue, so each open result keeps its own written-beat count.
+  // queue, so each open result keeps its own written-beat count. A record
+  // opens when beat 0 is taken, before a buffered beat 0 is written, so that a
+  // result read never finds its entry without a count.
   logic [OPEN_RESULTS-1:0]              write_match;
   logic [OPEN_RESULTS-1:0]              write_open;
+  logic                                 result_open;
+
+  assign result_open = rwrite_take && (i_rwrite.beat == '0);
 
   always_comb begin
     logic taken;
     taken = 1'b0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
-      write_match[record] = write_active_r[record] && write_entry_r[record] == i_rwrite.entry;
+      write_match[record] = write_active_r[record] && write_entry_r[record] == result_beat.entry;
     end
     for (int record = 0; record < OPEN_RESULTS; record++) begin
       write_open[record] = !taken && !write_active_r[record];
@@ -649,11 +703,14 @@ module kin_bank
     if (!i_rst_n) begin
       write_active_r <= '0;
       write_count_r  <= '0;
-    end else if (rwrite_go) begin
+    end else begin
       for (int record = 0; record < OPEN_RESULTS; record++) begin
-        if (i_rwrite.beat == '0 ? write_open[record] : write_match[record]) begin
-          write_active_r[record] <= !i_rwrite.last;
-          write_count_r[record]  <= BEATS_W'(i_rwrite.beat) + BEATS_W'(1);
+        if (result_open && write_open[record]) begin
+          write_active_r[record] <= !(rwrite_direct && i_rwrite.last);
+          write_count_r[record]  <= BEATS_W'(rwrite_direct);
+        end else if (result_write && write_match[record]) begin
+          write_active_r[record] <= !result_beat.last;
+          write_count_r[record]  <= BEATS_W'(result_beat.beat) + BEATS_W'(1);
         end
       end
     end
@@ -661,7 +718,7 @@ module kin_bank
 
   always_ff @(posedge i_clk) begin
     for (int record = 0; record < OPEN_RESULTS; record++) begin
-      if (rwrite_go && i_rwrite.beat == '0 && write_open[record]) begin
+      if (result_open && write_open[record]) begin
         write_entry_r[record] <= i_rwrite.entry;
       end
     end
@@ -688,9 +745,15 @@ module kin_bank
       .i_dreq_grant  (dreq_grant[DREQ_WALKER]),
       .i_drsp_valid  (drsp_valid[DREQ_WALKER]),
       .i_drsp        (drsp),
-      .o_link_request(walker_request),
-      .o_link_slot   (walker_slot),
-      .i_link_grant  (walker_grant),
+      .o_entry       (walker_entry),
+      .i_hold        (walker_hold),
+      .o_plan_valid      (walker_plan_valid),
+      .o_plan_quarter    (walker_plan_quarter),
+      .i_plan_grant      (walker_plan_grant),
+      .o_reserved        (walker_reserved),
+      .o_reserved_quarter(walker_reserved_quarter),
+      .o_read            (walker_read),
+      .o_read_index      (walker_index),
       .i_rlink       (q_rlink),
       .o_free_valid  (free_valid[FREE_WALKER]),
       .o_free_slot   (free_slot[FREE_WALKER]),
@@ -770,22 +833,31 @@ module kin_bank
 
   a_result_to_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rwrite_go |-> allocated_r[i_rwrite.slot]);
+      result_write |-> allocated_r[result_beat.slot]);
+
+  a_buffered_result_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rbuf_pop |-> rbuf_count_r != '0 && quarter_of(rbuf_head.slot) == rbuf_reserved_quarter_r);
 
   // Beats of one result in order, results of different entries interleaved
   logic [OPEN_RESULTS-1:0] write_next;
+  logic [OPEN_RESULTS-1:0] take_match;
 
   always_comb begin
     for (int record = 0; record < OPEN_RESULTS; record++) begin
       write_next[record] = write_match[record] &&
-          BEATS_W'(i_rwrite.beat) == write_count_r[record];
+          BEATS_W'(result_beat.beat) == write_count_r[record];
+      take_match[record] = write_active_r[record] && write_entry_r[record] == i_rwrite.entry;
     end
   end
 
+  a_result_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_open |-> take_match == '0 && write_open != '0);
+
   a_result_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rwrite_go |-> (i_rwrite.beat == '0 && write_match == '0 && write_open != '0) ||
-      (i_rwrite.beat != '0 && $onehot(write_next)));
+      result_write && !(result_open && rwrite_direct) |-> $onehot(write_next));
 
   for (genvar record = 1; record < OPEN_RESULTS; record++) begin : g_open_checks
     for (genvar other = 0; other < record; other++) begin : g_other
@@ -803,17 +875,17 @@ module kin_bank
                     reader_read[1] && reader_quarter[1] == QUARTER_W'(q),
                     reader_read[2] && reader_quarter[2] == QUARTER_W'(q),
                     reader_read[3] && reader_quarter[3] == QUARTER_W'(q),
-                    rwrite_go && rwrite_quarter == QUARTER_W'(q),
+                    result_write && quarter_of(result_beat.slot) == QUARTER_W'(q),
                     lane_write[0] && write_quarter[0] == QUARTER_W'(q),
                     lane_write[1] && write_quarter[1] == QUARTER_W'(q),
-                    walker_grant && walker_quarter == QUARTER_W'(q)}
+                    walker_read && walker_reserved_quarter == QUARTER_W'(q)}
     ) <= 1);
   end
 
 
   a_reserved_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      reader_reserved
+      {reader_reserved, rbuf_reserved_r, walker_reserved}
   ) == $countones(
       reserved
   ));

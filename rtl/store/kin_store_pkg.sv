@@ -95,8 +95,10 @@ package kin_store_pkg;
   localparam int FREE_STOP = 2;
 
   // Results open for writing in one bank. Direct and combined results each
-  // reach the write-back queue in chunk order, so at most one of each is open.
-  localparam int OPEN_RESULTS = 2;
+  // reach the write-back queue in chunk order, so at most one of each is
+  // taken and unfinished, and the write buffer can hold the last beat of one
+  // more. Beat 0 waits for a free record.
+  localparam int OPEN_RESULTS = 3;
 
   // Credit sources
   localparam int CREDITS = 3;

@@ -393,6 +393,16 @@ module tb_kin_bank;
     do @(posedge clk); while (!(free_done_valid && int'(free_done_entry) == entry));
   endtask
 
+  task automatic request_free(input int entry, input kin_free_e mode);
+    @(negedge clk);
+    free_req.mode  = mode;
+    free_req.entry = ENTRY_W'(entry);
+    free_valid     = 1'b1;
+    do @(posedge clk); while (!free_ready);
+    @(negedge clk);
+    free_valid = 1'b0;
+  endtask
+
   // Rows of one chunk, back to back, lockstep order checked beat by beat
   task automatic read_rows(input int entry, input int rows, input int beats, input bit keep);
     int expect_row;
@@ -1022,11 +1032,18 @@ module tb_kin_bank;
   int window_frees;
   int window_writes;
 
+  int first_free;
+  int last_free;
+
   always @(posedge clk) begin
     if (rst_n) begin
       lane_writes += int'(u_dut.lane_write[0]) + int'(u_dut.lane_write[1]);
       if (wr_valid == 2'b11) lanes_offered++;
-      if (u_dut.free_valid[FREE_WALKER]) walker_frees++;
+      if (u_dut.free_valid[FREE_WALKER]) begin
+        walker_frees++;
+        if (first_free < 0) first_free = cycle;
+        last_free = cycle;
+      end
       if (measuring && payload_sent && wr_valid != 2'b11) measuring = 1'b0;
       if (measuring) begin
         window_cycles++;
@@ -1208,13 +1225,25 @@ module tb_kin_bank;
     window_cycles = 0;
     window_frees  = 0;
     window_writes = 0;
+    first_free    = -1;
     measuring     = 1'b1;
-    foreach (kept[index]) begin
-      free_entry(kept[index].entry, FREE_RESULT);
-      model_allocated -= kept[index].beats;
-    end
+    // Requests back to back, each taken as soon as the walker is ready
+    fork
+      begin
+        foreach (kept[index]) request_free(kept[index].entry, FREE_RESULT);
+        foreach (held[index]) request_free(held[index].entry, FREE_ENTRY);
+      end
+      begin
+        int done;
+        done = 0;
+        while (done < kept.size() + held.size()) begin
+          @(posedge clk);
+          if (free_done_valid) done++;
+        end
+      end
+    join
+    foreach (kept[index]) model_allocated -= kept[index].beats;
     foreach (held[index]) begin
-      free_entry(held[index].entry, FREE_ENTRY);
       for (int row = 0; row < held[index].rows; row++) begin
         chain_data[held[index].entry].delete(child_of_row(row));
       end
@@ -1226,24 +1255,23 @@ module tb_kin_bank;
     writes    = lane_writes - writes;
     frees     = walker_frees - frees;
 
-    $display("%s: %0d slots of %0d results and %0d entries freed in %0d cycles, %0.3f slots per cycle",
+    $display("%s: %0d slots of %0d results and %0d entries freed in %0d cycles from the first request, %0.3f slots per cycle",
              what, frees, results, entries, last - first, real'(frees) / real'(last - first));
+    $display("%s: %0d slots freed in %0d cycles from the first free to the last, %0.3f slots per cycle",
+             what, frees, last_free - first_free + 1, real'(frees) / real'(last_free - first_free + 1));
     if (frees != slots) fail($sformatf("%s: %0d slots freed, %0d held", what, frees, slots));
     if (busy) begin
-      // Counted up to the end of the payload when the walk outlasts it
-      $display("%s: %0d slots freed in the %0d cycles with payload staged, %0.3f slots per cycle, %0.2f payload beats written per cycle",
-               what, window_frees, window_cycles, real'(window_frees) / real'(window_cycles),
+      $display("%s: %0.2f payload beats written per cycle", what,
                real'(window_writes) / real'(window_cycles));
-      if (window_cycles * 2 < last - first) fail($sformatf("%s: payload ran dry in the walk", what));
+      if (first + window_cycles < last_free) begin
+        fail($sformatf("%s: payload ran dry %0d cycles into the walk", what, window_cycles));
+      end
       finish_payload(traffic);
-      frees = window_frees;
-      first = 0;
-      last  = window_cycles;
     end
     check_free_count(what);
-    if (busy && frees < last - first) begin
+    if (busy && frees < last_free - first_free + 1) begin
       missed.push_back($sformatf("%s: %0d slots freed in %0d cycles, target one slot per cycle",
-                                 what, frees, last - first));
+                                 what, frees, last_free - first_free + 1));
     end
   endtask
 
