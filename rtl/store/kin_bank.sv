@@ -288,10 +288,23 @@ module kin_bank
   assign lane_quarter[0] = quarter_of(lane_slot[0]);
   assign lane_quarter[1] = quarter_of(lane_slot[1]);
 
-  // A held write goes next cycle, so new writes keep out of its quarter
-  assign lane_grant[0] = lane_request[0] && !lane_stall[0] && !stalled[lane_quarter[0]];
+  // A held write goes next cycle, so new writes keep out of its quarter. They
+  // also keep out of the quarter that the buffered result write asks for,
+  // which is known from registers. A payload write stalled there instead
+  // would take the quarter from the result's next beat when both beats share
+  // a quarter.
+  logic [QUARTERS-1:0] kept;
 
-  assign lane_grant[1] = lane_request[1] && !lane_stall[1] && !stalled[lane_quarter[1]] &&
+  always_comb begin
+    kept = stalled;
+    if (rbuf_plan_valid) begin
+      kept[rbuf_plan_quarter] = 1'b1;
+    end
+  end
+
+  assign lane_grant[0] = lane_request[0] && !lane_stall[0] && !kept[lane_quarter[0]];
+
+  assign lane_grant[1] = lane_request[1] && !lane_stall[1] && !kept[lane_quarter[1]] &&
       !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
 
   // ---------------------------------------------------------------------------

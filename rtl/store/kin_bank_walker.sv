@@ -263,9 +263,17 @@ module kin_bank_walker
   // Each link read goes in a quarter reserved a cycle ahead, from the known
   // slot or the rotation guess, as the chain readers do. A slot is freed in
   // the cycle after its link read, from registers. The last slot of a chain,
-  // whose link is not read, moves to the final register with the chain's
-  // credit and is freed in the next cycle, while the first read of the next
-  // chain goes on, so chains follow each other without a gap.
+  // whose link is not read, is freed in the cycle after its link is known,
+  // while the first read of the next chain goes on, so chains follow each
+  // other without a gap. The chain's credit then waits in a queue of its own,
+  // so no free waits for the credit arbiter, and the done of a request leaves
+  // with its last credit.
+  typedef struct packed {
+    logic               last;
+    logic [ENTRY_W-1:0] entry;
+    logic [BEATS_W-1:0] count;
+  } credit_t;
+
   logic                 active;
   logic [  ENTRY_W-1:0] entry_r;
   logic [  BEATS_W-1:0] slots_r;
@@ -281,37 +289,35 @@ module kin_bank_walker
   logic [   SLOT_W-1:0] return_slot_r;
   logic                 final_r;
   logic [   SLOT_W-1:0] final_slot_r;
-  logic [  ENTRY_W-1:0] final_entry_r;
-  logic [  BEATS_W-1:0] final_slots_r;
-  logic                 final_last_r;
   logic                 done_r;
   logic [  ENTRY_W-1:0] done_entry_r;
 
   kin_link_t              link;
   logic      [SLOT_W-1:0] target_slot;
-  logic                   final_go;
-  logic                   final_room;
   logic                   capture;
   logic                   issue;
   logic                   load;
   logic                   load_single;
   logic                   more;
+  logic                   credit_push;
+  logic                   credit_room;
+  credit_t                credit_item;
+  logic                   credit_valid;
+  logic                   credit_pop;
+  credit_t                credit;
 
   assign active = (reads_r != '0);
   assign link = kin_link_t'(i_rlink[return_quarter_r]);
   assign target_slot = known_r ? slot_r : link.next;
 
-  // The last read of a chain needs the final register free when it returns
-  assign final_go = final_r && i_credit_ready && !return_r;
-  assign final_room = !final_r || final_go;
+  // The last read of a chain needs room for the chain's credit
   assign issue = active && reserved_r && (known_r || return_r) &&
-      (quarter_of(target_slot) == reserved_quarter_r) && (reads_r != BEATS_W'(1) || final_room);
+      (quarter_of(target_slot) == reserved_quarter_r) && (reads_r != BEATS_W'(1) || credit_room);
   assign capture = return_r && return_last_r;
 
-  // A chain of one slot goes straight to the final register, and a done alone
-  // only when nothing is left before it
+  // A chain of one slot, or a done alone, goes straight to the final stage
   assign load = chain_valid && !active && (chain.slots > BEATS_W'(1));
-  assign load_single = chain_valid && !active && !return_r && !final_r &&
+  assign load_single = chain_valid && !active && !return_r && credit_room &&
       (chain.slots <= BEATS_W'(1));
   assign chain_pop = load || load_single;
 
@@ -339,11 +345,8 @@ module kin_bank_walker
   assign o_read = issue;
   assign o_read_index = index_of(target_slot);
 
-  assign o_free_valid = return_r || final_go;
+  assign o_free_valid = return_r || final_r;
   assign o_free_slot = return_r ? return_slot_r : final_slot_r;
-  assign o_credit_valid = final_r && !return_r;
-  assign o_credit.group = final_entry_r[ENTRY_W-1-:GROUP_W];
-  assign o_credit.count = final_slots_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,12 +356,11 @@ module kin_bank_walker
       return_r      <= 1'b0;
       return_last_r <= 1'b0;
       final_r       <= 1'b0;
-      done_r        <= 1'b0;
     end else begin
       reserved_r    <= o_plan_valid && i_plan_grant;
       return_r      <= issue;
       return_last_r <= issue && (reads_r == BEATS_W'(1));
-      done_r        <= (final_go && final_last_r) || (load_single && chain.slots == '0);
+      final_r       <= capture || (load_single && chain.slots != '0);
       if (load) begin
         reads_r <= chain.slots - BEATS_W'(1);
         known_r <= 1'b1;
@@ -367,11 +369,6 @@ module kin_bank_walker
         known_r <= 1'b0;
       end else if (return_r) begin
         known_r <= 1'b1;
-      end
-      if (capture || (load_single && chain.slots != '0)) begin
-        final_r <= 1'b1;
-      end else if (final_go) begin
-        final_r <= 1'b0;
       end
     end
   end
@@ -391,22 +388,51 @@ module kin_bank_walker
       return_quarter_r <= reserved_quarter_r;
       return_slot_r    <= target_slot;
     end
-    if (capture) begin
-      final_slot_r  <= link.next;
-      final_entry_r <= entry_r;
-      final_slots_r <= slots_r;
-      final_last_r  <= last_r;
-    end else if (load_single) begin
-      final_slot_r  <= chain.head;
-      final_entry_r <= chain.entry;
-      final_slots_r <= chain.slots;
-      final_last_r  <= chain.done;
+    final_slot_r <= capture ? link.next : chain.head;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits and dones
+  // ---------------------------------------------------------------------------
+  assign credit_push = capture || load_single;
+
+  always_comb begin
+    credit_item = '{last: last_r, entry: entry_r, count: slots_r};
+    if (!capture) begin
+      credit_item = '{last: chain.done, entry: chain.entry, count: chain.slots};
     end
-    if (final_go) begin
-      done_entry_r <= final_entry_r;
-    end else if (load_single) begin
-      done_entry_r <= chain.entry;
+  end
+
+  kin_fifo #(
+      .WIDTH($bits(credit_t)),
+      .DEPTH(2)
+  ) u_credits (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(credit_push),
+      .o_ready(credit_room),
+      .i_data (credit_item),
+      .o_valid(credit_valid),
+      .i_ready(credit_pop),
+      .o_data (credit),
+      .o_count()
+  );
+
+  assign o_credit_valid = credit_valid && (credit.count != '0);
+  assign o_credit.group = credit.entry[ENTRY_W-1-:GROUP_W];
+  assign o_credit.count = credit.count;
+  assign credit_pop = credit_valid && (credit.count == '0 || i_credit_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r <= 1'b0;
+    end else begin
+      done_r <= credit_pop && credit.last;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    done_entry_r <= credit.entry;
   end
 
   assign o_done_valid = done_r;
@@ -437,8 +463,11 @@ module kin_bank_walker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done_valid |-> pending_count_r != '0 && o_done_entry == pending_entry_r[pending_head_r]);
 
-  a_final_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture |-> !final_r || final_go);
+  a_one_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(return_r && final_r));
+
+  a_credit_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_push |-> credit_room);
 
 `endif
 
