@@ -144,34 +144,80 @@ module kin_bank_write
     end
   end
 
+  // The fields that steer the decision and the allocation are selected by a
+  // one-hot place of their own, one place ahead of the data's copy so that
+  // synthesis keeps the two apart, and read_r keeps only the other fields
+  typedef struct packed {
+    logic [PORT_W-1:0]     port;
+    logic                  vc;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic                  stop;
+    logic                  last;
+  } key_t;
+
+  logic [HELD-1:0] key_place_r;
+  key_t            key0;
+  key_t            key1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      key_place_r <= HELD'(2);
+    end else if (taken[1]) begin
+      key_place_r <= {key_place_r[HELD-3:0], key_place_r[HELD-1:HELD-2]};
+    end else if (taken[0]) begin
+      key_place_r <= {key_place_r[HELD-2:0], key_place_r[HELD-1]};
+    end
+  end
+
+  always_comb begin
+    key_t held_key;
+    key0 = '0;
+    key1 = '0;
+    for (int place = 0; place < HELD; place++) begin
+      held_key = '{
+          port: held_r[place].port,
+          vc: held_r[place].vc,
+          beat: held_r[place].beat,
+          stop: held_r[place].stop,
+          last: held_r[place].last
+      };
+      if (key_place_r[(place+1)%HELD]) begin
+        key0 |= held_key;
+      end
+      if (key_place_r[place]) begin
+        key1 |= held_key;
+      end
+    end
+  end
+
   assign lane0_valid = (count_r != '0);
   assign lane1_valid = (count_r >= (HELD_W + 1)'(2));
   assign beat0 = held_r[read_r];
   assign beat1 = held_r[read_r+HELD_W'(1)];
-  assign stream[0] = {beat0.port, beat0.vc};
-  assign stream[1] = {beat1.port, beat1.vc};
+  assign stream[0] = {key0.port, key0.vc};
+  assign stream[1] = {key1.port, key1.vc};
 
   // ---------------------------------------------------------------------------
   // Lane 0: every kind of beat
   // ---------------------------------------------------------------------------
   // A stream's beats arrive in order and each packet closes before the next
   // opens, so beat 0 alone tells an opening beat
-  assign lane0_stop = lane0_valid && beat0.stop;
-  assign lane0_open = lane0_valid && !beat0.stop && (beat0.beat == '0);
-  assign lane0_write = lane0_valid && !beat0.stop && (beat0.beat != '0);
+  assign lane0_stop = lane0_valid && key0.stop;
+  assign lane0_open = lane0_valid && !key0.stop && (key0.beat == '0);
+  assign lane0_write = lane0_valid && !key0.stop && (key0.beat != '0);
 
-  assign lane0_commit = (lane0_stop || ((lane0_write || lane0_open) && beat0.last));
+  assign lane0_commit = (lane0_stop || ((lane0_write || lane0_open) && key0.last));
   assign lane0_slot = lane0_open ? i_got_slot[0] : slot_r[stream[0]];
 
   // A first beat takes its own slot and the next one from the two offers
   always_comb begin
     lane0_go = 1'b0;
     if (lane0_open) begin
-      lane0_go = i_got[0] && i_grant[0] && (beat0.last ? i_commit_ready : i_got[1]);
+      lane0_go = i_got[0] && i_grant[0] && (key0.last ? i_commit_ready : i_got[1]);
     end else if (lane0_stop) begin
       lane0_go = i_commit_ready;
     end else if (lane0_write) begin
-      lane0_go = i_grant[0] && (beat0.last ? i_commit_ready : i_got[0]);
+      lane0_go = i_grant[0] && (key0.last ? i_commit_ready : i_got[0]);
     end
   end
 
@@ -180,31 +226,31 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // The next beat of the lane 0 chain goes in the slot lane 0 allocates now,
   // so a backlog of one stream still drains two beats a cycle.
-  assign lane1_follow = lane1_valid && (stream[1] == stream[0]) && lane0_write && !beat0.last &&
-      i_got[0] && !beat1.stop;
+  assign lane1_follow = lane1_valid && (stream[1] == stream[0]) && lane0_write && !key0.last &&
+      i_got[0] && !key1.stop;
   assign lane1_slot = lane1_follow ? i_got_slot[0] : slot_r[stream[1]];
-  assign lane1_write = !lane0_open && (lane1_follow || (lane1_valid && !beat1.stop &&
-      (beat1.beat != '0) && (stream[1] != stream[0])));
-  assign lane1_commit = lane1_write && beat1.last;
+  assign lane1_write = !lane0_open && (lane1_follow || (lane1_valid && !key1.stop &&
+      (key1.beat != '0) && (stream[1] != stream[0])));
+  assign lane1_commit = lane1_write && key1.last;
 
   assign lane1_go = lane0_go && lane1_write && i_grant[1] &&
-      (beat1.last ? (i_commit_ready && !lane0_commit) : i_got[1]);
+      (key1.last ? (i_commit_ready && !lane0_commit) : i_got[1]);
 
   assign taken = {lane1_go, lane0_go};
 
   // ---------------------------------------------------------------------------
   // Slot offers and quarter requests
   // ---------------------------------------------------------------------------
-  assign o_want[0] = lane0_open || (lane0_write && !beat0.last);
+  assign o_want[0] = lane0_open || (lane0_write && !key0.last);
   assign o_pref[0] = lane0_open ? open_quarter_r : quarter_of(slot_r[stream[0]]) + QUARTER_W'(1);
-  assign o_want[1] = lane0_open ? !beat0.last : (lane1_write && !beat1.last);
+  assign o_want[1] = lane0_open ? !key0.last : (lane1_write && !key1.last);
   assign o_pref[1] = lane0_open ? quarter_of(
       i_got_slot[0]
   ) + QUARTER_W'(1) : quarter_of(
       lane1_slot
   ) + QUARTER_W'(1);
-  assign o_take[0] = lane0_go && (lane0_open || (lane0_write && !beat0.last));
-  assign o_take[1] = lane0_open ? (lane0_go && !beat0.last) : (lane1_go && !beat1.last);
+  assign o_take[0] = lane0_go && (lane0_open || (lane0_write && !key0.last));
+  assign o_take[1] = lane0_open ? (lane0_go && !key0.last) : (lane1_go && !key1.last);
 
   assign o_request[0] = lane0_write || (lane0_open && i_got[0]);
   assign o_request[1] = lane1_write;
@@ -216,13 +262,13 @@ module kin_bank_write
     kin_link_t link0;
     kin_link_t link1;
     link0       = '0;
-    link0.beat  = beat0.beat;
+    link0.beat  = key0.beat;
     link0.entry = beat0.entry;
-    link0.next  = beat0.last ? '0 : (lane0_open ? i_got_slot[1] : i_got_slot[0]);
+    link0.next  = key0.last ? '0 : (lane0_open ? i_got_slot[1] : i_got_slot[0]);
     link1       = '0;
-    link1.beat  = beat1.beat;
+    link1.beat  = key1.beat;
     link1.entry = beat1.entry;
-    link1.next  = beat1.last ? '0 : i_got_slot[1];
+    link1.next  = key1.last ? '0 : i_got_slot[1];
     lane_link[0] = link0;
     lane_link[1] = link1;
   end
@@ -271,7 +317,7 @@ module kin_bank_write
   assign o_write_link = write_link_r;
   assign o_write_data = write_data_r;
 
-  assign o_free_valid = lane0_go && lane0_stop && (beat0.beat != '0);
+  assign o_free_valid = lane0_go && lane0_stop && (key0.beat != '0);
   assign o_free_slot  = slot_r[stream[0]];
 
   // ---------------------------------------------------------------------------
@@ -377,6 +423,10 @@ module kin_bank_write
 
   a_data_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_place_r == HELD'(1) << read_r);
+
+  a_key_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      key_place_r == HELD'(1) << (read_r + HELD_W'(1)));
 
   a_held_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) <= HELD);
