@@ -320,7 +320,8 @@ module kin_bank
 
   // Beat 0 opens a written-beat record, so it needs a free one
   assign record_free = (write_active_r != '1);
-  assign o_rwrite_ready = (rbuf_count_r != 2'd2 || rbuf_pop) && (i_rwrite.beat != '0 || record_free);
+  assign o_rwrite_ready = (rbuf_count_r != 2'd2 || rbuf_pop) &&
+      (i_rwrite.beat != '0 || record_free);
   assign rwrite_take = i_rwrite_valid && o_rwrite_ready;
 
   assign rwrite_quarter = quarter_of(i_rwrite.slot);
@@ -741,25 +742,25 @@ module kin_bank
   // Free walker
   // ---------------------------------------------------------------------------
   kin_bank_walker u_walker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_req_valid   (i_free_valid),
-      .o_req_ready   (o_free_ready),
-      .i_req         (i_free_req),
-      .o_done_valid  (o_free_done_valid),
-      .o_done_entry  (o_free_done_entry),
-      .o_hreq_valid  (hreq_valid[HREQ_WALKER]),
-      .o_hreq        (hreq[HREQ_WALKER]),
-      .i_hreq_grant  (hreq_grant[HREQ_WALKER]),
-      .i_hrsp_valid  (hrsp_valid[HREQ_WALKER]),
-      .i_hrsp_word   (hrsp_word),
-      .o_dreq_valid  (dreq_valid[DREQ_WALKER]),
-      .o_dreq_slot   (dreq_slot[DREQ_WALKER]),
-      .i_dreq_grant  (dreq_grant[DREQ_WALKER]),
-      .i_drsp_valid  (drsp_valid[DREQ_WALKER]),
-      .i_drsp        (drsp),
-      .o_entry       (walker_entry),
-      .i_hold        (walker_hold),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_req_valid       (i_free_valid),
+      .o_req_ready       (o_free_ready),
+      .i_req             (i_free_req),
+      .o_done_valid      (o_free_done_valid),
+      .o_done_entry      (o_free_done_entry),
+      .o_hreq_valid      (hreq_valid[HREQ_WALKER]),
+      .o_hreq            (hreq[HREQ_WALKER]),
+      .i_hreq_grant      (hreq_grant[HREQ_WALKER]),
+      .i_hrsp_valid      (hrsp_valid[HREQ_WALKER]),
+      .i_hrsp_word       (hrsp_word),
+      .o_dreq_valid      (dreq_valid[DREQ_WALKER]),
+      .o_dreq_slot       (dreq_slot[DREQ_WALKER]),
+      .i_dreq_grant      (dreq_grant[DREQ_WALKER]),
+      .i_drsp_valid      (drsp_valid[DREQ_WALKER]),
+      .i_drsp            (drsp),
+      .o_entry           (walker_entry),
+      .i_hold            (walker_hold),
       .o_plan_valid      (walker_plan_valid),
       .o_plan_quarter    (walker_plan_quarter),
       .i_plan_grant      (walker_plan_grant),
@@ -767,12 +768,12 @@ module kin_bank
       .o_reserved_quarter(walker_reserved_quarter),
       .o_read            (walker_read),
       .o_read_index      (walker_index),
-      .i_rlink       (q_rlink),
-      .o_free_valid  (free_valid[FREE_WALKER]),
-      .o_free_slot   (free_slot[FREE_WALKER]),
-      .o_credit_valid(credit_valid[CREDIT_WALKER]),
-      .i_credit_ready(credit_ready[CREDIT_WALKER]),
-      .o_credit      (credit_item[CREDIT_WALKER])
+      .i_rlink           (q_rlink),
+      .o_free_valid      (free_valid[FREE_WALKER]),
+      .o_free_slot       (free_slot[FREE_WALKER]),
+      .o_credit_valid    (credit_valid[CREDIT_WALKER]),
+      .i_credit_ready    (credit_ready[CREDIT_WALKER]),
+      .o_credit          (credit_item[CREDIT_WALKER])
   );
 
   // ---------------------------------------------------------------------------

@@ -1029,7 +1029,6 @@ module tb_kin_bank;
   // The window closes when the payload thread has nothing left to stage
   bit measuring;
   int window_cycles;
-  int window_frees;
   int window_writes;
 
   int first_free;
@@ -1048,7 +1047,6 @@ module tb_kin_bank;
       if (measuring) begin
         window_cycles++;
         window_writes += int'(u_dut.lane_write[0]) + int'(u_dut.lane_write[1]);
-        if (u_dut.free_valid[FREE_WALKER]) window_frees++;
       end
     end
   end
@@ -1189,8 +1187,6 @@ module tb_kin_bank;
     int     slots;
     int     first;
     int     last;
-    int     offered;
-    int     writes;
     int     frees;
     string  what;
 
@@ -1218,12 +1214,9 @@ module tb_kin_bank;
     wait_landed();
     if (busy) start_payload(traffic, WALKER_PAYLOAD);
 
-    offered       = lanes_offered;
-    writes        = lane_writes;
     frees         = walker_frees;
     first         = cycle;
     window_cycles = 0;
-    window_frees  = 0;
     window_writes = 0;
     first_free    = -1;
     measuring     = 1'b1;
@@ -1251,14 +1244,14 @@ module tb_kin_bank;
     end
     last      = cycle;
     measuring = 1'b0;
-    offered   = lanes_offered - offered;
-    writes    = lane_writes - writes;
     frees     = walker_frees - frees;
 
-    $display("%s: %0d slots of %0d results and %0d entries freed in %0d cycles from the first request, %0.3f slots per cycle",
-             what, frees, results, entries, last - first, real'(frees) / real'(last - first));
+    $display("%s: %0d slots of %0d results and %0d entries freed in %0d cycles %s, %0.3f slots per cycle",
+             what, frees, results, entries, last - first, "from the first request",
+             real'(frees) / real'(last - first));
     $display("%s: %0d slots freed in %0d cycles from the first free to the last, %0.3f slots per cycle",
-             what, frees, last_free - first_free + 1, real'(frees) / real'(last_free - first_free + 1));
+             what, frees, last_free - first_free + 1,
+             real'(frees) / real'(last_free - first_free + 1));
     if (frees != slots) fail($sformatf("%s: %0d slots freed, %0d held", what, frees, slots));
     if (busy) begin
       $display("%s: %0.2f payload beats written per cycle", what,
