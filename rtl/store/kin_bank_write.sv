@@ -53,6 +53,7 @@ module kin_bank_write
   logic        [  STREAMS-1:0][  SLOT_W-1:0] slot_nxt;
   logic        [  STREAMS-1:0][  SLOT_W-1:0] head_r;
   logic        [  STREAMS-1:0][  SLOT_W-1:0] head_nxt;
+  logic        [  STREAMS-1:0][QUARTER_W-1:0] after_r;
   logic        [QUARTER_W-1:0]               open_quarter_r;
   logic        [QUARTER_W-1:0]               open_quarter_nxt;
 
@@ -241,16 +242,25 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // Slot offers and quarter requests
   // ---------------------------------------------------------------------------
+  // The quarter after each stream's slot is kept in a register of its own
   assign o_want[0] = lane0_open || (lane0_write && !key0.last);
-  assign o_pref[0] = lane0_open ? open_quarter_r : quarter_of(slot_r[stream[0]]) + QUARTER_W'(1);
+  assign o_pref[0] = lane0_open ? open_quarter_r : after_r[stream[0]];
   assign o_want[1] = lane0_open ? !key0.last : (lane1_write && !key1.last);
-  assign o_pref[1] = lane0_open ? quarter_of(
+  assign o_pref[1] = (lane0_open || lane1_follow) ? quarter_of(
       i_got_slot[0]
-  ) + QUARTER_W'(1) : quarter_of(
-      lane1_slot
-  ) + QUARTER_W'(1);
-  assign o_take[0] = lane0_go && (lane0_open || (lane0_write && !key0.last));
-  assign o_take[1] = lane0_open ? (lane0_go && !key0.last) : (lane1_go && !key1.last);
+  ) + QUARTER_W'(1) : after_r[stream[1]];
+
+  // The takes are formed from the grants apart from the lane decisions, so
+  // that the allocator's free count does not wait on the decisions' fanout
+  logic lane0_rest;
+
+  assign lane0_rest = lane0_stop ? i_commit_ready :
+      (i_grant[0] && (key0.last ? i_commit_ready : i_got[0]));
+  assign o_take[0] = i_grant[0] && (lane0_open ?
+      (i_got[0] && (key0.last ? i_commit_ready : i_got[1])) :
+      (lane0_write && !key0.last && i_got[0]));
+  assign o_take[1] = lane0_open ? (i_grant[0] && i_got[0] && i_got[1] && !key0.last) :
+      (i_grant[1] && lane1_write && !key1.last && i_got[1] && lane0_rest);
 
   assign o_request[0] = lane0_write || (lane0_open && i_got[0]);
   assign o_request[1] = lane1_write;
@@ -403,12 +413,24 @@ module kin_bank_write
   always_ff @(posedge i_clk) begin
     slot_r <= slot_nxt;
     head_r <= head_nxt;
+    for (int index = 0; index < STREAMS; index++) begin
+      after_r[index] <= quarter_of(slot_nxt[index]) + QUARTER_W'(1);
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_take_form :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_take == {lane0_open ? (lane0_go && !key0.last) : (lane1_go && !key1.last),
+                 lane0_go && (lane0_open || (lane0_write && !key0.last))});
+
+  a_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane0_write |-> after_r[stream[0]] == quarter_of(slot_r[stream[0]]) + QUARTER_W'(1));
+
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken[1] |-> taken[0]);
 
