@@ -66,6 +66,7 @@ module kin_bank
   logic             [           1:0]                alloc_got;
   logic             [           1:0][   SLOT_W-1:0] alloc_slot;
   logic             [           1:0]                alloc_take;
+  kin_take_t                                        take_when;
   logic             [     FREES-1:0]                free_valid;
   logic             [     FREES-1:0][   SLOT_W-1:0] free_slot;
 
@@ -307,6 +308,12 @@ module kin_bank
   assign lane_grant[1] = lane_request[1] && !lane_stall[1] && !kept[lane_quarter[1]] &&
       !(lane_request[0] && lane_quarter[0] == lane_quarter[1]);
 
+  // The takes meet the grants here, so that a grant reaches the allocator
+  // through two gates
+  assign alloc_take[0] = lane_grant[0] && take_when.lane0;
+  assign alloc_take[1] = (lane_grant[0] && take_when.open1) || (lane_grant[1] && take_when.lane1 &&
+      (take_when.stop0 || (lane_grant[0] && take_when.write0)));
+
   // ---------------------------------------------------------------------------
   // In-place result writes
   // ---------------------------------------------------------------------------
@@ -446,7 +453,7 @@ module kin_bank
       .o_pref        (alloc_pref),
       .i_got         (alloc_got),
       .i_got_slot    (alloc_slot),
-      .o_take        (alloc_take),
+      .o_take_when   (take_when),
       .o_request     (lane_request),
       .o_request_slot(lane_slot),
       .i_grant       (lane_grant),

@@ -17,7 +17,7 @@ module kin_bank_write
     output logic        [       1:0][QUARTER_W-1:0] o_pref,
     input  logic        [       1:0]                i_got,
     input  logic        [       1:0][   SLOT_W-1:0] i_got_slot,
-    output logic        [       1:0]                o_take,
+    output kin_take_t                               o_take_when,
     // quarter request and grant for the next cycle
     output logic        [       1:0]                o_request,
     output logic        [       1:0][   SLOT_W-1:0] o_request_slot,
@@ -108,12 +108,18 @@ module kin_bank_write
     end
   end
 
+  // Each held beat also keeps its stream as a one-hot code, which selects the
+  // stream's next quarter for the allocation without a binary decode
+  logic [HELD-1:0][STREAMS-1:0] held_stream_r;
+
   always_ff @(posedge i_clk) begin
     for (int place = 0; place < HELD; place++) begin
       if (accept[0] && fill_r == HELD_W'(place)) begin
-        held_r[place] <= i_beat[0];
+        held_r[place]        <= i_beat[0];
+        held_stream_r[place] <= STREAMS'(1) << {i_beat[0].port, i_beat[0].vc};
       end else if (accept[1] && fill_r + HELD_W'(1) == HELD_W'(place)) begin
-        held_r[place] <= i_beat[1];
+        held_r[place]        <= i_beat[1];
+        held_stream_r[place] <= STREAMS'(1) << {i_beat[1].port, i_beat[1].vc};
       end
     end
   end
@@ -157,16 +163,35 @@ module kin_bank_write
   } key_t;
 
   logic [HELD-1:0] key_place_r;
+  logic [HELD-1:0] stream_place_r;
   key_t            key0;
   key_t            key1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      key_place_r <= HELD'(2);
+      key_place_r    <= HELD'(2);
+      stream_place_r <= HELD'(4);
     end else if (taken[1]) begin
-      key_place_r <= {key_place_r[HELD-3:0], key_place_r[HELD-1:HELD-2]};
+      key_place_r    <= {key_place_r[HELD-3:0], key_place_r[HELD-1:HELD-2]};
+      stream_place_r <= {stream_place_r[HELD-3:0], stream_place_r[HELD-1:HELD-2]};
     end else if (taken[0]) begin
-      key_place_r <= {key_place_r[HELD-2:0], key_place_r[HELD-1]};
+      key_place_r    <= {key_place_r[HELD-2:0], key_place_r[HELD-1]};
+      stream_place_r <= {stream_place_r[HELD-2:0], stream_place_r[HELD-1]};
+    end
+  end
+
+  // Streams of the two oldest beats, one-hot, from a third place copy
+  logic [1:0][STREAMS-1:0] stream_code;
+
+  always_comb begin
+    stream_code = '0;
+    for (int place = 0; place < HELD; place++) begin
+      if (stream_place_r[(place+2)%HELD]) begin
+        stream_code[0] |= held_stream_r[place];
+      end
+      if (stream_place_r[(place+1)%HELD]) begin
+        stream_code[1] |= held_stream_r[place];
+      end
     end
   end
 
@@ -243,24 +268,34 @@ module kin_bank_write
   // Slot offers and quarter requests
   // ---------------------------------------------------------------------------
   // The quarter after each stream's slot is kept in a register of its own
+  logic [1:0][QUARTER_W-1:0] after;
+
+  always_comb begin
+    after = '0;
+    for (int index = 0; index < STREAMS; index++) begin
+      if (stream_code[0][index]) begin
+        after[0] |= after_r[index];
+      end
+      if (stream_code[1][index]) begin
+        after[1] |= after_r[index];
+      end
+    end
+  end
+
   assign o_want[0] = lane0_open || (lane0_write && !key0.last);
-  assign o_pref[0] = lane0_open ? open_quarter_r : after_r[stream[0]];
+  assign o_pref[0] = lane0_open ? open_quarter_r : after[0];
   assign o_want[1] = lane0_open ? !key0.last : (lane1_write && !key1.last);
   assign o_pref[1] = (lane0_open || lane1_follow) ? quarter_of(
       i_got_slot[0]
-  ) + QUARTER_W'(1) : after_r[stream[1]];
+  ) + QUARTER_W'(1) : after[1];
 
-  // The takes are formed from the grants apart from the lane decisions, so
-  // that the allocator's free count does not wait on the decisions' fanout
-  logic lane0_rest;
-
-  assign lane0_rest = lane0_stop ? i_commit_ready :
-      (i_grant[0] && (key0.last ? i_commit_ready : i_got[0]));
-  assign o_take[0] = i_grant[0] && (lane0_open ?
-      (i_got[0] && (key0.last ? i_commit_ready : i_got[1])) :
-      (lane0_write && !key0.last && i_got[0]));
-  assign o_take[1] = lane0_open ? (i_grant[0] && i_got[0] && i_got[1] && !key0.last) :
-      (i_grant[1] && lane1_write && !key1.last && i_got[1] && lane0_rest);
+  // Take conditions without the grants, which the bank adds
+  assign o_take_when.lane0 = lane0_open ? (i_got[0] && (key0.last ? i_commit_ready : i_got[1])) :
+      (lane0_write && !key0.last && i_got[0]);
+  assign o_take_when.open1 = lane0_open && i_got[0] && i_got[1] && !key0.last;
+  assign o_take_when.lane1 = !lane0_open && lane1_write && !key1.last && i_got[1];
+  assign o_take_when.stop0 = lane0_stop && i_commit_ready;
+  assign o_take_when.write0 = lane0_write && (key0.last ? i_commit_ready : i_got[0]);
 
   assign o_request[0] = lane0_write || (lane0_open && i_got[0]);
   assign o_request[1] = lane1_write;
@@ -422,14 +457,27 @@ module kin_bank_write
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // The bank's takes, formed as there, are the takes of the lane decisions
   a_take_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_take == {lane0_open ? (lane0_go && !key0.last) : (lane1_go && !key1.last),
-                 lane0_go && (lane0_open || (lane0_write && !key0.last))});
+      {(i_grant[0] && o_take_when.open1) || (i_grant[1] && o_take_when.lane1 &&
+       (o_take_when.stop0 || (i_grant[0] && o_take_when.write0))),
+       i_grant[0] && o_take_when.lane0} ==
+      {lane0_open ? (lane0_go && !key0.last) : (lane1_go && !key1.last),
+       lane0_go && (lane0_open || (lane0_write && !key0.last))});
 
   a_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane0_write |-> after_r[stream[0]] == quarter_of(slot_r[stream[0]]) + QUARTER_W'(1));
+      lane0_write |-> after[0] == quarter_of(slot_r[stream[0]]) + QUARTER_W'(1));
+
+  a_stream_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!lane0_valid || stream_code[0] == STREAMS'(1) << stream[0]) &&
+      (!lane1_valid || stream_code[1] == STREAMS'(1) << stream[1]));
+
+  a_stream_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stream_place_r == HELD'(1) << (read_r + HELD_W'(2)));
 
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken[1] |-> taken[0]);

@@ -100,6 +100,17 @@ package kin_store_pkg;
   // more. Beat 0 waits for a free record.
   localparam int OPEN_RESULTS = 3;
 
+  // Slot takes of the two write lanes, before the quarter grants. The bank
+  // forms the takes from these and the grants, outside the write lanes, so
+  // that the grants reach the allocator without the lanes' decisions.
+  typedef struct packed {
+    logic lane0;   // lane 0 takes a slot when granted
+    logic open1;   // an opening beat takes its second slot when lane 0 is granted
+    logic lane1;   // lane 1 takes a slot when granted and lane 0 goes
+    logic stop0;   // lane 0 goes without a grant
+    logic write0;  // lane 0 goes when granted
+  } kin_take_t;
+
   // Credit sources
   localparam int CREDITS = 3;
   localparam int CREDIT_COMMIT = 0;
