@@ -398,8 +398,10 @@ module kin_bank_write
     commit1.tag    = beat1.tag;
   end
 
+  // Lane 1 closes a packet only when lane 0 does not, so the record is chosen
+  // without the grants
   assign o_commit_valid = (lane0_go && lane0_commit) || (lane1_go && lane1_commit);
-  assign o_commit = (lane0_go && lane0_commit) ? commit0 : commit1;
+  assign o_commit = lane0_commit ? commit0 : commit1;
 
   // ---------------------------------------------------------------------------
   // Context update
@@ -478,6 +480,10 @@ module kin_bank_write
   a_stream_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_place_r == HELD'(1) << (read_r + HELD_W'(2)));
+
+  a_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(lane0_commit && lane1_go && lane1_commit));
 
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken[1] |-> taken[0]);
