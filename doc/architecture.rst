@@ -245,16 +245,18 @@ a 256 x 32-bit link RAM (one 256x32 macro), so a bank has 20 data and link macro
 word holds the next slot of the chain, and also the entry and beat, which only assertions read. A quarter does
 one access per cycle, data and link together.
 
-Quarter accesses are granted in this order: reserved chain reads and the reserved landing of a parent's result,
-payload writes, result writes and the free walker. To follow a chain at one beat per cycle, the quarter of the
-next beat is reserved one cycle ahead, from the known slot or from the rotation guess, so the link RAM output
-only drives the reserved quarter's address. A guess that proves wrong costs one cycle.
+Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made
+in the cycle it arrives. A quarter is reserved one cycle ahead by the row reader, a buffered result write, the
+two result read lanes, the landing of a parent's result and the free walker, in that order of priority. To
+follow a chain at one access per cycle, the quarter of the next beat is reserved from the known slot or from
+the rotation guess, so the link RAM output only drives the reserved quarter's address. A guess that proves
+wrong costs one cycle.
 
 A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
 made from the write register of its lane. A write that finds its quarter reserved waits one cycle. The
-reservations and payload decisions of that cycle leave its quarter free, so no write waits twice. A result
-write or a walker read that is refused keeps the next payload decision out of its quarter, so it waits at most
-two cycles for payload writes.
+reservations and payload decisions of that cycle leave its quarter free, so no write waits twice. The payload
+decision also keeps out of the quarter that the buffered result write asks for, which is known from registers,
+so that a payload write held there does not take the quarter from the result's next beat.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -293,6 +295,13 @@ because a stream's packets close in order. A first beat takes a slot and the nex
 quarters' candidate pools, which a 256-bit find-first-set per quarter refills from the free map each cycle, so
 the search is off the allocation path. The quarter write follows one cycle after the decision (section 7.1).
 
+The decision runs from the held beats through the allocation, the quarter grant and the slot take to the
+bank's free count in one cycle, so its fields are selected apart from the beat data. The fields that steer the
+decision (stream, beat index, stop and last) are selected by a one-hot copy of the read place. Each held beat
+also keeps its stream as a one-hot code, which picks the stream's next quarter for the allocation from a
+register per stream. The write lanes give their take conditions without the grants, and the bank adds the
+grants, so that a grant reaches the allocator through two gates.
+
 A parent's result lands over the retained partial through its own landing engine, at one beat per cycle. It
 takes result beats into three held registers, so that the beat after the head is known a cycle ahead. It
 looks up the kept head slot, then writes beat b into the chain while reading the link word of that slot, and
@@ -314,7 +323,23 @@ every case.
 The head table holds 8,192 words of 24 bits, four to a row of a 2,048 x 96-bit RAM with a bit mask. The
 descriptor table holds 1,024 words of 21 bits (previous head, child, slots allocated), two to a row. A row
 request reaches its first beat about 6 cycles after it is accepted, plus 2 cycles for each further chain of
-the entry in that bank. The walker frees about one slot every two cycles.
+the entry in that bank.
+
+The free walker looks up the head word of a request and the descriptor of each chain, and queues the chains
+(two places) for its chain walk. The walk reads the link word of each slot but the last in a quarter reserved
+one cycle ahead, like a chain reader, and frees the slot from registers in the next cycle. The last slot of a
+chain is freed in the cycle after its link word is read, while the first read of the next chain is made, so
+the walk frees one slot per cycle across chains. Each chain's credit then waits in a queue of two, so that no
+free waits for the credit arbiter, and the done of a request leaves after its last credit. The lookups take
+three cycles per chain, so chains of one slot are freed at about one every three cycles. Two requests can be in
+flight, the one walked and the next one looked up. A request for an entry already in flight is not taken until
+its done, because dones are matched by entry, and a walk waits while a result beat of its entry is buffered.
+
+An in-place result beat is written in the cycle it arrives when nothing is buffered and its quarter is free.
+Otherwise it enters a buffer of two beats, whose head reserves its quarter one cycle ahead and is then written.
+The bank takes a beat while the buffer has room or its head is written, so a result streams at one beat per
+cycle beside full payload traffic. The write-back queue of the sequencer sends its head to one bank at a time,
+so a result beat that waits also holds results for the other banks.
 
 Each result read lane takes one request per cycle. Requests enter a queue of 4, their head lookups are issued
 back to back, and the looked-up requests wait in a second queue of 4 until the chain reader can load them. The
@@ -322,9 +347,11 @@ reader loads the next chain in the cycle of the last read of the current one, so
 are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
 
 A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
-being written. Two are kept, because a direct result can overtake the tail of a combined one in the write-back
-queue. Results of one path reach the queue in chunk order, so no more than one of each path is open at a time,
-and the bank asserts this bound (``a_result_order``).
+being written. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
+while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
+direct and one combined result can be taken and unfinished at a time, and the buffer can still hold the last
+beat of one more. The bank therefore keeps three counts, a beat 0 waits for a free one, and the bank asserts
+the order of the beats of each result (``a_result_order``).
 
 7.5 Measured figures
 --------------------
@@ -368,6 +395,32 @@ Case                                               Measured
 16 one- and two-beat results on one lane           25 beats in 31 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
+
+The rates that the top level needs beside payload traffic are measured by ``make test
+TESTS=store_rwrite_rate`` and ``make test TESTS=store_walker_rate``. In both, every stream with beats is
+offered to the staging, so the bank is offered two payload beats in every cycle of the window, and the
+payload slots are random. The result write-back test offers six results of 32 beats back to back, one beat per
+cycle, as the write-back queue does, and counts the cycles from the first beat taken to the last. Its target
+is one beat per cycle. The walker test frees four results of 32 beats and one entry of four chains, with the
+requests taken as soon as the walker is ready, and counts the cycles from the first slot freed to the last.
+Its target is one slot per cycle, the rate at which the tree reads operands from one bank. Each test fails
+below its target. The figures before were measured with the same tests on the design before the result
+write buffer and the walk of section 7.4.
+
+=====================================  ======================  ======================  ===============
+Case                                   Before                  Measured                Payload written
+=====================================  ======================  ======================  ===============
+Result write-back beside payload       192 beats, 291 cycles   192 beats, 192 cycles   1.27 per cycle
+Result write-back, no payload          192 beats, 192 cycles   192 beats, 192 cycles   none
+Walker beside payload                  144 slots, 383 cycles   144 slots, 144 cycles   1.22 per cycle
+Walker, no payload                     168 slots, 364 cycles   168 slots, 168 cycles   none
+=====================================  ======================  ======================  ===============
+
+From the first request to the last done, the walk takes 153 cycles beside payload and 177 without (393 and
+373 before). The result writes and the walk take a quarter in every cycle of their windows, so the payload lanes
+wrote 1.27 and 1.22 beats per cycle there, against 1.44 and 1.57 before. Over 16 further seeds, every result write-back run took its 192 beats in 192
+cycles, and 15 walker runs freed one slot per cycle while one freed 132 slots in 135 cycles, where the entry's
+chains of one slot waited for their lookups.
 
 The bank's synthesis is given in section 11.2. The crossbar is built from one block per bank
 (``kin_xbar_bank``), which holds the grants, the column multiplexers, the staging and the result staging of
@@ -701,7 +754,7 @@ kin_lane_op (narrow)    2,695      0       327         +534        0          ``
 kin_lane_op (FP8)       2,567      0       309         +540        0          ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481        0          Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758        0          Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                210,632    56      82,774      -26         2
+kin_bank                228,594    56      84,865      +98         0
 kin_xbar_bank           179,403    96      31,007      -61         8          One bank's crossbar block, ``BANK=0``
 kin_scheduler           239,452    128     66,793      +275        0          Ready array in 32 slices
 kin_sequencer           956,200    23      122,245     +144        0          Write-back queue in macros
@@ -726,7 +779,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                ``u_rowctl`` credit count                      ``u_alloc`` free count register     -26         52 (21)
+kin_bank                Link RAM output of a quarter                   Result read lane's occupancy        +98         46 (14)
 kin_xbar_bank           Input ``i_beat`` (bank field of a stream)      Output ``o_grant`` (stream ready)   -61         22 (10)
 kin_scheduler           Ready bit of a slice                           ``group_mask`` (granted group)      +275        43 (16)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
@@ -750,8 +803,20 @@ the commit queue. With the data multiplexers selecting by a one-hot copy of the 
 formed for each outcome of the takes, it failed by 26 ps at 2 endpoints (the row of the table), two bits of
 the free count, on a path from the row reader through its slot free and the count of the frees. A count formed
 from its register for each net change of the cycle, -2 to +3, and only selected by the frees and takes failed
-by 66 ps at 67 endpoints and was not kept. The bank therefore still fails by 26 ps after four runs, on the
-free count that the row reader's slot free reaches late in the cycle.
+by 66 ps at 67 endpoints and was not kept.
+
+The result write buffer and the walk of section 7.4 were then added, and six runs were made on the way to
+the row of the table. The first failed by 135 ps at 197 endpoints, and the second, with the walker's credit
+queue and the payload decision kept out of the buffered result's quarter, by 242 ps at 116 endpoints. Both
+worst paths ran from the held read place through the beat decode, the allocation, the payload grant and the
+slot take to the free count, a path that the result writes and the walker do not touch, so the same logic
+moved by about 100 ps between runs. The decision was then shortened in four steps, each run once: the
+steering fields selected by their own one-hot place (130 ps at 9 endpoints), the takes formed from the grants
+apart from the lanes' decisions and each stream's next quarter kept in a register (60 ps at 12 endpoints), the
+next quarter selected by a one-hot stream code and the takes met with the grants in the bank (4 ps at 20
+endpoints, all in the commit queue, through the choice of the commit record on lane 0's decision), and the
+commit record chosen without the grants. The last run meets 480 MHz by 98 ps with no failing endpoint, on a
+path from a link RAM output through a result lane's plan into its occupancy count. It took 583 s.
 
 One bank's block of the crossbar (``kin_xbar_bank``) fails by 61 ps at 8 endpoints, all of them its grant
 outputs, which become the ports' ``o_wr_ready``. The path runs from the bank field of a stream's beat through
