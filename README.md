@@ -216,9 +216,9 @@ Each figure below names the make target that measured it. Figures from unit test
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
 SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
 chunk control block (by 57 ps), the ingress port and the eight ports together, the lane operators, the
-datapath at a quarter of its width, the scheduler, the sequencer, the context table, the register block and
-egress have positive slack. The slot allocator fails by 4 ps, the bank by 26 ps and one bank's block of the
-crossbar by 61 ps. The other blocks and the whole engine were not synthesized.
+datapath at a quarter of its width, the scheduler, the sequencer, the context table, the register block,
+egress and the bank (by 98 ps) have positive slack. The slot allocator fails by 4 ps and one bank's block of
+the crossbar by 61 ps. The other blocks and the whole engine were not synthesized.
 
 ## Known issues
 
@@ -308,9 +308,10 @@ top-level figures from the last run of `.ci/run`.
   (`top_ack_replay`, `top_resend_parent`, `top_abort_multicast`, `top_retire`). They use 32-beat packets for
   that, far above the 3 result beats that a job reads into a stalled port (`egress_unit`).
 * Latency is measured unloaded only, with every chunk taken by express issue (43 cycles, `top_latency`).
-* Synthesis: the bank fails by 26 ps at 2 endpoints (1,189 ps before its write path was pipelined), two bits
-  of its free count register, which the row reader's slot free reaches late in the cycle. This is after four
-  runs, and a count formed from its register for each net change timed worse (66 ps at 67 endpoints). The
+* Synthesis: the bank meets 480 MHz by 98 ps before placement, with the result write buffer and the walker
+  of the store section (`make synth SYN_TOP=kin_bank SYN_NAME=kin_bank SYN_FILELIST=rtl/kin_top.f`). Its
+  write decision runs from the held beats through the allocation and the grant to the free count in one
+  cycle, and the same logic moved by about 100 ps between runs of nearly the same design. The
   chunk control block meets 480 MHz by 57 ps before placement, with the registered charge answer and the
   registered job cancel. The slot allocator, split into four modules to keep it near 600 lines, fails by 4 ps
   at one endpoint before placement (it met by 58 ps as one module, and by 20 ps with its stage 3 registers in
