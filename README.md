@@ -189,8 +189,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
-| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 28.43% of the beat slots accepted (the error log lost some drops), ports busy in 36.18% of them, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, design of commit 7dd1df8 and again on 6dbb2f7 |
-| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 56.92% of the beat slots accepted (the error log lost some drops), ports busy in 67.03% of them, then almost no chunk completes after cycle 12,200 | at least 75% | `make test TESTS=top_throughput32_ci`, design of commit 6dbb2f7 |
+| Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 36.88% of the beat slots accepted (the error log lost some drops), ports busy in 45.36% of them, with the bank's result write buffer before the six-job emit FIFO of the replicator lane was added; 28.43% and 36.18% without the buffer, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, 28.43% on the design of commit 6dbb2f7 |
+| Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 75.15% of the beat slots accepted (6,799 drops lost to the error log, so undecided), ports busy in 85.90% of them, with the bank's result write buffer before the six-job emit FIFO was added; 56.92% and 67.03% with the FIFO and without the buffer | at least 75% | `make test TESTS=top_throughput32_ci`, 56.92% on the design of commit 6dbb2f7 |
 | Throughput as above with every child of a group on one port (group g on port g mod 8), 20,000 cycles | 27.82% of the beat slots accepted, ports busy in 35.94% of them | none set | `make test TESTS=top_throughput_one_port_ci`, design of commit 7dd1df8 |
 | Throughput, 16 groups of 32 children, 200,000 cycles, counted as above | at most 14.66% of the beat slots accepted (the error log lost some drops), ports busy in 29.49% of them, then no chunk completes after cycle 36,200 | at least 75% | `make measure` (`top_throughput32`) |
 | Skew, each child delayed 0 to 800 cycles after every result, 20,000 cycles | 1,482 refused for space by the end of the window and 7,310 with the drain, 112 credit stall cycles | none of either | `make test TESTS=top_skew_ci`, design of commit 7dd1df8 and again on 6dbb2f7 |
@@ -230,7 +230,9 @@ top-level figures from the last run of `.ci/run`.
 * The throughput and skew workloads miss their targets at the top level. Over 20,000 cycles, 64 eight-child
   groups with 64 children on every port get at most 28.43% of the beat slots accepted against 95%, with the
   ports busy in only 36.18% of them (`top_throughput_ci`), and 16 groups of 32 children at most 56.92%
-  against 75% (`top_throughput32_ci`). Both figures are upper bounds, because the error log, through which each
+  against 75% (`top_throughput32_ci`). With the bank's result write buffer, measured before the replicator
+  lane's six-job emit FIFO was added, they reach at most 36.88% and 75.15%, and the two changes together were
+  not measured. Both figures are upper bounds, because the error log, through which each
   drop is matched to its packet, overflows once the refusals start. Under 0 to 800 cycles of skew per child,
   7,310 packets are refused for space over the window and the drain and 112 credit stall cycles counted,
   against none of either (`top_skew_ci`). Three causes were measured. First, before any refusal the engine
@@ -246,8 +248,9 @@ top-level figures from the last run of `.ci/run`.
   partly collected chunks, because a window of four chunks per group can hold about four times a bank's slots
   at full rate, and every refused contribution then jams its group until its retransmission 30,000 cycles
   later. No chunk completes after cycle 8,100 (6,000 under skew) until the first retransmission round, and
-  the runs then do not drain (next item). Third, the bank's write path, pipelined for timing, decides payload writes a
-  cycle ahead, so result writes and the free walker wait behind full payload traffic. This cost the 32-child
+  the runs then do not drain (next item). Third, the bank's write path, pipelined for timing, decided payload writes a
+  cycle ahead, so result writes and the free walker waited behind full payload traffic, until the result
+  write buffer and the walk at one slot per cycle were added. This cost the 32-child
   window its pass (83.01% before, 50.69% after, 54.91% in the last `.ci/run`, 56.92% with the replicator
   lane's emit FIFO of six jobs on the design of commit 6dbb2f7) and the eight-child window 36.08% to 28.43%
   (`make test TESTS="top_throughput32_ci top_throughput_ci"` on the designs before and after). A change that
