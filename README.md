@@ -45,7 +45,7 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the microa
 The test command is:
 
 ```
-make lint elab && make test formal mutants MUTANT_UNITS="common ingress track store egress csr"
+make lint elab && make test formal mutants coverage MUTANT_UNITS="common ingress track store egress csr"
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. Lint and elaboration
@@ -137,7 +137,8 @@ and run alone it builds the full-size engine for them. The target fails below 90
 the measured RTL, when an RTL folder or a file with always blocks has no points, when a cover point is not
 reached or not counted, and when a coverage run or the test of a cover point does not pass, unless the test is
 listed in `dv/tests/known_failures.txt`. `make coverage-report` prints the report again from the data already
-built, with the wall-clock and CPU seconds of every build and run. The target runs outside CI.
+built, with the wall-clock and CPU seconds of every build and run. The target runs in CI after the tests, from
+whose logs it reads the cover points.
 
 `make speed` builds the top-level testbench from scratch without ccache and runs the throughput workload
 over 2,000 cycles (`SPEED_TEST`, `SPEED_CYCLES`), also outside CI. It prints the Verilation and compile
