@@ -401,18 +401,18 @@ top-level figures from the last run of `.ci/run`.
 * The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
   the induction undecided after 15 minutes. The full channel runs with the port's properties only in
   Verilator (`ingress_port`).
-* `make coverage` is not in CI. Its line and branch figures were measured on commit 720aa7d with the coverage
-  changes. The cover points were counted on two full-size builds (commits 4fa41e4 and 5e06665) with
-  formal/coverage/kin_top_cover.sv given to the top-level build on the command line, and the top-level build of
-  `make test` reads that file since. `replay_over_half` now reads the places of the half-free rule and has not
-  been run at the top level with that change. The reduction block is measured on reduced builds, so the lane
-  operator's points come from the quarter-width datapath alone and the control build carries INT32 passes only.
-  Its three missed branch points are the all-zero input of two leading-zero counts, which their callers never
-  give, and the credit of a scheduler read killed by a withdraw. A cover point counts an event that its case
-  needs, not the whole case, and the checks of each test still decide whether the case was handled. Per folder,
-  the common cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch points,
-  ingress 99.0% and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk control
-  99.1% and 98.1%. Modules made only of instances and assigns have no points.
+* The line and branch figures of `make coverage` were measured on commit 720aa7d with the coverage changes and
+  are the same on c8401d9. The cover points were counted on two full-size builds (commits 4fa41e4 and 5e06665)
+  with formal/coverage/kin_top_cover.sv given to the top-level build on the command line, and the top-level
+  build of `make test` reads that file since. `replay_over_half` now reads the places of the half-free rule and
+  has not been run at the top level with that change. The reduction block is measured on reduced builds, so the
+  lane operator's points come from the quarter-width datapath alone and the control build carries INT32 passes
+  only. Its three missed branch points are the all-zero input of two leading-zero counts, which their callers
+  never give, and the credit of a scheduler read killed by a withdraw. A cover point counts an event that its
+  case needs, not the whole case, and the checks of each test still decide whether the case was handled. Per
+  folder, the common cells and the registers reach 100% of both, egress 94.9% of line and 95.7% of branch
+  points, ingress 99.0% and 98.8%, the reduction block 100.0% and 98.4%, the store 99.5% and 98.1%, and chunk
+  control 99.1% and 98.1%. Modules made only of instances and assigns have no points.
 * Place and route: `make pnr` fails. The detailed routing of the egress port passed 6 GB with four threads and
   with two, and that of one virtual channel's ingress buffer with four, and both were stopped. The cause of
   the router's memory was not traced. The FIFO, the arbiter and four kinds of lane operator pass, and the
