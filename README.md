@@ -189,6 +189,9 @@ Each figure below names the make target that measured it. Figures from unit test
 | Back-to-back one-beat result reads on one lane | 16 beats in 22 cycles | one request per cycle | `make test TESTS=store_bank` (unit) |
 | Parent's result of 32 beats landing beside payload traffic | 32 beats in 32 cycles | one beat per cycle | `make test TESTS=store_bank` (unit) |
 | Back-to-back eight-child multicasts | one beat per cycle on every port | B + 1 cycles per round | `make test TESTS=egress_unit` (unit) |
+| Back-to-back multicasts of 1 to 32 beats with runs of one-beat results, 400 eight-child and 120 wider jobs, result read latency of 5 and 8 cycles | no idle cycle on any port after the first job (213 idle cycles per port at 8 cycles with the emit FIFO of four jobs) | B + 1 cycles per round | `make test TESTS=egress_back_to_back` (unit) |
+| Result write-back beside payload writes on both lanes | 192 beats in 192 cycles (291 before the result write buffer) | one beat per cycle | `make test TESTS=store_rwrite_rate` (unit) |
+| Free walker beside payload writes on both lanes, first free to last | 144 slots in 144 cycles (383 before) | one slot per cycle | `make test TESTS=store_walker_rate` (unit) |
 | Back-to-back one-beat chunks through the tree | 48 passes in 48 cycles | one per cycle | `make test TESTS=reduce_control` (unit) |
 | Throughput, 64 eight-child groups, chunks of 1 to 32 beats, 64 children on each of the eight ports at full rate, 20,000 cycles. The accepted beats are every header and payload beat of the first transmissions whose header leaves in the window and that the engine did not drop, counted against every beat slot of the window on the eight ports | at most 36.88% of the beat slots accepted (the error log lost some drops), ports busy in 45.36% of them, with the bank's result write buffer before the six-job emit FIFO of the replicator lane was added; 28.43% and 36.18% without the buffer, then no chunk completes after cycle 8,100 apart from 32 after retransmissions | at least 95% | `make test TESTS=top_throughput_ci`, 28.43% on the design of commit 6dbb2f7 |
 | Throughput, 16 groups of 32 children, 20,000 cycles, counted as above | at most 75.15% of the beat slots accepted (6,799 drops lost to the error log, so undecided), ports busy in 85.90% of them, with the bank's result write buffer before the six-job emit FIFO was added; 56.92% and 67.03% with the FIFO and without the buffer | at least 75% | `make test TESTS=top_throughput32_ci`, 56.92% on the design of commit 6dbb2f7 |
@@ -215,7 +218,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Place and route at 480 MHz, block by block | the FIFO, the arbiter and four kinds of lane operator routed with no router violation and positive setup and hold slack at the slow and fast corners; the egress port and the ingress buffer stopped above 6 GB in detailed routing | every listed block routed, no router violation, no negative slack at either corner | `make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<flags>` with each entry of `PNR_BLOCKS` |
 
 Synthesis at the ASAP7 slow corner and 480 MHz, before placement, block by block (`make synth SYN_TOP=<block>
-SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The slot
+SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f`), is in the Synthesis section of the microarchitecture. The
 chunk control block (by 57 ps), the ingress port and the eight ports together, the lane operators, the
 datapath at a quarter of its width, the scheduler, the sequencer, the context table, the register block,
 egress and the bank (by 98 ps) have positive slack. The slot allocator fails by 4 ps and one bank's block of
