@@ -177,11 +177,14 @@ starts while a free of its entry is pending.
 
 A release takes a place in the result free queue, so it can wait in the release queue while that queue is full.
 The chunk that raised it must not be issued before it, or its result could reach the children first and their
-next chunk would find its entry still serving the released chunk. The tracker follows each lane's release
-queue in order, and the candidate of chunk s waits in the same hold until the cycle after the release of chunk
-s - 4 has been selected into its lane. The selection is taken from a register there, so that the arbitration
-does not reach the hold. Held candidates have distinct entries, and each waits for a free of its own entry (at
-most 8 queued and 8 sent) or for a followed release (at most 17 per lane, one more than the release queue).
+next chunk would find its entry still serving the released chunk. Each lane's release queue
+(``kin_release_queue``) answers a query for an entry: whether a release of that entry is queued or arrives in
+the cycle. A release is raised by a header of its own lane and keeps the entry's lowest bit, so a lane's
+candidate asks only its own lane's queue (``a_release_lane``). The candidate of chunk s waits in the same hold
+while the release of chunk s - 4 is queued, and a held candidate leaves in the cycle after that release has
+been selected into its lane, which the tracker sees from the lane's operation input. Held candidates have
+distinct entries, and each waits for a free of its own entry (at most 8 queued and 8 sent) or for a release
+queued or selected in the last cycle (at most 17 per lane).
 Lane 1 always writes the second empty place, so the hold has 51 places and never fills. ``track_release_order``
 fills the result free queue with results of other groups while a two-child group runs twelve chunks, and fails
 on any contribution within the window that is dropped as ``OVERRUN``.

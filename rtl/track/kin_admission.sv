@@ -27,6 +27,8 @@ module kin_admission
     input logic [P-1:0][ENTRY_W-1:0] i_final_entry,
     input logic [1:0] i_release_valid,
     input kin_int_op_t [1:0] i_release,
+    input logic [1:0][1:0][ENTRY_W-1:0] i_release_query_entry,
+    output logic [1:0][1:0] o_release_query_hit,
     // recovery sources
     input logic [1:0] i_sweep_valid,
     input logic [1:0] i_sweep_due,
@@ -106,19 +108,18 @@ module kin_admission
         .o_count(res_start_count[lane])
     );
 
-    kin_fifo #(
-        .WIDTH($bits(kin_int_op_t)),
-        .DEPTH(RELEASE_DEPTH)
-    ) u_release (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(i_release_valid[lane]),
-        .o_ready(release_ready[lane]),
-        .i_data (i_release[lane]),
-        .o_valid(release_valid[lane]),
-        .i_ready(release_pop[lane]),
-        .o_data (release_op[lane]),
-        .o_count(release_count[lane])
+    kin_release_queue u_release (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_valid      (i_release_valid[lane]),
+        .o_ready      (release_ready[lane]),
+        .i_data       (i_release[lane]),
+        .o_valid      (release_valid[lane]),
+        .i_ready      (release_pop[lane]),
+        .o_data       (release_op[lane]),
+        .o_count      (release_count[lane]),
+        .i_query_entry(i_release_query_entry[lane]),
+        .o_query_hit  (o_release_query_hit[lane])
     );
   end
 
@@ -529,6 +530,11 @@ module kin_admission
     a_release_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_release_valid[lane] |-> release_ready[lane]);
+
+    // A release is raised by a header of its own lane and keeps the entry parity
+    a_release_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_release_valid[lane] |-> i_release[lane].entry[0] == 1'(lane));
   end
 
   for (genvar port = 0; port < P; port++) begin : g_event_bound

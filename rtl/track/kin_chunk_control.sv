@@ -110,6 +110,8 @@ module kin_chunk_control
   kin_discard_req_t [                     1:0]                                discard;
   logic             [                     1:0]                                release_valid;
   kin_int_op_t      [                     1:0]                                release_op;
+  logic             [                     1:0][                 1:0][ENTRY_W-1:0] release_query_entry;
+  logic             [                     1:0][                          1:0] release_query_hit;
   logic             [                     1:0]                                probe_valid;
   logic             [                     1:0]                                probe_busy;
   logic             [                     1:0][$clog2(JOB_QUEUE_DEPTH+1)-1:0] job_count;
@@ -160,6 +162,8 @@ module kin_chunk_control
       .i_final_entry    (i_final_entry),
       .i_release_valid  (release_valid),
       .i_release        (release_op),
+      .i_release_query_entry(release_query_entry),
+      .o_release_query_hit(release_query_hit),
       .i_sweep_valid    (sweep_valid),
       .i_sweep_due      (sweep_due),
       .i_sweep_op       (sweep_op),
@@ -224,6 +228,8 @@ module kin_chunk_control
       .o_discard          (discard),
       .o_release_valid    (release_valid),
       .o_release          (release_op),
+      .o_release_query_entry(release_query_entry),
+      .i_release_query_hit(release_query_hit),
       .o_probe_valid      (probe_valid),
       .o_probe_busy       (probe_busy),
       .o_job_valid        (o_job_valid),

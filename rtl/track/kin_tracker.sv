@@ -47,6 +47,8 @@ module kin_tracker
     output kin_discard_req_t [1:0] o_discard,
     output logic [1:0] o_release_valid,
     output kin_int_op_t [1:0] o_release,
+    output logic [1:0][1:0][ENTRY_W-1:0] o_release_query_entry,
+    input logic [1:0][1:0] i_release_query_hit,
     output logic [1:0] o_probe_valid,
     output logic [1:0] o_probe_busy,
     // replicator
@@ -201,21 +203,12 @@ module kin_tracker
   // ---------------------------------------------------------------------------
   // Releases on their way to the lanes
   // ---------------------------------------------------------------------------
-  // Each lane's release queue is followed here in order, from the decision
-  // that raised a release to the cycle after the release is selected into its
-  // lane. The selection is taken from a register, which keeps the arbitration
-  // off the hold, so a release stays here one cycle longer than in its queue
-  // and each lane needs one more place.
-  localparam int REL_SLOTS = RELEASE_DEPTH + 1;
-  localparam int REL_PTR_W = $clog2(REL_SLOTS);
-  localparam logic [REL_PTR_W-1:0] REL_LAST = REL_PTR_W'(REL_SLOTS - 1);
-
-  logic [1:0][REL_SLOTS-1:0]              rel_valid_r;
-  logic [1:0][REL_SLOTS-1:0][ENTRY_W-1:0] rel_entry_r;
-  logic [1:0][REL_PTR_W-1:0]              rel_head_r;
-  logic [1:0][REL_PTR_W-1:0]              rel_tail_r;
-  logic [1:0]                             rel_pop_r;
-  logic [1:0][  ENTRY_W-1:0]              rel_pop_entry_r;
+  // A release is raised by a header of its own lane, so each lane asks its own
+  // release queue whether the release of the chunk four behind still waits
+  // there. A held candidate is let go once that release has been selected,
+  // which is seen here a cycle later from the lane's operation input.
+  logic [1:0]              rel_pop_r;
+  logic [1:0][ENTRY_W-1:0] rel_pop_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,33 +226,6 @@ module kin_tracker
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel_valid_r <= '0;
-      rel_head_r  <= '0;
-      rel_tail_r  <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (rel_pop_r[lane]) begin
-          rel_valid_r[lane][rel_head_r[lane]] <= 1'b0;
-          rel_head_r[lane] <= (rel_head_r[lane] == REL_LAST) ? '0 : rel_head_r[lane] + REL_PTR_W'(1);
-        end
-        if (o_release_valid[lane]) begin
-          rel_valid_r[lane][rel_tail_r[lane]] <= 1'b1;
-          rel_tail_r[lane] <= (rel_tail_r[lane] == REL_LAST) ? '0 : rel_tail_r[lane] + REL_PTR_W'(1);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      if (o_release_valid[lane]) begin
-        rel_entry_r[lane][rel_tail_r[lane]] <= o_release[lane].entry;
-      end
-    end
-  end
-
   // Entry of the chunk four behind, whose release the chunk raised
   function automatic logic [ENTRY_W-1:0] behind(input logic [ENTRY_W-1:0] entry);
     return {entry[ENTRY_W-1:3], ~entry[2], entry[1:0]};
@@ -272,20 +238,12 @@ module kin_tracker
     return (pop[0] && popped[0] == entry) || (pop[1] && popped[1] == entry);
   endfunction
 
-  function automatic logic release_waiting(
-      input logic [ENTRY_W-1:0] entry, input logic [1:0][REL_SLOTS-1:0] valid,
-      input logic [1:0][REL_SLOTS-1:0][ENTRY_W-1:0] entries, input logic [1:0] push,
-      input kin_int_op_t [1:0] pushed);
-    logic hit;
-    hit = 1'b0;
+  always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      hit |= push[lane] && (pushed[lane].entry == entry);
-      for (int slot = 0; slot < REL_SLOTS; slot++) begin
-        hit |= valid[lane][slot] && (entries[lane][slot] == entry);
-      end
+      o_release_query_entry[lane][0] = behind(lane_cand[lane].entry);
+      o_release_query_entry[lane][1] = behind(o_cand[lane].entry);
     end
-    return hit;
-  endfunction
+  end
 
   // ---------------------------------------------------------------------------
   // Candidates held behind a result free or a release
@@ -297,11 +255,11 @@ module kin_tracker
   // result of s could reach the children before the release, and their chunk
   // s + 4 would find the entry still serving s - 4 and be dropped as an
   // overrun. Held candidates have distinct entries, and each has a free of
-  // its own entry queued or sent (at most 2 x FREE_DEPTH) or a release
-  // followed above (at most REL_SLOTS per lane). Lane 1 always writes the
-  // second empty place, which keeps the hold's write enables off the checks,
-  // so the hold has one place more than it can keep.
-  localparam int HOLD_DEPTH = 2 * FREE_DEPTH + 2 * REL_SLOTS + 1;
+  // its own entry queued or sent (at most 2 x FREE_DEPTH) or a release queued
+  // or selected in the last cycle (at most RELEASE_DEPTH + 1 per lane). Lane 1
+  // always writes the second empty place, which keeps the hold's write enables
+  // off the checks, so the hold has one place more than it can keep.
+  localparam int HOLD_DEPTH = 2 * FREE_DEPTH + 2 * (RELEASE_DEPTH + 1) + 1;
 
   logic       [ FREE_DEPTH-1:0]              sent_valid_r;
   logic       [ FREE_DEPTH-1:0][ENTRY_W-1:0] sent_entry_r;
@@ -383,10 +341,7 @@ module kin_tracker
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      cand_release[lane] = lane_cand_valid[lane] &&
-          release_waiting(behind(lane_cand[lane].entry), rel_valid_r, rel_entry_r,
-                          o_release_valid, o_release) &&
-          !release_entering(behind(lane_cand[lane].entry), rel_pop_r, rel_pop_entry_r);
+      cand_release[lane] = lane_cand_valid[lane] && i_release_query_hit[lane][0];
       cand_blocked[lane] = cand_release[lane] || (lane_cand_valid[lane] &&
           (pending_for(lane_cand[lane].entry, queue_pend_valid, queue_pend_entry) ||
            pending_for(lane_cand[lane].entry, sent_valid_r, sent_entry_r)));
@@ -509,26 +464,11 @@ module kin_tracker
   a_hold_room_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_blocked[1] |-> hold_second_found);
 
-  // Releases leave their queue in the order they were raised
-  for (genvar lane = 0; lane < 2; lane++) begin : g_release_order
-    a_release_followed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rel_pop_r[lane] |-> rel_valid_r[lane][rel_head_r[lane]] &&
-                            rel_entry_r[lane][rel_head_r[lane]] == rel_pop_entry_r[lane]);
-
-    a_release_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_release_valid[lane] |-> !rel_valid_r[lane][rel_tail_r[lane]] ||
-                                  (rel_pop_r[lane] && rel_head_r[lane] == rel_tail_r[lane]));
-  end
-
   // No candidate leaves while the release of the chunk four behind is queued
   for (genvar lane = 0; lane < 2; lane++) begin : g_release_first
     a_release_before_issue :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_cand_valid[lane] && release_waiting(behind(o_cand[lane].entry), rel_valid_r, rel_entry_r,
-                                              o_release_valid, o_release) |->
-        release_entering(behind(o_cand[lane].entry), rel_pop_r, rel_pop_entry_r));
+        o_cand_valid[lane] |-> !i_release_query_hit[lane][1]);
   end
 `endif
 
