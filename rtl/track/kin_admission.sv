@@ -514,6 +514,105 @@ module kin_admission
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Selection figures, printed every STATS cycles under +admission_stats=STATS
+  int unsigned stats_every;
+  longint      stats_cycles;
+  longint      stats_pick_port    [2];
+  longint      stats_pick_int     [2];
+  longint      stats_pick_sweep   [2];
+  longint      stats_int_over_hdr [2];
+  longint      stats_sweep_over_hdr[2];
+  longint      stats_no_header    [2];
+  longint      stats_release_room [2];
+  longint      stats_port_closed  [2];
+  longint      stats_ack_wait     [2];
+  longint      stats_offered      [S];
+  longint      stats_place_full   [S];
+  longint      stats_taken        [S];
+  longint      stats_start_wait   [2];
+  longint      stats_start_worst  [2];
+
+  initial begin
+    if (!$value$plusargs("admission_stats=%d", stats_every)) stats_every = 0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_cycles <= 0;
+      for (int lane = 0; lane < 2; lane++) begin
+        stats_pick_port[lane]      <= 0;
+        stats_pick_int[lane]       <= 0;
+        stats_pick_sweep[lane]     <= 0;
+        stats_int_over_hdr[lane]   <= 0;
+        stats_sweep_over_hdr[lane] <= 0;
+        stats_no_header[lane]      <= 0;
+        stats_release_room[lane]   <= 0;
+        stats_port_closed[lane]    <= 0;
+        stats_ack_wait[lane]       <= 0;
+        stats_start_wait[lane]     <= 0;
+        stats_start_worst[lane]    <= 0;
+      end
+      for (int stream = 0; stream < S; stream++) begin
+        stats_offered[stream]    <= 0;
+        stats_place_full[stream] <= 0;
+        stats_taken[stream]      <= 0;
+      end
+    end else if (stats_every != 0) begin
+      stats_cycles <= stats_cycles + 1;
+      for (int lane = 0; lane < 2; lane++) begin
+        logic headers;
+        logic any_header;
+        logic room_only;
+        logic open_only;
+        headers    = (port_req[lane] != '0);
+        any_header = 1'b0;
+        room_only  = 1'b0;
+        open_only  = 1'b0;
+        for (int stream = 0; stream < S; stream++) begin
+          if (stream_valid[stream] && stream_req[stream].seq[0] == 1'(lane)) begin
+            any_header = 1'b1;
+            if (!release_room_r[lane]) room_only = 1'b1;
+            else if (!port_open_r[stream/V]) open_only = 1'b1;
+          end
+        end
+        stats_pick_port[lane]  <= stats_pick_port[lane] + longint'(pick_port[lane]);
+        stats_pick_int[lane]   <= stats_pick_int[lane] + longint'(pick_int[lane]);
+        stats_pick_sweep[lane] <= stats_pick_sweep[lane] + longint'(pick_sweep[lane]);
+        stats_int_over_hdr[lane] <= stats_int_over_hdr[lane] + longint'(pick_int[lane] && headers);
+        stats_sweep_over_hdr[lane] <= stats_sweep_over_hdr[lane] + longint'(pick_sweep[lane] && headers);
+        stats_no_header[lane] <= stats_no_header[lane] + longint'(!any_header);
+        stats_release_room[lane] <= stats_release_room[lane] + longint'(any_header && !headers && room_only);
+        stats_port_closed[lane] <= stats_port_closed[lane] + longint'(any_header && !headers && open_only);
+        stats_ack_wait[lane] <= stats_ack_wait[lane] +
+            longint'(any_header && !headers && !room_only && !open_only);
+        // Cycles the oldest result start has waited for selection
+        stats_start_wait[lane] <= (res_start_valid[lane] && !res_start_pop[lane]) ?
+            stats_start_wait[lane] + 1 : 0;
+        if (stats_start_wait[lane] > stats_start_worst[lane]) begin
+          stats_start_worst[lane] <= stats_start_wait[lane];
+        end
+      end
+      for (int stream = 0; stream < S; stream++) begin
+        stats_offered[stream]    <= stats_offered[stream] + longint'(i_adm_valid[stream/V][stream%V]);
+        stats_place_full[stream] <= stats_place_full[stream] + longint'(place_valid_r[stream]);
+        stats_taken[stream]      <= stats_taken[stream] + longint'(stream_taken[stream]);
+      end
+      if (stats_cycles % longint'(stats_every) == 0 && stats_cycles != 0) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          $display("admission stats cycles %0d lane %0d: headers %0d internal %0d sweeps %0d internal over headers %0d sweep over headers %0d no header %0d release room %0d port closed %0d ack free wait %0d longest result start wait %0d",
+                   stats_cycles, lane, stats_pick_port[lane], stats_pick_int[lane], stats_pick_sweep[lane],
+                   stats_int_over_hdr[lane], stats_sweep_over_hdr[lane], stats_no_header[lane],
+                   stats_release_room[lane], stats_port_closed[lane], stats_ack_wait[lane],
+                   stats_start_worst[lane]);
+        end
+        for (int stream = 0; stream < S; stream++) begin
+          $display("admission stats cycles %0d stream %0d: offered %0d place full %0d taken %0d", stats_cycles,
+                   stream, stats_offered[stream], stats_place_full[stream], stats_taken[stream]);
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < P; port++) begin : g_event_room
     a_final_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_final_valid[port] |-> final_ready[port]);
