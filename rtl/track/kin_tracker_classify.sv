@@ -51,6 +51,7 @@ module kin_tracker_classify
   logic                            seq_stale;
   logic                            all_seen_before;
   logic                            all_seen_after;
+  logic                            all_stored_before;
   logic         [      TIME_W-1:0] elapsed;
   /* verilator lint_off UNUSEDSIGNAL */
   kin_adm_req_t                    req;
@@ -65,6 +66,7 @@ module kin_tracker_classify
 
   assign all_seen_before = ((i_entry.seen & i_child_mask) == i_child_mask);
   assign all_seen_after  = (((i_entry.seen | own) & i_child_mask) == i_child_mask);
+  assign all_stored_before = ((i_entry.stored & i_child_mask) == i_child_mask);
 
   always_comb begin
     o_entry             = i_entry;
@@ -270,9 +272,11 @@ module kin_tracker_classify
       // -----------------------------------------------------------------------
       // A due sweep that finds every discard slot taken still times the chunk
       // out, and a later visit with a slot discards it.
+      // A collecting word with every child stored belongs to an operation
+      // still in flight whose write completes the chunk, so the sweep leaves it.
       LOP_SWEEP: begin
         if (i_ctx_active && !i_aborting && i_timeout != '0 && i_entry.state == ES_COLLECT &&
-            i_entry.stored != '0 && elapsed > TIME_W'(i_timeout) &&
+            i_entry.stored != '0 && !all_stored_before && elapsed > TIME_W'(i_timeout) &&
             (i_op.resv[RES_DISC] || i_op.due)) begin
           o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
           o_state_write   = 1'b1;

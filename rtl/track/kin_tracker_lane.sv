@@ -381,8 +381,11 @@ module kin_tracker_lane
 
   // A refused charge leaves the decided words of the younger operations on its
   // entry, so that it is taken as granted for three cycles only and not passed
-  // along from one younger operation to the next.
+  // along from one younger operation to the next. A completion is written at
+  // s7 only, so the younger words of its entry are moved to issued in the same
+  // way, or a chain of operations on the entry would keep showing it collecting.
   logic                    refused_now;
+  logic                    completed_now;
   logic [MAX_CHILDREN-1:0] refused_own;
 
   assign refused_now = valid_r[LAST] && charge_r[LAST] && !i_charge_ok;
@@ -393,10 +396,17 @@ module kin_tracker_lane
     if (refused_now && op_r[4].entry == op_r[LAST].entry) begin
       decided_r[5].stored <= decided.stored & ~refused_own;
     end
+    if (completed_now && op_r[4].entry == op_r[LAST].entry && decided.state == ES_COLLECT) begin
+      decided_r[5].state <= ES_ISSUED;
+    end
     for (int stage = 6; stage <= LAST; stage++) begin
       decided_r[stage] <= decided_r[stage-1];
       if (refused_now && op_r[stage-1].entry == op_r[LAST].entry) begin
         decided_r[stage].stored <= decided_r[stage-1].stored & ~refused_own;
+      end
+      if (completed_now && op_r[stage-1].entry == op_r[LAST].entry &&
+          decided_r[stage-1].state == ES_COLLECT) begin
+        decided_r[stage].state <= ES_ISSUED;
       end
     end
   end
@@ -488,6 +498,7 @@ module kin_tracker_lane
     end
   end
 
+  assign completed_now = valid_r[LAST] && complete;
   assign wr_valid = valid_r[LAST];
   assign wr_entry = op6.entry;
   assign reason6  = (charge_r[LAST] && !i_charge_ok) ? DROP_NO_SPACE : reason_r[LAST];

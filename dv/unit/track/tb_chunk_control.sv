@@ -203,6 +203,7 @@ module tb_chunk_control;
   } phantom_t;
   phantom_t     last_phantom             [int][$];
   int           last_time                [int];
+  int           complete_at              [int];
 
   // Counts
   int unsigned  n_rsp = 0;
@@ -476,6 +477,11 @@ module tb_chunk_control;
     );
     last_view[entry] = view;
     last_time[entry] = cycle;
+    // A completion written since this decision moves the word to issued for
+    // the operations after it
+    if (complete_at.exists(entry) && cycle - complete_at[entry] inside {[1 : 3]} &&
+        last_view[entry].state == M_COLLECT)
+      last_view[entry].state = M_ISSUED;
 
     if (out.charge != charge_hist[lane][3]) fail($sformatf("lane %0d charge mismatch", lane));
 
@@ -538,6 +544,7 @@ module tb_chunk_control;
     if (granted && prior.state == M_COLLECT && (updated.stored & mask) == mask) begin
       updated.state = M_ISSUED;
       out.cand    = 1;
+      complete_at[entry] = cycle;
     end
     if (out.charge) begin
       out.reason = ok ? DROP_NONE : DROP_NO_SPACE;
@@ -1957,6 +1964,75 @@ module tb_chunk_control;
     run_until_delivered(40000);
   endtask
 
+  // The last contribution of a timed-out chunk is offered as the sweep reaches
+  // its entry. Idle sweeps wait for discard reservations, so the gap between
+  // the two varies, and eight chunks are tried. Where the sweep is decided
+  // within three cycles of the contribution, the completion is still in flight
+  // and the sweep must leave the chunk to issue.
+  task automatic test_sweep_complete();
+    int unsigned waited;
+    int unsigned races = 0;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int unsigned group = 250 + 10 * attempt;
+      install(group, 2, 1, 0, 1, 1, 1);
+      groups[group].chunks   = 0;
+      groups[group].count[0] = 16;
+      send(make_req(group, 0, 0, KIND_CONTRIB, 16, stream_of(0, KIND_CONTRIB)));
+    end
+    step(20);
+
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int unsigned group = 250 + 10 * attempt;
+      int unsigned entry = group * 8;
+      int unsigned timeouts_before;
+      int          header_at = -1;
+      int          sweep_at = -1;
+      waited = 0;
+      while (!(tb_now() - resolved[entry].start > 1 &&
+               u_dut.u_recovery.sweep_index_r[0] == kin_track_pkg::HALF_W'(entry >> 1))) begin
+        step();
+        if (++waited > 40000) fail("sweep never reached the timed-out entry");
+      end
+      timeouts_before = n_timeouts;
+      send(make_req(group, 0, 1, KIND_CONTRIB, 16, stream_of(1, KIND_CONTRIB)));
+      for (int index = 0; index < 12; index++) begin
+        step();
+        if (op_hist[0][0].valid && op_hist[0][0].entry == ENTRY_W'(entry)) begin
+          if (op_hist[0][0].op == int'(LOP_PORT)) header_at = int'(cycle);
+          if (op_hist[0][0].op == int'(kin_track_pkg::LOP_SWEEP) && sweep_at < 0) sweep_at = int'(cycle);
+        end
+      end
+      step(20);
+      if (header_at >= 0 && sweep_at - header_at >= 1 && sweep_at - header_at <= 3) begin
+        races++;
+        if (n_timeouts != timeouts_before)
+          fail($sformatf("group %0d: sweep timed out a chunk whose completion was in flight", group));
+      end
+      groups[group].chunks   = 1;
+      groups[group].next_seq = 1;
+    end
+    $display("%0d of 8 sweeps were decided while the completion was in flight", races);
+    if (races == 0) fail("no sweep met a completion in flight");
+    run_until_delivered(20000);
+  endtask
+
+  // Copies of both contributions keep the entry of a completed chunk in flight
+  // until its result starts, so every decision on it comes from the decided
+  // word of an older operation, none from the tracker RAM
+  task automatic test_complete_chain();
+    install(330, 2, 1, 0, 1, 0, 1);
+    groups[330].chunks = 0;
+    send_chunk(330, 0);
+    groups[330].next_seq = 1;
+    for (int copy = 0; copy < 40; copy++) begin
+      for (int child = 0; child < 2; child++) begin
+        send(make_req(330, 0, child, KIND_CONTRIB, groups[330].count[0], stream_of(child, KIND_CONTRIB)));
+      end
+    end
+    run_until_delivered(20000);
+    groups[330].chunks = 1;
+  endtask
+
   // One-child groups whose child sends chunk s + 4 and the acknowledgement of
   // s together, with slow result frees
   task automatic test_free_reuse();
@@ -2126,6 +2202,8 @@ module tb_chunk_control;
       "start_bound": test_start_bound();
       "replay_half": test_replay_half();
       "jobs_held": test_jobs_held();
+      "sweep_complete": test_sweep_complete();
+      "complete_chain": test_complete_chain();
       "free_reuse": test_free_reuse();
       "release_order": test_release_order();
       "all": begin

@@ -263,7 +263,7 @@ package tb_track_model;
 
       MOP_SWEEP: begin
         if (ctx.state == GS_ACTIVE && !aborting && ctx.timeout != 0 && view.state == M_COLLECT &&
-            view.stored != 0 && ((now - view.start) % 8192) > ctx.timeout &&
+            view.stored != 0 && (view.stored & mask) != mask && ((now - view.start) % 8192) > ctx.timeout &&
             (discard_slot || due)) begin
           view.state  = discard_slot ? M_DISCARD : M_TIMED_OUT;
           out.discard = discard_slot;

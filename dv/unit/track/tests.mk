@@ -23,3 +23,5 @@ $(eval $(call kin_test,track_replay_half,tb_chunk_control,$(TRACK_F),$(TRACK_SRC
 $(eval $(call kin_test,track_free_reuse,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_reuse,36))
 $(eval $(call kin_test,track_release_order,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=release_order,37))
 $(eval $(call kin_test,track_jobs_held,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=jobs_held,38))
+$(eval $(call kin_test,track_sweep_complete,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_complete,39))
+$(eval $(call kin_test,track_complete_chain,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=complete_chain,40))
