@@ -793,14 +793,17 @@ abort with reinstall in a new epoch is written in the model and enabled by
 its constant ``ABORTS``, which ``make model`` leaves at 0 (section 10.6).
 Every message that a state does not expect stops the run with an error.
 
-The pipeline model (``model/kin_admission_pipeline.m``) is cycle accurate. Two
-admission lanes each read an entry (sequence, state, seen, stored,
-acknowledged and count) in stage 1, compute in stage 2 and write in stage 3.
-A stage 1 read takes the value of the youngest stage 2 or stage 3 write to
-the same entry in either lane. Release, issue, completion, discard and
-acknowledgement free enter the same pipeline as internal operations. A
-reference tracker that applies every request at once, in entry order, runs
-beside the pipeline and is compared with it.
+The pipeline model (``model/kin_admission_pipeline.m``) is cycle accurate for
+one lane. A request is decided on the decided word of the youngest older
+request of its entry still in flight, or on the entry (sequence, state, seen,
+stored and count), stays in flight for three cycles and writes in the last,
+where a contribution's charge is answered and may be refused. The write takes
+the fields that it does not set from the entry as the older writes left it,
+and the last stored child completes the chunk there. Release, result start
+(completion), the timeout sweep and the end of a discard enter the same lane
+as internal operations. A reference tracker applies each request at its write
+with the charge answer known, and the pipeline's decisions and writes are
+compared with it.
 
 The non-root model (``model/kin_nonroot_protocol.m``) contains one chunk of a
 group at a non-root engine, its two hosts and a parent that acts as a
@@ -881,19 +884,20 @@ reached).
      - Host 0 passes a chunk boundary at 0 and 2 modulo 4 from every state
        (the hosts are symmetric), which excludes deadlock and livelock
 
-The pipeline model checks that no update is lost (every stage 3 write equals
-the reference entry after that request, and every entry with no write in
-flight equals the reference entry), that no contribution is counted twice
-(no child is admitted twice into one chunk between discards), that release
-happens exactly once per sequence, and that a request sees every earlier
-write to its entry, including one from the previous cycle.
+The pipeline model checks that every decision and every completion equals
+the reference tracker's, with the two exceptions of 10.4.7, that no update is
+lost (every write equals the reference entry after that request, and every
+entry with no write in flight equals the reference entry), that no
+contribution is counted twice (no child is admitted twice into one chunk
+between discards), that release happens exactly once per sequence, and that
+no internal operation finds its entry in the wrong state.
 
 10.3 Results
 ------------
 
 The table below gives the runs of ``make model`` on the current models, one
 verifier thread each with memory capped at 3 GB, on an 8-core machine that
-other builds were loading (load average 11 to 13). The time is the
+other builds were loading (load average 11 to 16). The time is the
 verifier's wall time, with its processor time in parentheses, so it is an
 upper bound for an idle core.
 
@@ -911,9 +915,9 @@ upper bound for an idle core.
      - 283 s (184 s)
      - no error, liveness holds
    * - Pipeline model
-     - 596,318
-     - 2,886,236
-     - 149 s (131 s)
+     - 1,645,385
+     - 5,331,992
+     - 126 s (88 s)
      - no error
    * - Non-root model
      - 51,031
@@ -1023,22 +1027,36 @@ chunks, so that sequence numbers do not alias.
 10.4.7 Admission pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The admission pipeline handles requests as if one were applied at a time,
-lane 0 before lane 1 within a cycle. Two requests for the same entry are
-never in stage 1 together, so lane 1 holds its header for one cycle when
-lane 0 carries the same entry. A stage 1 read takes the youngest stage 2 or
-stage 3 write to its entry from either lane.
+Lane k holds the entries whose lowest bit is k, so the two lanes never
+share an entry. A lane takes one request per cycle, a due sweep first, then
+internal operations, then headers, and handles its requests as if one were
+applied at a time, with the two exceptions below. A request is decided in
+stage 4 on the decided word of the youngest older request of its entry in
+stages 5 to 7, or otherwise on the entry as every earlier write left it. It
+writes in stage 7, where a contribution's charge is answered. Until then the
+charges of older contributions are taken as granted. A refused charge takes
+its stored bit out of the decided words of the younger requests of its entry,
+and the write that completes a chunk moves those words to issued. A request
+writes the state, the stored bitmap and the count only where it sets them,
+and otherwise keeps them as the older writes left them.
 
-Internal operations take lane 0 ahead of any header, one per cycle. Every
-internal operation carries the sequence it was raised for and is checked
-again in stage 2 against the forwarded entry. Issue applies only to a
-collecting entry with every child stored, discard only to a collecting
-entry, and acknowledgement free only to a final entry with every child
-acknowledged. Otherwise they do nothing. Release and completion that find
-their entry in another state are errors. Chunk s does not issue before the
-release of chunk s - 4 has entered the pipeline. The timeout sweep reads the
-state array without forwarding, and its discard is checked again in the
-pipeline.
+Two outcomes can differ from a one-at-a-time tracker, both after a refused
+charge, and the child's next retransmission is decided again in each case.
+A contribution decided while a charge of the same entry and child is still
+unanswered is a duplicate even if that charge is refused. A contribution
+decided while the chunk's count comes only from a refused charge, through the
+decided word of a younger request of the entry still in flight, is checked
+against that count. This lasts while requests of the entry follow each other
+within three cycles.
+
+Every internal operation carries the sequence it was raised for. A release
+applies only to an entry of its own sequence, which must be final or done.
+The result start must find its entry issued and the end of a discard must
+find it discarding. Any other state is an error. Chunk s does not issue before the release of chunk
+s - 4 has entered its lane. The timeout sweep visits entries without reading
+them and is decided in the lane like any request. It leaves a collecting
+entry with every child stored, because the write that completes that chunk is
+then still in flight.
 
 10.5 Counterexamples
 --------------------
@@ -1111,6 +1129,29 @@ repeats each one.
      - Internal operations waited while headers kept arriving, and a
        four-place operation queue overflowed.
      - Internal operations take lane 0 ahead of headers (10.4.7).
+   * - PL-4
+     - pipeline (three in flight)
+     - Child 0's contribution to chunk 2 is refused for space, after a copy
+       from the same child was decided as a duplicate. Child 1's contribution
+       with another count is decided on the duplicate's word, which still
+       holds the refused count, and is dropped as ``COUNT``.
+     - Stated as the second exception of 10.4.7.
+   * - PL-5
+     - pipeline (three in flight)
+     - The timeout sweep reaches chunk 2 one cycle after its last
+       contribution. It is decided on that contribution's word, which is
+       still collecting, and discards the chunk that the contribution's
+       write has just issued.
+     - The sweep leaves a collecting entry with every child stored (10.4.7).
+       ``track_sweep_complete`` repeats it.
+   * - PL-6
+     - pipeline (three in flight)
+     - Copies of a completed chunk's contributions arrive every cycle, each
+       decided on the word of the one before, which was decided before the
+       completion and shows the entry collecting. The result start is decided
+       on that chain and finds no issued entry.
+     - The completing write moves the decided words of its entry to issued
+       (10.4.7). ``track_complete_chain`` repeats it.
 
 MC-1, MC-4 and MC-5 were repeated on copies of the final message model with
 the rule put back. A copy of the final pipeline model without stage 2
@@ -1139,14 +1180,17 @@ these cases:
 - Packets of chunk s - 4 leave the network when chunk s is released, in
   place of the packet lifetime of 4.6.
 
-The pipeline model sends chunks 2 to 4 only, allows one extra header
-(retransmission, stale copy or repeated ACK) and one discard from the sweep,
-and takes a chunk as ready when every child is stored, without the ports'
-landing registers. It does not model abort, the non-root states or slot
-accounting. A request in the model sees the writes of the two requests
-ahead of it that are still in flight, while the engine's lanes hold three
-between the decision and the write, because the charge answer is
-registered.
+The pipeline model sends chunks 2 to 4 only, with one refused charge, one
+header with another count and one timeout sweep per run. ``make model`` runs
+it without extra headers (retransmissions, stale copies and repeated
+acknowledgements, constant ``EXTRA``). With one extra header it had explored
+5.76 million states without an error when it was stopped after 600 s. The
+model has one lane over all four entries, because the engine's lanes share no
+entry, and leaves out the stages ahead of the decision, whose reads follow
+every write. A result start may follow its completion at once, earlier than
+the reduction allows. Abort, install, the probe, late errors, the non-root
+states, acknowledgement frees and the ports' landing registers are not
+modelled, and slot accounting is one refusal.
 
 The non-root model leaves out these cases:
 

@@ -1,14 +1,23 @@
 -- =============================================================================
--- kin_admission_pipeline.m : admission and tracker pipeline, cycle by cycle
+-- kin_admission_pipeline.m : one admission lane and its tracker entries
 -- =============================================================================
 
 -- One group of two children with four entries and a window of two.  Chunks 2
 -- to 4 are sent.  Entries 0 and 1 start as the done chunks 0 and 1, so every
 -- chunk releases a real predecessor and entry 0 is reused for chunk 4.
--- Each rule firing is one clock cycle.  Lane 0 carries an internal operation
--- or a header, lane 1 a header.  Stage 1 reads the entry, stage 2 computes,
--- stage 3 writes.  A stage 1 read takes the value of the youngest write to
--- the same entry that is in stage 2 or stage 3 of either lane.
+-- Each rule firing is one clock cycle of one lane, which takes one request a
+-- cycle, an internal operation ahead of a header.  The engine's two lanes
+-- hold disjoint halves of the entries, so one lane over all four entries
+-- keeps every hazard between requests of one entry.  A request is decided
+-- when it enters, on the decided word of the youngest older request of its
+-- entry still in flight, or on the entry itself.  It is in flight for three
+-- more cycles and writes in the last, where a contribution's charge is
+-- answered and the fields that a charge answer or an older write can change
+-- are taken from the entry.  A refused charge takes its stored bit out of the
+-- decided words of the younger requests of its entry, and a completion moves
+-- them to reduce.  The read, lookup and context stages ahead of the decision
+-- only delay a request, because every write is forwarded to them, and are
+-- left out.
 
 -- =============================================================================
 -- Sizes
@@ -22,8 +31,10 @@ const
   LAST       : 4;
   TOP_SEQ    : 6;
   PENDING    : 6;
-  EXTRA      : 1;
+  EXTRA      : 0;
+  REFUSALS   : 1;
   HEADERS    : 16;
+  FLIGHT     : 3;
 
 -- =============================================================================
 -- Types
@@ -33,25 +44,25 @@ type
   seq_t     : 0..TOP_SEQ;
   child_t   : 0..CHILDREN-1;
   entry_t   : 0..ENTRIES-1;
-  lane_t    : 0..1;
+  stage_t   : 1..FLIGHT;
   pend_t    : 0..PENDING-1;
   header_t  : 0..HEADERS-1;
   extra_t   : 0..EXTRA;
+  refuse_t  : 0..REFUSALS;
   next_t    : FIRST..LAST+1;
   admits_t  : 0..2;
 
-  state_t   : enum { COLLECT, REDUCE, FINAL, DONE };
+  state_t   : enum { COLLECT, DISCARD, REDUCE, FINAL, DONE };
   count_t   : enum { COUNT_NONE, COUNT_A, COUNT_B };
-  op_t      : enum { CONTRIB, ACK, RELEASE, ISSUE, COMPLETE, DISCARD, ACKFREE };
-  outcome_t : enum { ADMIT, DUPLICATE, STALE, COUNT_DROP, REPLAY, ACKED,
-                     ACK_DROP, APPLIED, IGNORED, BAD_OP };
+  op_t      : enum { CONTRIB, ACK, RELEASE, COMPLETE, SWEEP, DISCARD_END };
+  outcome_t : enum { ADMIT, DUPLICATE, STALE, COUNT_DROP, REPLAY, DISCARDED,
+                     NO_SPACE, ACKED, ACK_DROP, APPLIED, IGNORED, BAD_OP };
 
   entry_rec_t : record
     seq    : seq_t;
     state  : state_t;
     seen   : array [child_t] of boolean;
     stored : array [child_t] of boolean;
-    acked  : array [child_t] of boolean;
     count  : count_t;
   end;
 
@@ -63,13 +74,19 @@ type
     count : count_t;
   end;
 
-  -- read and value are the pipeline's own data, after is the entry as a
-  -- one-at-a-time tracker leaves it
-  stage_t : record
-    req    : request_t;
-    read   : entry_rec_t;
-    value  : entry_rec_t;
-    after  : entry_rec_t;
+  -- Which fields the decision writes, as in the tracker's classification
+  flight_t : record
+    req       : request_t;
+    dec       : entry_rec_t;
+    out       : outcome_t;
+    charge    : boolean;
+    state_wr  : boolean;
+    stored_wr : boolean;
+    count_wr  : boolean;
+    own_set   : boolean;
+    release   : boolean;
+    phantom   : boolean;
+    ghost     : boolean;
   end;
 
   pending_t : record
@@ -84,14 +101,14 @@ type
 
 var
   ram      : array [entry_t] of entry_rec_t;
-  stage2   : array [lane_t] of stage_t;
-  stage3   : array [lane_t] of stage_t;
+  flight   : array [stage_t] of flight_t;
   pending  : array [pend_t] of pending_t;
 
   -- reference tracker and environment
   golden   : array [entry_t] of entry_rec_t;
   next_seq : array [child_t] of next_t;
   extra    : extra_t;
+  refusals : refuse_t;
   bad_used : boolean;
   swept    : boolean;
   admits   : array [entry_t] of array [child_t] of admits_t;
@@ -111,9 +128,9 @@ begin
   return forall c : child_t do v.stored[c] end;
 end;
 
-function all_acked(v : entry_rec_t) : boolean;
+function any_stored(v : entry_rec_t) : boolean;
 begin
-  return forall c : child_t do v.acked[c] end;
+  return exists c : child_t do v.stored[c] end;
 end;
 
 procedure clear_bits(var v : entry_rec_t);
@@ -121,94 +138,168 @@ begin
   for c : child_t do
     v.seen[c]   := false;
     v.stored[c] := false;
-    v.acked[c]  := false;
   end;
   v.count := COUNT_NONE;
 end;
 
--- One request applied to one entry value
-procedure apply(r : request_t; var v : entry_rec_t; var out : outcome_t);
+procedure clear_stored(var v : entry_rec_t);
 begin
+  for c : child_t do
+    v.stored[c] := false;
+  end;
+end;
+
+-- The decision of one request on one entry value.  The stored bitmap is the
+-- acknowledgement bitmap once the entry is final.
+procedure decide(r : request_t; var f : flight_t);
+begin
+  f.req       := r;
+  f.charge    := false;
+  f.state_wr  := false;
+  f.stored_wr := false;
+  f.count_wr  := false;
+  f.own_set   := false;
+  f.release   := false;
+  f.phantom   := false;
+  f.ghost     := false;
   switch r.op
   case CONTRIB:
-    if v.seq != r.seq then
-      assert r.seq < v.seq "overrun from a child that keeps the window";
-      out := STALE;
+    if f.dec.seq != r.seq then
+      assert r.seq < f.dec.seq "overrun from a child that keeps the window";
+      f.out := STALE;
       return;
     end;
-    v.seen[r.child] := true;
-    switch v.state
+    f.release := !all_seen(f.dec);
+    f.dec.seen[r.child] := true;
+    f.release := f.release & all_seen(f.dec);
+    switch f.dec.state
     case COLLECT:
-      if v.stored[r.child] then
-        out := DUPLICATE;
-      elsif v.count != COUNT_NONE & v.count != r.count then
-        out := COUNT_DROP;
+      if f.dec.stored[r.child] then
+        f.out := DUPLICATE;
+      elsif f.dec.count != COUNT_NONE & f.dec.count != r.count then
+        f.out := COUNT_DROP;
       else
-        v.stored[r.child] := true;
-        v.count := r.count;
-        out := ADMIT;
+        f.dec.stored[r.child] := true;
+        f.dec.count := r.count;
+        f.charge  := true;
+        f.own_set := true;
+        f.out := ADMIT;
       end;
+    case DISCARD:
+      f.out := DISCARDED;
     case FINAL:
-      out := REPLAY;
+      f.out := REPLAY;
     else
-      out := DUPLICATE;
+      f.out := DUPLICATE;
     end;
 
   case ACK:
-    if v.seq = r.seq & v.state = FINAL then
-      v.acked[r.child] := true;
-      out := ACKED;
+    if f.dec.seq = r.seq & f.dec.state = FINAL & !f.dec.stored[r.child] then
+      f.dec.stored[r.child] := true;
+      f.own_set := true;
+      if all_stored(f.dec) then
+        f.dec.state := DONE;
+        f.state_wr := true;
+      end;
+      f.out := ACKED;
     else
-      out := ACK_DROP;
+      f.out := ACK_DROP;
     end;
 
   case RELEASE:
-    if v.seq = r.seq & (v.state = FINAL | v.state = DONE) then
-      v.seq   := r.seq + ENTRIES;
-      v.state := COLLECT;
-      clear_bits(v);
-      out := APPLIED;
+    if f.dec.seq = r.seq & (f.dec.state = FINAL | f.dec.state = DONE) then
+      f.dec.seq   := r.seq + ENTRIES;
+      f.dec.state := COLLECT;
+      clear_bits(f.dec);
+      f.state_wr  := true;
+      f.stored_wr := true;
+      f.count_wr  := true;
+      f.out := APPLIED;
+    elsif f.dec.seq = r.seq then
+      f.out := BAD_OP;
     else
-      out := BAD_OP;
-    end;
-
-  case ISSUE:
-    if v.seq = r.seq & v.state = COLLECT & all_stored(v) then
-      v.state := REDUCE;
-      out := APPLIED;
-    else
-      out := IGNORED;
+      f.out := IGNORED;
     end;
 
   case COMPLETE:
-    if v.seq = r.seq & v.state = REDUCE then
-      v.state := FINAL;
-      for c : child_t do
-        v.stored[c] := false;
-      end;
-      out := APPLIED;
+    if f.dec.seq = r.seq & f.dec.state = REDUCE then
+      f.dec.state := FINAL;
+      clear_stored(f.dec);
+      f.state_wr  := true;
+      f.stored_wr := true;
+      f.out := APPLIED;
     else
-      out := BAD_OP;
+      f.out := BAD_OP;
     end;
 
-  case DISCARD:
-    if v.seq = r.seq & v.state = COLLECT then
-      for c : child_t do
-        v.stored[c] := false;
-      end;
-      v.count := COUNT_NONE;
-      out := APPLIED;
+  -- A collecting entry with every child stored has its completion in flight
+  case SWEEP:
+    if f.dec.seq = r.seq & f.dec.state = COLLECT & any_stored(f.dec) & !all_stored(f.dec) then
+      f.dec.state := DISCARD;
+      f.state_wr  := true;
+      f.out := APPLIED;
     else
-      out := IGNORED;
+      f.out := IGNORED;
     end;
 
-  case ACKFREE:
-    if v.seq = r.seq & v.state = FINAL & all_acked(v) then
-      v.state := DONE;
-      out := APPLIED;
+  case DISCARD_END:
+    if f.dec.seq = r.seq & f.dec.state = DISCARD then
+      f.dec.state := COLLECT;
+      clear_stored(f.dec);
+      f.dec.count := COUNT_NONE;
+      f.state_wr  := true;
+      f.stored_wr := true;
+      f.count_wr  := true;
+      f.out := APPLIED;
     else
-      out := IGNORED;
+      f.out := BAD_OP;
     end;
+  end;
+end;
+
+-- The written word: the decision, with the fields it does not write taken
+-- from the entry, and completion when the last child is stored
+procedure write_word(f : flight_t; granted : boolean; follow : entry_rec_t;
+                     var w : entry_rec_t; var complete : boolean);
+begin
+  w := f.dec;
+  if !f.state_wr then
+    w.state := follow.state;
+  end;
+  if !f.stored_wr then
+    w.stored := follow.stored;
+    if f.own_set & (!f.charge | granted) then
+      w.stored[f.req.child] := true;
+    end;
+  end;
+  if !f.count_wr & !granted then
+    w.count := follow.count;
+  end;
+  complete := granted & follow.state = COLLECT & all_stored(w);
+  if complete then
+    w.state := REDUCE;
+  end;
+end;
+
+-- The same request applied at once to the reference entry, with the charge
+-- answer already known
+procedure reference(r : request_t; granted : boolean; var v : entry_rec_t;
+                    var out : outcome_t; var complete : boolean);
+var f : flight_t;
+begin
+  f.dec := v;
+  decide(r, f);
+  out := f.out;
+  complete := false;
+  if f.out = ADMIT & !granted then
+    out := NO_SPACE;
+    f.dec.stored[r.child] := v.stored[r.child];
+    f.dec.count := v.count;
+  end;
+  v := f.dec;
+  if out = ADMIT & v.state = COLLECT & all_stored(v) then
+    v.state := REDUCE;
+    complete := true;
   end;
 end;
 
@@ -216,16 +307,15 @@ end;
 -- Internal operation queue
 -- =============================================================================
 
-function op_code(o : op_t) : 0..6;
+function op_code(o : op_t) : 0..5;
 begin
   switch o
-  case CONTRIB:  return 0;
-  case ACK:      return 1;
-  case RELEASE:  return 2;
-  case ISSUE:    return 3;
-  case COMPLETE: return 4;
-  case DISCARD:  return 5;
-  else           return 6;
+  case CONTRIB:     return 0;
+  case ACK:         return 1;
+  case RELEASE:     return 2;
+  case COMPLETE:    return 3;
+  case SWEEP:       return 4;
+  else              return 5;
   end;
 end;
 
@@ -258,18 +348,51 @@ begin
   return isundefined(pending[PENDING - 1].op);
 end;
 
--- Lane 0 takes a waiting internal operation ahead of any header
-function pend_open() : boolean;
-begin
-  return isundefined(pending[0].op);
-end;
-
 procedure push(o : op_t; x : entry_t; s : seq_t);
 begin
   assert pend_free() "internal operation queue overflow";
   pending[PENDING - 1].op    := o;
   pending[PENDING - 1].entry := x;
   pending[PENDING - 1].seq   := s;
+  pend_sort();
+end;
+
+-- Chunk s completes only after the release of chunk s - 2 has entered the
+-- pipeline, or chunk s + 2 can reach an entry still serving s - 2.
+function ready_op(p : pend_t) : boolean;
+begin
+  if isundefined(pending[p].op) then
+    return false;
+  end;
+  if pending[p].op != COMPLETE then
+    return true;
+  end;
+  return !exists q : pend_t do
+            !isundefined(pending[q].op) & pending[q].op = RELEASE
+            & pending[q].seq + WINDOW = pending[p].seq
+          end;
+end;
+
+-- The lane takes a waiting internal operation ahead of any header
+function lane_busy() : boolean;
+begin
+  return exists p : pend_t do ready_op(p) end;
+end;
+
+function op_request(p : pend_t) : request_t;
+var r : request_t;
+begin
+  r.op    := pending[p].op;
+  r.entry := pending[p].entry;
+  r.seq   := pending[p].seq;
+  r.child := 0;
+  r.count := COUNT_NONE;
+  return r;
+end;
+
+procedure pop(p : pend_t);
+begin
+  undefine pending[p];
   pend_sort();
 end;
 
@@ -282,7 +405,8 @@ end;
 -- 0 and 1 send n with count A or B, 2 to 5 repeat chunk n - 1 to n - 4, and
 -- 6 and 7 acknowledge n - 1 and n - 2.  Repeats, stale copies and repeated
 -- acknowledgements draw on a budget of extra headers, and one header in the
--- run may carry a different count.
+-- run may carry a different count.  A contribution refused for space is
+-- sent again as a repeat.
 function h_child(h : header_t) : child_t;
 begin
   return h / 8;
@@ -336,18 +460,21 @@ begin
     if !result_final(sq) then
       return 3;
     end;
-    if golden[sq % ENTRIES].seq = sq & !golden[sq % ENTRIES].acked[h_child(h)] then
+    if golden[sq % ENTRIES].seq = sq & golden[sq % ENTRIES].state = FINAL
+       & !golden[sq % ENTRIES].stored[h_child(h)] then
+      return 0;
+    end;
+    return ex > 0 ? 1 : 3;
+  case 2:
+    -- a copy of the last chunk sent is free while the entry misses it
+    if golden[sq % ENTRIES].seq = sq & golden[sq % ENTRIES].state = COLLECT
+       & !golden[sq % ENTRIES].stored[h_child(h)] then
       return 0;
     end;
     return ex > 0 ? 1 : 3;
   else
     return ex > 0 ? 1 : 3;
   end;
-end;
-
-function allowed(h : header_t) : boolean;
-begin
-  return cost(h, next_seq[h_child(h)], extra, bad_used) != 3;
 end;
 
 function h_request(h : header_t; n : next_t) : request_t;
@@ -370,42 +497,9 @@ begin
   return r;
 end;
 
--- Second header of a cycle, judged after the first one is taken.  Two
--- requests for one entry never share stage 1: lane 1 waits a cycle.
-function pair_allowed(h0 : header_t; h1 : header_t) : boolean;
-var n  : array [child_t] of next_t;
-    ex : extra_t;
-    bd : boolean;
-    k  : 0..3;
-    r0 : request_t;
-    r1 : request_t;
+function allowed(h : header_t) : boolean;
 begin
-  n  := next_seq;
-  ex := extra;
-  bd := bad_used;
-  k  := cost(h0, n[h_child(h0)], ex, bd);
-  if k = 3 then
-    return false;
-  end;
-  if k = 1 then
-    ex := ex - 1;
-  elsif k = 2 then
-    bd := true;
-  end;
-  r0 := h_request(h0, n[h_child(h0)]);
-  if h_back(h0) = 0 then
-    n[h_child(h0)] := n[h_child(h0)] + 1;
-  end;
-  if cost(h1, n[h_child(h1)], ex, bd) = 3 then
-    return false;
-  end;
-  r1 := h_request(h1, n[h_child(h1)]);
-  return r1.entry != r0.entry;
-end;
-
-function h_entry(h : header_t) : entry_t;
-begin
-  return (next_seq[h_child(h)] - h_back(h)) % ENTRIES;
+  return cost(h, next_seq[h_child(h)], extra, bad_used) != 3;
 end;
 
 -- Takes the header and returns its request
@@ -429,44 +523,31 @@ end;
 -- Pipeline
 -- =============================================================================
 
--- Stage 1 read with forwarding, youngest write first
-function forward(x : entry_t; v2 : array [lane_t] of entry_rec_t) : entry_rec_t;
+-- The youngest older decision of the entry in flight, or the entry
+-- The youngest older decision of the entry carries the count of a refused
+-- charge
+function ghost_count(x : entry_t) : boolean;
 begin
-  for k : 0..1 do
-    if !isundefined(stage2[1 - k].req.op) then
-      if stage2[1 - k].req.entry = x then
-        return v2[1 - k];
+  for s : stage_t do
+    if !isundefined(flight[s].req.op) then
+      if flight[s].req.entry = x then
+        return flight[s].ghost;
       end;
     end;
   end;
-  for k : 0..1 do
-    if !isundefined(stage3[1 - k].req.op) then
-      if stage3[1 - k].req.entry = x then
-        return stage3[1 - k].value;
+  return false;
+end;
+
+function view(x : entry_t) : entry_rec_t;
+begin
+  for s : stage_t do
+    if !isundefined(flight[s].req.op) then
+      if flight[s].req.entry = x then
+        return flight[s].dec;
       end;
     end;
   end;
   return ram[x];
-end;
-
--- Operations raised by a computed update
-procedure raise_ops(r : request_t; old : entry_rec_t; v : entry_rec_t;
-                    out : outcome_t);
-begin
-  if r.op = CONTRIB & out != STALE then
-    if !all_seen(old) & all_seen(v) then
-      push(RELEASE, (r.seq + ENTRIES - WINDOW) % ENTRIES, r.seq - WINDOW);
-    end;
-    if out = ADMIT & all_stored(v) then
-      push(ISSUE, r.entry, r.seq);
-    end;
-  end;
-  if r.op = ACK & out = ACKED & !all_acked(old) & all_acked(v) then
-    push(ACKFREE, r.entry, r.seq);
-  end;
-  if r.op = ISSUE & out = APPLIED then
-    push(COMPLETE, r.entry, r.seq);
-  end;
 end;
 
 -- Counting and release checks on the pipeline's own decisions
@@ -477,7 +558,7 @@ begin
     assert admits[r.entry][r.child] = 0 "contribution counted twice";
     admits[r.entry][r.child] := 1;
   end;
-  if out = APPLIED & (r.op = DISCARD | r.op = COMPLETE | r.op = RELEASE) then
+  if out = APPLIED & (r.op = DISCARD_END | r.op = COMPLETE | r.op = RELEASE) then
     for c : child_t do
       admits[r.entry][c] := 0;
     end;
@@ -488,89 +569,139 @@ begin
   end;
 end;
 
--- The lanes of one stage never hold the same entry, so their order carries
--- no meaning and is fixed by entry to merge equal states.
-procedure lane_sort();
-var t : stage_t;
+-- A refused charge leaves the younger decisions of its entry, the one made
+-- in the same cycle included
+procedure unclaim(var y : flight_t; f : flight_t);
 begin
-  if !isundefined(stage2[0].req.op) & !isundefined(stage2[1].req.op) then
-    if stage2[0].req.entry > stage2[1].req.entry then
-      t := stage2[0];
-      stage2[0] := stage2[1];
-      stage2[1] := t;
+  if !isundefined(y.req.op) then
+    if y.req.entry = f.req.entry then
+      y.dec.stored[f.req.child] := false;
+      if y.req.op = CONTRIB & y.req.child = f.req.child & y.out = DUPLICATE then
+        y.phantom := true;
+      end;
+      if y.req.op = SWEEP & y.out = IGNORED then
+        y.phantom := true;
+      end;
+      if ram[f.req.entry].count = COUNT_NONE & y.out != ADMIT then
+        y.ghost := true;
+        if y.out = COUNT_DROP then
+          y.phantom := true;
+        end;
+      end;
     end;
-  elsif isundefined(stage2[0].req.op) & !isundefined(stage2[1].req.op) then
-    stage2[0] := stage2[1];
-    undefine stage2[1];
-  end;
-  if !isundefined(stage3[0].req.op) & !isundefined(stage3[1].req.op) then
-    if stage3[0].req.entry > stage3[1].req.entry then
-      t := stage3[0];
-      stage3[0] := stage3[1];
-      stage3[1] := t;
-    end;
-  elsif isundefined(stage3[0].req.op) & !isundefined(stage3[1].req.op) then
-    stage3[0] := stage3[1];
-    undefine stage3[1];
   end;
 end;
 
-procedure cycle(in0 : request_t; use0 : boolean; in1 : request_t;
-                use1 : boolean);
-var v2  : array [lane_t] of entry_rec_t;
-    out : outcome_t;
-    s1  : array [lane_t] of stage_t;
-    g   : entry_rec_t;
+-- Write stage of one lane
+procedure write_stage(answer : boolean; var young : flight_t);
+var f        : flight_t;
+    granted  : boolean;
+    w        : entry_rec_t;
+    g_out    : outcome_t;
+    complete : boolean;
+    g_done   : boolean;
+    out      : outcome_t;
 begin
-  -- stage 2 compute
-  for l : lane_t do
-    if !isundefined(stage2[l].req.op) then
-      v2[l] := stage2[l].read;
-      apply(stage2[l].req, v2[l], out);
-      account(stage2[l].req, out);
-      raise_ops(stage2[l].req, stage2[l].read, v2[l], out);
-    end;
+  f := flight[FLIGHT];
+  if isundefined(f.req.op) then
+    return;
   end;
-
-  -- stage 1 read and reference update, lane 0 first
-  undefine s1;
-  for l : lane_t do
-    if (l = 0 & use0) | (l = 1 & use1) then
-      if l = 0 then
-        s1[l].req := in0;
-      else
-        s1[l].req := in1;
+  granted := f.charge & answer;
+  write_word(f, granted, ram[f.req.entry], w, complete);
+  out := f.out;
+  if f.charge & !granted then
+    out := NO_SPACE;
+    for s : stage_t do
+      if s < FLIGHT then
+        unclaim(flight[s], f);
       end;
-      s1[l].read := forward(s1[l].req.entry, v2);
-      g := golden[s1[l].req.entry];
-      apply(s1[l].req, g, out);
-      assert out != BAD_OP "internal operation finds its entry in the wrong state";
-      s1[l].after := g;
-      golden[s1[l].req.entry] := g;
+    end;
+    unclaim(young, f);
+  end;
+
+  -- The reference applies the same request with the answer known.  A
+  -- contribution decided as a duplicate of a copy whose charge was then
+  -- refused stays a duplicate, and one decided against the count of a
+  -- refused charge stays a count drop.  The child sends either again.
+  reference(f.req, answer, golden[f.req.entry], g_out, g_done);
+  if f.phantom & ((out = DUPLICATE | out = COUNT_DROP) & g_out = ADMIT
+                  | out = IGNORED & g_out = APPLIED) then
+    golden[f.req.entry] := w;
+    g_out := out;
+    g_done := complete;
+  end;
+  assert out = g_out "decision differs from the one-at-a-time tracker";
+  assert complete = g_done "completion differs from the one-at-a-time tracker";
+  assert w = golden[f.req.entry] "update lost: write differs from the one-at-a-time tracker";
+
+  -- A completion moves the younger decisions of its entry to reduce
+  if complete then
+    for s : stage_t do
+      if s < FLIGHT & !isundefined(flight[s].req.op) then
+        if flight[s].req.entry = f.req.entry & flight[s].dec.state = COLLECT then
+          flight[s].dec.state := REDUCE;
+        end;
+      end;
+    end;
+    if !isundefined(young.req.op) then
+      if young.req.entry = f.req.entry & young.dec.state = COLLECT then
+        young.dec.state := REDUCE;
+      end;
     end;
   end;
 
-  -- stage 3 write, lane 1 last
-  for l : lane_t do
-    if !isundefined(stage3[l].req.op) then
-      assert stage3[l].value = stage3[l].after "update lost: write misses an earlier write";
-      ram[stage3[l].req.entry] := stage3[l].value;
-    end;
+  account(f.req, out);
+  ram[f.req.entry] := w;
+  if f.release then
+    push(RELEASE, (f.req.seq + ENTRIES - WINDOW) % ENTRIES, f.req.seq - WINDOW);
   end;
+  if complete then
+    push(COMPLETE, f.req.entry, f.req.seq);
+  end;
+  if f.req.op = SWEEP & out = APPLIED then
+    push(DISCARD_END, f.req.entry, f.req.seq);
+  end;
+end;
 
-  -- advance
-  for l : lane_t do
-    if isundefined(stage2[l].req.op) then
-      undefine stage3[l];
-    else
-      stage3[l].req    := stage2[l].req;
-      stage3[l].value  := v2[l];
-      stage3[l].after  := stage2[l].after;
-      undefine stage3[l].read;
+-- One cycle of one lane: decide the new operation on the words of the cycle,
+-- write the oldest and advance
+procedure lane_cycle(r : request_t; use : boolean; answer : boolean);
+var f : flight_t;
+begin
+  undefine f;
+  if use then
+    f.dec := view(r.entry);
+    decide(r, f);
+    if ghost_count(r.entry) & f.out != ADMIT then
+      f.ghost := true;
+      f.phantom := f.phantom | f.out = COUNT_DROP;
     end;
-    stage2[l] := s1[l];
   end;
-  lane_sort();
+  write_stage(answer, f);
+  for s : stage_t do
+    if FLIGHT - s > 0 then
+      flight[FLIGHT - s + 1] := flight[FLIGHT - s];
+    end;
+  end;
+  flight[1] := f;
+end;
+
+function charging() : boolean;
+begin
+  return !isundefined(flight[FLIGHT].req.op) & flight[FLIGHT].charge;
+end;
+
+function answer_ok(refusing : boolean) : boolean;
+begin
+  return !refusing | (charging() & refusals > 0);
+end;
+
+procedure cycle(r : request_t; use : boolean; refusing : boolean);
+begin
+  if refusing then
+    refusals := refusals - 1;
+  end;
+  lane_cycle(r, use, !refusing);
 end;
 
 -- =============================================================================
@@ -580,18 +711,16 @@ end;
 startstate "install"
 begin
   for x : entry_t do
+    ram[x].seq := x;
     if x < FIRST then
-      ram[x].seq   := x;
       ram[x].state := DONE;
     else
-      ram[x].seq   := x;
       ram[x].state := COLLECT;
     end;
     clear_bits(ram[x]);
   end;
   golden := ram;
-  undefine stage2;
-  undefine stage3;
+  undefine flight;
   undefine pending;
   for c : child_t do
     next_seq[c] := FIRST;
@@ -603,6 +732,7 @@ begin
     released[s] := s < FIRST - WINDOW;
   end;
   extra    := EXTRA;
+  refusals := REFUSALS;
   bad_used := false;
   swept    := false;
 end;
@@ -611,112 +741,53 @@ end;
 -- Clock
 -- =============================================================================
 
-rule "idle cycle"
-  pend_open()
-==>
-var none : request_t;
-begin
-  undefine none;
-  cycle(none, false, none, false);
-end;
+-- The lane takes a waiting internal operation, or a header, or nothing.  A
+-- charge in the write stage may be refused once in a run.
 
-ruleset h0 : header_t do
-  rule "one header"
-    pend_open() & allowed(h0)
+ruleset refusing : boolean do
+
+  rule "idle cycle"
+    answer_ok(refusing)
   ==>
   var none : request_t;
-      r0   : request_t;
   begin
     undefine none;
-    take(h0, r0);
-    cycle(r0, true, none, false);
-  end;
-end;
-
-ruleset h0 : header_t; h1 : header_t do
-  rule "two headers"
-    pend_open() & pair_allowed(h0, h1)
-  ==>
-  var r0 : request_t;
-      r1 : request_t;
-  begin
-    take(h0, r0);
-    take(h1, r1);
-    cycle(r0, true, r1, true);
-  end;
-end;
-
--- Chunk s issues only after the release of chunk s - 2 has entered the
--- pipeline, or chunk s + 2 can reach an entry still serving s - 2.
-function ready_op(p : pend_t) : boolean;
-begin
-  if isundefined(pending[p].op) then
-    return false;
-  end;
-  if pending[p].op != ISSUE then
-    return true;
-  end;
-  return !exists q : pend_t do
-            !isundefined(pending[q].op) & pending[q].op = RELEASE
-            & pending[q].seq + WINDOW = pending[p].seq
-          end;
-end;
-
-function op_request(p : pend_t) : request_t;
-var r : request_t;
-begin
-  r.op    := pending[p].op;
-  r.entry := pending[p].entry;
-  r.seq   := pending[p].seq;
-  r.child := 0;
-  r.count := COUNT_NONE;
-  return r;
-end;
-
-procedure pop(p : pend_t);
-begin
-  undefine pending[p];
-  pend_sort();
-end;
-
-ruleset p : pend_t do
-  rule "internal operation"
-    ready_op(p)
-  ==>
-  var none : request_t;
-      r0   : request_t;
-  begin
-    undefine none;
-    r0 := op_request(p);
-    pop(p);
-    cycle(r0, true, none, false);
+    cycle(none, false, refusing);
   end;
 
-  ruleset h1 : header_t do
-    rule "internal operation and header"
-      ready_op(p) & allowed(h1)
-      & pending[p].entry != h_entry(h1)
+  ruleset h : header_t do
+    rule "header"
+      answer_ok(refusing) & allowed(h) & !lane_busy()
     ==>
-    var r0 : request_t;
-        r1 : request_t;
+    var r : request_t;
     begin
-      r0 := op_request(p);
+      take(h, r);
+      cycle(r, true, refusing);
+    end;
+  end;
+
+  ruleset p : pend_t do
+    rule "internal operation"
+      answer_ok(refusing) & ready_op(p)
+    ==>
+    var r : request_t;
+    begin
+      r := op_request(p);
       pop(p);
-      take(h1, r1);
-      cycle(r0, true, r1, true);
+      cycle(r, true, refusing);
     end;
   end;
 end;
 
--- The timeout sweep reads the state array directly, without forwarding
+-- The timeout sweep reads the entry without forwarding, and its discard is
+-- decided again in the lane
 ruleset x : entry_t do
-  rule "sweep raises discard"
-    !swept & ram[x].state = COLLECT
-    & (exists c : child_t do ram[x].stored[c] end) & pend_free()
+  rule "sweep finds a chunk timed out"
+    !swept & ram[x].state = COLLECT & any_stored(ram[x]) & pend_free()
   ==>
   begin
     swept := true;
-    push(DISCARD, x, ram[x].seq);
+    push(SWEEP, x, ram[x].seq);
   end;
 end;
 
@@ -726,9 +797,8 @@ end;
 
 invariant "entry without a write in flight matches the one-at-a-time tracker"
   forall x : entry_t do
-    (exists l : lane_t do
-       (!isundefined(stage2[l].req.op) & stage2[l].req.entry = x)
-       | (!isundefined(stage3[l].req.op) & stage3[l].req.entry = x)
+    (exists s : stage_t do
+       !isundefined(flight[s].req.op) & flight[s].req.entry = x
      end)
     | ram[x] = golden[x]
   end;

@@ -209,7 +209,7 @@ Each figure below names the make target that measured it. Figures from unit test
 | Mutants of the units other than the reduction block, on the 37-row table | 33 of 33 killed in 717 s during `.ci/run` | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
-| Admission pipeline model | 596,318 states, no error, 149 s on one thread at load 11 | no error within 5 minutes | `make model` |
+| Admission pipeline model, one lane with three requests in flight | 1,645,385 states, no error, 126 s on one thread at load 16 | no error within 5 minutes | `make model` |
 | Formal proofs of eight blocks, with the same properties run in 14 Verilator runs | 16 unbounded proofs pass (k-induction), `kin_bank_alloc` among them at 16 and 32 slots, and at 1,024 slots it holds for 12 cycles (slots) and 5 cycles (counts) from reset, 8 cover tasks reach every cover, 14 runs pass, no known failures, 444 s at a load average near 33 | every proof passes | `make formal JOBS=2` |
 | Line and branch coverage of the RTL by the unit tests and the two reduced builds of the reduction block | 99.1% of 968 line points and 98.2% of 1,310 branch points over the seven RTL folders, the reduction block 100.0% of 154 and 98.4% of 192 | at least 90% of lines and branches | `make coverage`, table by `make coverage-report` |
 | Cover points of the test plan, counted in the `make test` runs | 34 of 35 reached on two full-size builds. `replay_over_half` counted 0 in a passing run of `top_replay_half`, because it read the job queue's count rather than the places that the half-free rule counts. It reads those places now and has not been run at the top level since | every point reached | `make coverage` |
