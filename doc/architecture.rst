@@ -749,7 +749,7 @@ after buffering, and the area includes the macros.
 Block                   Cells      Macros  Area (um2)  Slack (ps)  Failing    Notes
 ======================  =========  ======  ==========  ==========  =========  =====================================
 kin_slot_alloc          79,706     208     68,206      -4          1
-kin_chunk_control       194,351    128     61,528      +57         0
+kin_chunk_control       190,324    128     61,029      +50         0          Release queue query, see the text
 kin_ingress_port        64,666     52      14,885      +564        0
 kin_ingress             508,597    416     118,342     +574        0          Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573        0          ``SYN_FLAGS=-GFORMATS=63``
@@ -774,7 +774,7 @@ buffers among them.
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``ch2_beats_r`` (lane 1 charge)                ``step_free_r`` (free count delta)  -4          45 (15)
-kin_chunk_control       ``u_tracker.u_free.slot_r`` (result free)      Output ``o_cand``                   +57         34 (21)
+kin_chunk_control       ``u_tracker.g_jobs[0].u_jobs`` (queue count)   ``u_admission.resv_r``              +50         49 (15)
 kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel credit FIFO count    +564        25 (11)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
@@ -849,8 +849,12 @@ queue and the discard slots are kept in registers, so selection starts from regi
 add the takes of selection last, as a choice among sums formed earlier in the cycle. The run in the table
 (``make synth SYN_TOP=kin_chunk_control SYN_NAME=kin_chunk_control SYN_FILELIST=rtl/kin_top.f``) includes
 the release hold, the late-error priority, the candidate hold, the registered charge answer and the
-registered job cancel, and meets 480 MHz by 57 ps. Its worst path runs from the entries of the result free
-queue through the candidate hold's check to the candidate output. A run of the same block before the charge
+registered job cancel, and met 480 MHz by 57 ps, with its worst path from the entries of the result free queue
+through the candidate hold's check to the candidate output. The run in the table (1,308 s) adds the job places
+and the release queue's entry query, which replaced the tracker's copy of the release queues, and meets 480 MHz
+by 50 ps. Its worst path runs from the contribution channel's job queue count through selection into the
+reservation counts. It was made before the sweep's check for a completion in flight and the completion fix-up
+of the decided words, which have not been synthesized. A run of the same block before the charge
 answer and the cancel were registered met 480 MHz by 32 ps, on a path from the upward job queue's place count
 through selection into the reservation counts.
 
