@@ -7,6 +7,7 @@ INGRESS_TB   := dv/unit/ingress
 
 $(eval $(call kin_test,ingress_port,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,31))
 $(eval $(call kin_test,ingress_port_seed2,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,32))
+$(eval $(call kin_test,ingress_port_seed3,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,2))
 $(eval $(call kin_test,ingress_gct,tb_kin_gct,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_gct.sv,,33))
 $(eval $(call kin_test,ingress_slot_alloc,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,,34))
 # The eight-port build compiles the whole ingress at full width and is the
