@@ -205,8 +205,8 @@ Each figure below names the make target that measured it. Figures from unit test
 | Full-size datapath simulation at -O1, one run each on the shared machine | 3,322 cycles per CPU second with the operator checks per level, 2,371 with checks in every operator | 1,000 for the engine | `make test TESTS=datapath` (unit, 10,310 cycles) |
 | Full-size engine build, three compilers, load average near 7 on 8 cores | Verilation 181 s and 2.3 GB, compile 339 s (758 CPU seconds), no process above 2.3 GB | none set | `make speed` |
 | Full-size engine simulation, throughput workload with a 2,000-cycle window (10,987 cycles) | 1,338 cycles per second, 1,340 per CPU second | 1,000 cycles per second | `make speed` |
-| `.ci/run` on a clean clone, 8 cores | 25.2 minutes: lint, elaboration, formal (37 pass, 2 listed), 108 tests (102 pass, 6 listed failures), 33 mutants | within 30 minutes | `bash .ci/run` |
-| Mutants of the units other than the reduction block, on the 37-row table | 33 of 33 killed in 717 s during `.ci/run` | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
+| `.ci/run` on a clean clone of commit 5216403, 8 cores, other jobs on the machine | lint and elaboration clean, formal 40 of 40, every test that finished passed or is listed (117 pass, 5 listed failures, `top_drop_log` listed and passing), mutants 36 of 37 killed: m04 survived, so the run failed after 42 minutes, before the seven longest drain runs and `make coverage` finished. m04 has since been given a seed that kills it (`scripts/mutants_run.sh m04`, 17 s) | within 30 minutes | `bash .ci/run` |
+| Mutants of the units other than the reduction block, on the 43-row table | 36 of 37 killed in 1,353 s during `.ci/run` on commit 5216403 (m04 survived the fixed seeds of `ingress_port` after the credit FIFO's read-ahead and is killed by `ingress_port_seed3` since). The chunk control rows on the final design, m49 and m50 included, 16 of 16 killed | every row killed or waived | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
 | Message-level protocol model (root, two children, window 2, no abort) | 2,924,254 states, no error, 283 s on one thread at load 11 | no error within 5 minutes | `make model` |
 | Non-root protocol model (one chunk) | 51,031 states, no error, 1 s | no error within 5 minutes | `make model` |
 | Admission pipeline model, one lane with three requests in flight | 1,645,385 states, no error, 126 s on one thread at load 16 | no error within 5 minutes | `make model` |
@@ -279,7 +279,13 @@ top-level figures from the last run of `.ci/run`.
   to 9 are unfilled reservations of other groups (8 slots per group), while the missing contributions need up
   to 32 slots. Partly collected chunks and retained results thus hold every shared slot, and the slot accounts
   of the specification (Khoper-INA In-Network All-Reduce Engine, section 6.7) place no bound on them. The fault
-  is open as DM-1 of the design review record (Khoper-INA Design Review Record, section 5). With every group's chunk timeout at 8 units
+  is open as DM-1 of the design review record (Khoper-INA Design Review Record, section 5). An escape chunk,
+  which kept the last 128 shared slots of each bank for one chunk at a time, elected by a refusal for space,
+  was built with unit tests and a top-level test and then reviewed by a reviewer who had no part in it. The
+  review showed that a former escape chunk's retained result keeps part of the 128 slots, so that the next
+  escape chunk can fail to fit for ever, and that the drain would run at one chunk per retransmission period,
+  so it was not landed. The review proposes charging a chunk as a whole at its first payload, in every bank the
+  group uses. With every group's chunk timeout at 8 units
   (`top_throughput_timeout_ci`, `top_skew_timeout_ci`), the discards let 72, 63, 42 and 7 chunks complete after
   the four retransmission rounds of the eight-child run, and 64 of 409 still have no result at the bound. Under
   skew 233 of 281 have none, while the banks then hold 292 to 426 free shared slots each. Why the re-collected
@@ -366,12 +372,19 @@ top-level figures from the last run of `.ci/run`.
   datapath are not tested at unit level.
 * The slot allocator's release and account check wait, per bank, for a cycle without a returned slot, so a
   bank returning slots every cycle delays an abort or retire without bound.
-* The mutant table holds 37 rows. Rows m08, m09, m23 and m25 left it because the store and datapath changes
+* `.ci/run` runs longer than its half hour. The last run reached the end of the mutants after 42 minutes on a
+  machine shared with other jobs, with seven drain runs of up to 140,000 cycles and `make coverage` still to
+  finish, which adds about ten minutes more. The drain runs stay in the suite because they show the open
+  deadlock DM-1.
+* The mutant table holds 43 rows. Rows m08, m09, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
   staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows m35
   to m40 were written by hand for the chunk control block's release queue bound, half-free rule, refusal of a
   parent's result under an upward job, discard slot sharing and the hold of a chunk until the release of the
-  chunk four behind, and m41 for the free walker's link reads beside the bank's payload writes. The four
+  chunk four behind, and m41 for the free walker's link reads beside the bank's payload writes, whose line is
+  gone. Rows m42 to m44 cover the job places of the half-free rule, m45 the depth of the replicator lane's emit
+  FIFO, m47 and m48 the walker's reserved quarter and the buffered result beat, and m49 and m50 the two
+  counterexamples of the admission pipeline model, each written by hand. The four
   mutants of the reduction block (m11, m12, m26, m27) each rebuild the full-size datapath, so CI leaves them
   out and they run under `make mutants` only. m12 is killed by `reduce_control`, which stops on a bad row
   request for the second row of a chunk of more than eight children (`scripts/mutants_run.sh m12`, the script
