@@ -376,6 +376,10 @@ top-level figures from the last run of `.ci/run`.
   machine shared with other jobs, with seven drain runs of up to 140,000 cycles and `make coverage` still to
   finish, which adds about ten minutes more. The drain runs stay in the suite because they show the open
   deadlock DM-1.
+* Fourteen RTL files are not yet in Verible's format: kin_bank, kin_bank_land, kin_bank_walker, kin_bank_write
+  and kin_xbar_bank of the store, and the admission, chunk control, recovery, release queue, tracker, classify,
+  free, jobs and lane modules of chunk control. They changed during the last session, and formatting moves the
+  lines of their mutant rows. Every other RTL file matches `verible-verilog-format` with its default options.
 * The mutant table holds 43 rows. Rows m08, m09, m23 and m25 left it because the store and datapath changes
   removed their lines. Rows m31 to m34 were drawn, one line each, from the crossbar's grant logic, the
   staging, the landing engine and the result read lanes (`scripts/mutants_draw.py --seed 1 --files`). Rows m35
