@@ -344,6 +344,14 @@ package kin_pkg;
   // Signed change of a slot account or pool total
   typedef logic signed [ACCOUNT_W+1:0] kin_slot_delta_t;
 
+  function automatic kin_slot_delta_t slot_delta(input logic [ACCOUNT_W-1:0] value);
+    return kin_slot_delta_t'({2'b00, value});
+  endfunction
+
+  function automatic kin_slot_delta_t slot_delta_beats(input logic [BEATS_W-1:0] beats);
+    return kin_slot_delta_t'({{($bits(kin_slot_delta_t) - BEATS_W) {1'b0}}, beats});
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Replicator jobs
   // ---------------------------------------------------------------------------

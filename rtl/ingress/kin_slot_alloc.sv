@@ -71,16 +71,8 @@ module kin_slot_alloc
     return result;
   endfunction
 
-  function automatic delta_t widen(input logic [ACCOUNT_W-1:0] value);
-    return delta_t'({2'b00, value});
-  endfunction
-
   function automatic delta_t max_d(input delta_t left, input delta_t right);
     return (left > right) ? left : right;
-  endfunction
-
-  function automatic delta_t beats_d(input logic [BEATS_W-1:0] beats);
-    return delta_t'({{(DELTA_W - BEATS_W) {1'b0}}, beats});
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -404,8 +396,8 @@ module kin_slot_alloc
       end
       // Register-only terms first, so the RAM data meets one modular sum and
       // one offset
-      below_offset = -widen(ch1_reserve_r[lane]);
-      above_offset = beats_d(ch1_beats_r[lane]) - widen(ch1_reserve_r[lane]);
+      below_offset = -slot_delta(ch1_reserve_r[lane]);
+      above_offset = slot_delta_beats(ch1_beats_r[lane]) - slot_delta(ch1_reserve_r[lane]);
       for (int variant = 0; variant < VARIANTS; variant++) begin
         logic [ACCOUNT_W-1:0] account;
         logic [ACCOUNT_W-1:0] taken;
@@ -415,14 +407,14 @@ module kin_slot_alloc
         account = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
             field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
             field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) + adjust[variant];
-        below_nxt[lane][variant] = widen(account) + below_offset;
-        above_nxt[lane][variant] = widen(account) + above_offset;
+        below_nxt[lane][variant] = slot_delta(account) + below_offset;
+        above_nxt[lane][variant] = slot_delta(account) + above_offset;
         if (lane == 1) begin
           taken = field(ch2_row_nxt[lane][C0], ch1_group_r[lane][PACK_W-1:0]) +
               field(ch2_row_nxt[lane][C1], ch1_group_r[lane][PACK_W-1:0]) -
               field(ch2_row_nxt[lane][DC], ch1_group_r[lane][PACK_W-1:0]) + adjust_taken[variant];
-          taken_below_nxt[variant] = widen(taken) + below_offset;
-          taken_above_nxt[variant] = widen(taken) + above_offset;
+          taken_below_nxt[variant] = slot_delta(taken) + below_offset;
+          taken_above_nxt[variant] = slot_delta(taken) + above_offset;
         end
       end
     end
@@ -498,11 +490,11 @@ module kin_slot_alloc
       if (ev2_valid_r[bank]) begin
         case (ev2_type_r[bank])
           EVENT_CREDIT: begin
-            ev_charged[bank] = -beats_d(ev2_count_r[bank]);
-            ev_unfilled[bank] = below[DELTA_W-1] ? beats_d(ev2_count_r[bank]) :
+            ev_charged[bank] = -slot_delta_beats(ev2_count_r[bank]);
+            ev_unfilled[bank] = below[DELTA_W-1] ? slot_delta_beats(ev2_count_r[bank]) :
                 above[DELTA_W-1] ? -above : '0;
             ev_free[bank] = below[DELTA_W-1] ? '0 :
-                above[DELTA_W-1] ? below : beats_d(ev2_count_r[bank]);
+                above[DELTA_W-1] ? below : slot_delta_beats(ev2_count_r[bank]);
           end
           EVENT_RELEASE: begin
             ev_unfilled[bank] = below[DELTA_W-1] ? below : '0;
@@ -636,15 +628,15 @@ module kin_slot_alloc
     taken_below = taken_below_r[select_r[1]];
     taken_above = taken_above_r[select_r[1]];
 
-    lane0 =
-        decide(lane_below[0], lane_above[0], beats_d(ch2_beats_r[0]), pick_free[0], pick_limit[0]);
+    lane0 = decide(lane_below[0], lane_above[0], slot_delta_beats(ch2_beats_r[0]), pick_free[0],
+                   pick_limit[0]);
     lane_ok[0] = ch2_valid_r[0] && lane0.ok;
 
     free1 = pick_free[1] - (lane_same_bank ? lane0.inc : '0);
     lane1_after_taken =
-        decide(taken_below, taken_above, beats_d(ch2_beats_r[1]), free1, pick_limit[1]);
-    lane1_after_refused =
-        decide(lane_below[1], lane_above[1], beats_d(ch2_beats_r[1]), pick_free[1], pick_limit[1]);
+        decide(taken_below, taken_above, slot_delta_beats(ch2_beats_r[1]), free1, pick_limit[1]);
+    lane1_after_refused = decide(lane_below[1], lane_above[1], slot_delta_beats(ch2_beats_r[1]),
+                                 pick_free[1], pick_limit[1]);
     lane_ok[1] = ch2_valid_r[1] && (lane_ok[0] ? lane1_after_taken.ok : lane1_after_refused.ok);
   end
 
@@ -745,11 +737,11 @@ module kin_slot_alloc
       lane_take = '0;
       for (int lane = 0; lane < LANES; lane++) begin
         if (ch2_valid_r[lane] && ch2_bank_hot_r[lane][bank]) begin
-          lane_take = lane_take + beats_d(ch2_beats_r[lane]);
+          lane_take = lane_take + slot_delta_beats(ch2_beats_r[lane]);
         end
       end
       room             = free_now[bank] - lane_take;
-      claim_fits[bank] = !maint_banks_r[bank] || (room >= widen(maint_amount_r));
+      claim_fits[bank] = !maint_banks_r[bank] || (room >= slot_delta(maint_amount_r));
     end
   end
 
@@ -767,8 +759,8 @@ module kin_slot_alloc
       base_unfilled[bank] = ev_unfilled[bank];
       base_free           = ev_free[bank];
       if (claim_go && claim_ok && maint_banks_r[bank]) begin
-        base_unfilled[bank] = base_unfilled[bank] + widen(maint_amount_r);
-        base_free           = base_free - widen(maint_amount_r);
+        base_unfilled[bank] = base_unfilled[bank] + slot_delta(maint_amount_r);
+        base_free           = base_free - slot_delta(maint_amount_r);
       end
       for (int variant = 0; variant < VARIANTS; variant++) begin
         free[variant] = base_free;
@@ -869,9 +861,9 @@ module kin_slot_alloc
     a_credit_account :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         ev2_valid_r[bank] |-> ev_below_r[bank][ev_lane_ok_r[bank]] ==
-        widen(
+        slot_delta(
         ev_account[bank]
-    ) - widen(
+    ) - slot_delta(
         ev_reserve[bank]
     ) && bank_zero[bank] == (ev_account[bank] == '0));
 
@@ -881,24 +873,24 @@ module kin_slot_alloc
   // from the forwarded rows
   a_lane0_account :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ch2_valid_r[0] |-> lane_below[0] == widen(
+      ch2_valid_r[0] |-> lane_below[0] == slot_delta(
       lane_account[0]
-  ) - widen(
+  ) - slot_delta(
       ch2_reserve_r[0]
   ));
 
   a_lane1_account :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ch2_valid_r[1] |-> lane_below[1] == widen(
+      ch2_valid_r[1] |-> lane_below[1] == slot_delta(
       lane_account[1]
-  ) - widen(
+  ) - slot_delta(
       ch2_reserve_r[1]
   ));
 
   a_lane1_taken_account :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ch2_valid_r[1] |-> taken_below == widen(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ch2_valid_r[1] |-> taken_below == slot_delta(
       lane_account[1] + (lane_same_group ? ACCOUNT_W'(ch2_beats_r[0]) : '0)
-  ) - widen(
+  ) - slot_delta(
       ch2_reserve_r[1]
   ));
 

@@ -48,14 +48,6 @@ module kin_slot_event_acct
     return row[slot*ACCOUNT_W+:ACCOUNT_W];
   endfunction
 
-  function automatic delta_t widen(input logic [ACCOUNT_W-1:0] value);
-    return delta_t'({2'b00, value});
-  endfunction
-
-  function automatic delta_t beats_d(input logic [BEATS_W-1:0] beats);
-    return delta_t'({{($bits(delta_t) - BEATS_W) {1'b0}}, beats});
-  endfunction
-
   // The writes of this cycle to the event's row are folded in here instead of
   // being forwarded in stage 2. The credit and reservation writes are known
   // from registers, and the lane charges are added for each outcome of their
@@ -90,16 +82,16 @@ module kin_slot_event_acct
     if (i_resv_we && i_resv_waddr == i_group) begin
       reserve_word = i_resv_wdata;
     end
-    below_offset = -widen(reserve_word[ACCOUNT_W-1:0]);
-    above_offset = below_offset - beats_d(i_count);
+    below_offset = -slot_delta(reserve_word[ACCOUNT_W-1:0]);
+    above_offset = below_offset - slot_delta_beats(i_count);
     rows = field(i_rows[C0], slot) + field(i_rows[C1], slot) - field(i_rows[DC], slot);
     for (int variant = 0; variant < VARIANTS; variant++) begin
       logic [ACCOUNT_W-1:0] adjust;
       logic [ACCOUNT_W-1:0] account;
       adjust = (variant[0] ? writes[0] : '0) + (variant[1] ? writes[1] : '0) - credit;
       account = rows + adjust;
-      below_nxt[variant] = widen(account) + below_offset;
-      above_nxt[variant] = widen(account) + above_offset;
+      below_nxt[variant] = slot_delta(account) + below_offset;
+      above_nxt[variant] = slot_delta(account) + above_offset;
       zero_nxt[variant] = (account == '0);
     end
   end

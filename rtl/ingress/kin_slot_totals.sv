@@ -31,10 +31,6 @@ module kin_slot_totals
 
   typedef kin_slot_delta_t delta_t;
 
-  function automatic delta_t beats_d(input logic [BEATS_W-1:0] beats);
-    return delta_t'({{($bits(delta_t) - BEATS_W) {1'b0}}, beats});
-  endfunction
-
   delta_t [NUM_BANKS-1:0] charged_r;
   delta_t [NUM_BANKS-1:0] unfilled_r;
   delta_t [NUM_BANKS-1:0] free_r;
@@ -50,11 +46,11 @@ module kin_slot_totals
       step_charged[bank]  = i_ev_charged[bank];
       step_unfilled[bank] = i_base_unfilled[bank];
       if (i_lane_ok[0] && i_lane_hot[0][bank]) begin
-        step_charged[bank]  = step_charged[bank] + beats_d(i_lane_beats[0]);
+        step_charged[bank]  = step_charged[bank] + slot_delta_beats(i_lane_beats[0]);
         step_unfilled[bank] = step_unfilled[bank] + i_lane0_unfilled;
       end
       if (i_lane_ok[1] && i_lane_hot[1][bank]) begin
-        step_charged[bank] = step_charged[bank] + beats_d(i_lane_beats[1]);
+        step_charged[bank] = step_charged[bank] + slot_delta_beats(i_lane_beats[1]);
         step_unfilled[bank] = step_unfilled[bank] +
             (i_lane_ok[0] ? i_taken_unfilled : i_refused_unfilled);
       end
