@@ -256,10 +256,10 @@ speed:
 # -----------------------------------------------------------------------------
 # Protocol models
 # -----------------------------------------------------------------------------
-# Every model/*.m is checked by rumur on one thread with its memory capped at
+# Every model/*.m is checked by rumur on two threads with its memory capped at
 # MODEL_MEMORY_KB. A model that runs past MODEL_TIMEOUT seconds fails.
 MODEL_TIMEOUT   ?= 300
-MODEL_THREADS   ?= 1
+MODEL_THREADS   ?= 2
 MODEL_MEMORY_KB ?= 3145728
 MODELS := $(wildcard model/*.m)
 

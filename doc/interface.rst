@@ -1011,10 +1011,11 @@ no internal operation finds its entry in the wrong state.
 10.3 Results
 ------------
 
-The table below gives the last runs of the models, each with the commands of section 10.7 (one verifier
-thread, memory capped at 3 GB), one at a time on an 8-core machine that other builds were loading (load
-average 12 to 27). The two variants are copies of a model with one constant changed, run with the same
-commands. Processor time is the verifier's user time, and wall time is its elapsed time at that load.
+The table below gives the last runs of the models, each with the commands of section 10.7 (two verifier
+threads, memory capped at 3 GB) on an 8-core machine that other builds were loading. ``make model`` ran the
+three models one after the other at a load average of about 7. The two variants are copies of a model with
+one constant changed, run with the same commands one after the other at a load average of about 20.
+Processor time is the verifier's user time over both threads, and wall time is its elapsed time at that load.
 
 .. list-table:: Model check results
    :header-rows: 1
@@ -1028,39 +1029,36 @@ commands. Processor time is the verifier's user time, and wall time is its elaps
    * - Message model
      - 1,737,403
      - 9,275,309
-     - 209 s
-     - 367 s
+     - 185 s
+     - 150 s
      - no error, liveness holds
    * - Message model, ``ABORTS`` at 1
      - 2,851,777
      - 14,715,384
-     - 332 s
-     - 685 s
+     - 293 s
+     - 302 s
      - no error, liveness holds
    * - Pipeline model
      - 1,732,853
      - 5,517,247
-     - 117 s
-     - 311 s
+     - 106 s
+     - 61 s
      - no error
    * - Pipeline model, ``EXTRA`` at 1
      - 6,684,581
      - 25,133,537
-     - 527 s
-     - 783 s
+     - 539 s
+     - 587 s
      - no error
    * - Non-root model
      - 273,635
      - 1,462,904
-     - 5.3 s
-     - 8 s
+     - 5.6 s
+     - 9 s
      - no error, liveness holds
 
-The two variants take more than five minutes of processor time, so ``make model`` runs both models with the
-constant at 0. ``make model`` itself, run once at a load average of about 18, passed the pipeline model in
-143 s (127 s of processor time) and the non-root model in 42 s (6.7 s), and stopped the message model at its
-300 s limit on wall time after 154 s of processor time, which counts as a failure of ``make model``. The
-message model's 209 s of processor time fit the limit on an idle core.
+``make model`` passed its three models within the limit of 300 s each. The two variants take about five and
+ten minutes on a loaded machine, so ``make model`` runs both models with the constant at 0.
 
 Each model was also run with one rule put back as it was before a fix, or
 weakened, to show that the checks catch it. These runs are on copies, and
@@ -1396,7 +1394,7 @@ message model:
 
 .. code-block:: sh
 
-   rumur --threads 1 --deadlock-detection off --pack-state off \
+   rumur --threads 2 --deadlock-detection off --pack-state off \
          model/kin_chunk_protocol.m -o build/model/kin_chunk_protocol.c
    cc -O2 -mcx16 -o build/model/kin_chunk_protocol \
          build/model/kin_chunk_protocol.c -lpthread
