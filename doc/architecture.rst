@@ -159,7 +159,7 @@ and each lane holds its half of the tracker (4,096 entries) in one RAM of 4,096 
 the sequence, state, seen and stored bitmaps (the stored bitmap becomes the acknowledgement bitmap once the
 result is final), the chunk's count, whose valid bit also marks the chunk as charged, the captured epoch, a
 coarse start time and the mark of a partial waiting for a delayed resend. Internal operations (completion,
-release, parent's result final, discard, sweep, install, abort scan, resend) run through the same lane pipeline
+release, parent's result final, discard, sweep, expire, install, abort scan, resend) run through the same lane pipeline
 as headers, so there is one read-modify-write path per entry.
 
 Each stream (port and virtual channel) has one header place in front of selection, and the ready to the stream
@@ -259,12 +259,27 @@ Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced s
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
 chunk out: the entry goes to a timed-out state that refuses contributions as ``DISCARD``, the timeout is
-counted, and the next sweep that reaches the entry with a free slot starts the discard. Late errors come
+counted, and the entry joins its lane's expire queue of 16 entries in ``kin_recovery``. Late errors come
 first because the forced sweeps of both lanes arrive every 8 cycles and hold their slot for 8, so with two
 slots free they would keep a late error waiting for ever. An idle sweep runs only while two discard slots are
 free (three in lane 1) and takes one, so it leaves one for a forced sweep. Lane 1 needs two free slots for
 any discard, because lane 0 may take one in the same cycle, except when lane 0 has no late error waiting, no
 forced sweep and no idle sweep, in which case it takes the last slot.
+
+The head of an expire queue is offered to its lane as an expire operation. While a discard slot is free, it
+takes the lane's forced sweep slot, where the slot rules of the forced sweep apply, and the forced sweep
+follows one cycle later. This is the cycle in which a forced sweep would otherwise take the slot that the
+previous one has just given back. Lane 0 holds its forced sweep back for that cycle when the head of lane 1
+takes the forced slot and lane 0 has no head of its own, or lane 0 would keep the last free slot from lane 1.
+Between forced slots the head stands in for the idle sweeps. An expire operation that finds the entry timed
+out starts its discard with a slot and goes back to the tail of the queue without one, and on any other
+entry it does nothing. An entry that finds its queue full waits for a sweep visit with a slot, as every
+timed-out entry did before the queues were added. ``a_sweep_due_taken`` checks that a forced sweep is
+delayed by one cycle at most, so the visit bound holds. ``track_timeout_wait`` frees the four slots held by
+late errors just after a chunk has timed out on lane 0 and requires its discard within 400 cycles, where the
+sweep's next visit is thousands of cycles away. The discard started 25 cycles after the packets ended.
+``track_timeout_wait_late`` does the same on lane 1 with a late error waiting, which must take a slot first,
+and the chunk was discarded after 30 cycles.
 
 A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
 result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its

@@ -511,10 +511,11 @@ was admitted. The timeout is checked by a background sweep that visits every ent
 32,768 cycles. A chunk with a timeout of ``T`` units is therefore timed out more than ``T`` x 1,024 cycles and
 at most (``T`` + 1) x 1,024 + 32,768 + 16 cycles after its first contribution was admitted, and the
 ``TIMEOUTS`` counter and ``IRQ_STATUS.TIMEOUT`` follow within a few cycles. From then on the entry refuses
-contributions as ``DISCARD``. At most four discards run at once. A chunk that times out while four run is
-timed out at the same time, and its slots are freed by a later sweep visit once a discard has ended. A late
-error takes a free discard slot ahead of the sweep, so a chunk that times out while a late error waits for a
-slot is handled in the same way.
+contributions as ``DISCARD``. At most four discards run at once, and a late error takes a free discard slot
+ahead of a timeout. A chunk that times out while four run, or while a late error waits for a slot, is timed
+out at the same time, and its discard starts once a slot is free and no late error waits for one. Up to 16
+such chunks of even sequence and 16 of odd sequence wait, each group in the order it timed out, and a
+further one is discarded at a later sweep visit that finds a slot free.
 
 6.5 Group checks
 ----------------

@@ -107,6 +107,7 @@ module kin_chunk_control
   kin_drop_event_t [1:0] lane_event;
   logic [1:0] lane_final;
   logic [1:0] lane_timeout;
+  logic [1:0] expire_valid;
   logic [1:0] discard_valid;
   kin_discard_req_t [1:0] discard;
   logic [1:0] release_valid;
@@ -233,6 +234,7 @@ module kin_chunk_control
       .o_error              (o_error),
       .o_result_final       (lane_final),
       .o_timeout            (lane_timeout),
+      .o_expire_valid       (expire_valid),
       .o_cand_valid         (o_cand_valid),
       .o_cand               (o_cand),
       .i_withdraw_valid     (o_withdraw_valid),
@@ -293,6 +295,7 @@ module kin_chunk_control
       .o_discard_count    (discard_count),
       .i_discard_valid    (discard_valid),
       .i_discard          (discard),
+      .i_expire_valid     (expire_valid),
       .i_probe_valid      (probe_valid),
       .i_probe_busy       (probe_busy),
       .i_probe_give       (probe_give),

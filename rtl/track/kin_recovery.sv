@@ -26,6 +26,7 @@ module kin_recovery
     // from the lanes
     input  logic             [            1:0]                              i_discard_valid,
     input  kin_discard_req_t [            1:0]                              i_discard,
+    input  logic             [            1:0]                              i_expire_valid,
     input  logic             [            1:0]                              i_probe_valid,
     input  logic             [            1:0]                              i_probe_busy,
     input  logic             [            1:0]                              i_probe_give,
@@ -89,11 +90,60 @@ module kin_recovery
   // ===========================================================================
   // Time base and sweep
   // ===========================================================================
-  logic [                TICK_W-1:0]             tick_r;
-  logic [                TIME_W-1:0]             now_r;
-  logic [$clog2(SWEEP_INTERVAL)-1:0]             interval_r;
-  logic [                       1:0]             due_r;
-  logic [                       1:0][HALF_W-1:0] sweep_index_r;
+  logic [                TICK_W-1:0]                             tick_r;
+  logic [                TIME_W-1:0]                             now_r;
+  logic [$clog2(SWEEP_INTERVAL)-1:0]                             interval_r;
+  logic [                       1:0]                             due_r;
+  logic [                       1:0][                HALF_W-1:0] sweep_index_r;
+
+  // Timed-out chunks that found no discard slot, one queue per lane. A chunk
+  // that finds its queue full waits for the sweep's next visit.
+  logic [                       1:0]                             expire_ready;
+  logic [                       1:0]                             expire_valid;
+  logic [                       1:0][               ENTRY_W-1:0] expire_entry;
+  logic [                       1:0]                             expire_offer;
+  logic [                       1:0]                             expire_due;
+  logic [                       1:0]                             expire_take;
+  logic [                       1:0]                             expire_used_r;
+  logic                                                          slot_free;
+  logic [           DISCARD_DEPTH:0]                             disc_count_r;
+  // Only the queue's handshake is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [                       1:0][$clog2(EXPIRE_DEPTH+1)-1:0] expire_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_expire
+    kin_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(EXPIRE_DEPTH)
+    ) u_expire (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_expire_valid[lane] && expire_ready[lane]),
+        .o_ready(expire_ready[lane]),
+        .i_data (i_discard[lane].entry),
+        .o_valid(expire_valid[lane]),
+        .i_ready(expire_take[lane]),
+        .o_data (expire_entry[lane]),
+        .o_count(expire_count[lane])
+    );
+  end
+
+  assign slot_free = (disc_count_r != (DISCARD_DEPTH + 1)'(DISCARD_DEPTH));
+
+  // A waiting chunk takes its lane's forced sweep slot once per interval,
+  // where the due sweep would take a free discard slot, and the due sweep
+  // follows a cycle later. Lane 0 holds its due sweep back for that cycle
+  // when lane 1 offers, or it would keep the last free slot from lane 1.
+  // Outside the forced slots the waiting chunk stands in for idle sweeps.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      expire_offer[lane] = expire_valid[lane] &&
+          (!due_r[lane] || (!expire_used_r[lane] && slot_free));
+      expire_due[lane] = expire_offer[lane] && due_r[lane];
+      expire_take[lane] = i_sweep_take[lane] && expire_offer[lane];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -102,6 +152,7 @@ module kin_recovery
       interval_r    <= '0;
       due_r         <= '0;
       sweep_index_r <= '0;
+      expire_used_r <= '0;
     end else begin
       tick_r     <= tick_r + TICK_W'(1);
       interval_r <= interval_r + 1'b1;
@@ -109,11 +160,15 @@ module kin_recovery
         now_r <= now_r + TIME_W'(1);
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_sweep_take[lane]) begin
+        if (i_sweep_take[lane] && !expire_offer[lane]) begin
           sweep_index_r[lane] <= sweep_index_r[lane] + HALF_W'(1);
           due_r[lane]         <= 1'b0;
+          expire_used_r[lane] <= 1'b0;
         end else if (interval_r == '1) begin
           due_r[lane] <= 1'b1;
+        end
+        if (expire_take[lane] && due_r[lane]) begin
+          expire_used_r[lane] <= 1'b1;
         end
       end
     end
@@ -123,12 +178,16 @@ module kin_recovery
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      o_sweep_valid[lane]    = 1'b1;
-      o_sweep_due[lane]      = due_r[lane];
-      o_sweep_op[lane].op    = LOP_SWEEP;
-      o_sweep_op[lane].entry = {sweep_index_r[lane], 1'(lane)};
-      o_sweep_op[lane].seq   = '0;
+      o_sweep_valid[lane] = 1'b1;
+      o_sweep_due[lane] = due_r[lane];
+      o_sweep_op[lane].op = expire_offer[lane] ? LOP_EXPIRE : LOP_SWEEP;
+      o_sweep_op[lane].entry = expire_offer[lane] ? expire_entry[lane] :
+          {sweep_index_r[lane], 1'(lane)};
+      o_sweep_op[lane].seq = '0;
       o_sweep_op[lane].epoch = '0;
+    end
+    if (expire_due[1] && !expire_offer[0]) begin
+      o_sweep_due[0] = 1'b0;
     end
   end
 
@@ -164,7 +223,6 @@ module kin_recovery
   logic                               disc_stop_found;
   logic           [ SLOT_INDEX_W-1:0] disc_stop_index;
   logic           [ SLOT_INDEX_W-1:0] disc_alloc_index      [            2];
-  logic           [  DISCARD_DEPTH:0] disc_count_r;
 
   always_comb begin
     for (int slot = 0; slot < DISCARD_DEPTH; slot++) begin
@@ -814,6 +872,15 @@ module kin_recovery
   a_discard_give_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_discard_valid[0] |-> !disc_give_r[disc_alloc_index[0]]);
+
+  // A waiting chunk delays its lane's forced sweep by one cycle at most
+  for (genvar lane = 0; lane < 2; lane++) begin : g_sweep_due
+    a_sweep_due_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        due_r[lane]
+    ) &&
+        !(i_sweep_take[lane] && !expire_offer[lane]) |=> i_sweep_take[lane] && !expire_offer[lane]);
+  end
 
   a_withdraw_with_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_withdraw_valid == o_stop_valid);

@@ -19,6 +19,7 @@ package kin_track_pkg;
   localparam int JOB_PLACES_W = $clog2(JOB_QUEUE_DEPTH + JOB_SENT_DEPTH + 1);
   localparam int FREE_DEPTH = 8;
   localparam int DISCARD_DEPTH = 4;
+  localparam int EXPIRE_DEPTH = 16;
   localparam int RELEASE_DEPTH = 16;
   localparam int RES_START_DEPTH = 64;
   localparam int RES_START_HOLD = 16;
@@ -85,7 +86,8 @@ package kin_track_pkg;
     LOP_DISCARD_END = 4'd6,
     LOP_INIT        = 4'd7,
     LOP_PROBE       = 4'd8,
-    LOP_RESEND      = 4'd9
+    LOP_RESEND      = 4'd9,
+    LOP_EXPIRE      = 4'd10
   } kin_lane_op_e;
 
   typedef struct packed {

@@ -38,6 +38,7 @@ module kin_tracker
     output kin_error_t [1:0] o_error,
     output logic [1:0] o_result_final,
     output logic [1:0] o_timeout,
+    output logic [1:0] o_expire_valid,
     // scheduler
     output logic [1:0] o_cand_valid,
     output kin_chunk_t [1:0] o_cand,
@@ -138,6 +139,7 @@ module kin_tracker
         .o_release       (o_release[lane]),
         .o_result_final  (o_result_final[lane]),
         .o_timeout       (o_timeout[lane]),
+        .o_expire_valid  (o_expire_valid[lane]),
         .o_probe_valid   (o_probe_valid[lane]),
         .o_probe_busy    (o_probe_busy[lane]),
         .o_probe_give    (o_probe_give[lane]),

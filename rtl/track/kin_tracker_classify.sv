@@ -47,6 +47,7 @@ module kin_tracker_classify
     output logic                            o_release_valid,
     output logic                            o_result_final,
     output logic                            o_timeout,
+    output logic                            o_expire_wait,
     output logic                            o_probe_busy,
     output logic                            o_anomaly
 );
@@ -99,6 +100,7 @@ module kin_tracker_classify
     o_release_valid     = 1'b0;
     o_result_final      = 1'b0;
     o_timeout           = 1'b0;
+    o_expire_wait       = 1'b0;
     o_probe_busy        = 1'b0;
     o_anomaly           = 1'b0;
 
@@ -305,7 +307,7 @@ module kin_tracker_classify
       // Timeout sweep
       // -----------------------------------------------------------------------
       // A due sweep that finds every discard slot taken still times the chunk
-      // out, and a later visit with a slot discards it.
+      // out, and recovery offers it again as soon as a slot may be free.
       // A collecting word with every child stored belongs to an operation
       // still in flight whose write completes the chunk, so the sweep leaves it.
       LOP_SWEEP: begin
@@ -317,12 +319,26 @@ module kin_tracker_classify
           o_discard_valid = i_op.resv[RES_DISC];
           o_give          = i_op.resv[RES_DISC];
           o_timeout       = 1'b1;
-        end else if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT &&
-                     i_op.resv[RES_DISC]) begin
-          o_entry.state   = ES_DISCARD;
-          o_state_write   = 1'b1;
-          o_discard_valid = 1'b1;
-          o_give          = 1'b1;
+          o_expire_wait   = !i_op.resv[RES_DISC];
+        end else if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT) begin
+          o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
+          o_state_write   = i_op.resv[RES_DISC];
+          o_discard_valid = i_op.resv[RES_DISC];
+          o_give          = i_op.resv[RES_DISC];
+          o_expire_wait   = !i_op.resv[RES_DISC];
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // Timed-out chunk offered again for a discard slot
+      // -----------------------------------------------------------------------
+      LOP_EXPIRE: begin
+        if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT) begin
+          o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
+          o_state_write   = i_op.resv[RES_DISC];
+          o_discard_valid = i_op.resv[RES_DISC];
+          o_give          = i_op.resv[RES_DISC];
+          o_expire_wait   = !i_op.resv[RES_DISC];
         end
       end
 

@@ -50,6 +50,7 @@ module kin_tracker_lane
     output kin_int_op_t                    o_release,
     output logic                           o_result_final,
     output logic                           o_timeout,
+    output logic                           o_expire_valid,
     output logic                           o_probe_valid,
     output logic                           o_probe_busy,
     output logic                           o_probe_give,
@@ -123,6 +124,7 @@ module kin_tracker_lane
   logic                            release_r          [5:LAST];
   logic                            final_r            [5:LAST];
   logic                            timeout_hit_r      [5:LAST];
+  logic                            expire_wait_r      [5:LAST];
   logic                            probe_busy_r       [5:LAST];
   logic                            anomaly_r          [5:LAST];
   logic         [             1:0] extra_r            [5:LAST];
@@ -319,6 +321,7 @@ module kin_tracker_lane
   logic                     release_valid;
   logic                     result_final;
   logic                     timeout_hit;
+  logic                     expire_wait;
   logic                     probe_busy;
   logic                     anomaly;
   logic                     aborting;
@@ -377,6 +380,7 @@ module kin_tracker_lane
       .o_release_valid    (release_valid),
       .o_result_final     (result_final),
       .o_timeout          (timeout_hit),
+      .o_expire_wait      (expire_wait),
       .o_probe_busy       (probe_busy),
       .o_anomaly          (anomaly)
   );
@@ -471,6 +475,7 @@ module kin_tracker_lane
     release_r[5]     <= release_valid;
     final_r[5]       <= result_final;
     timeout_hit_r[5] <= timeout_hit;
+    expire_wait_r[5] <= expire_wait;
     probe_busy_r[5]  <= probe_busy;
     anomaly_r[5]     <= anomaly;
     extra_r[5]       <= valid_r[4] ? extra_take : '0;
@@ -499,6 +504,7 @@ module kin_tracker_lane
       release_r[stage] <= release_r[stage-1];
       final_r[stage] <= final_r[stage-1];
       timeout_hit_r[stage] <= timeout_hit_r[stage-1];
+      expire_wait_r[stage] <= expire_wait_r[stage-1];
       probe_busy_r[stage] <= probe_busy_r[stage-1];
       anomaly_r[stage] <= anomaly_r[stage-1];
       extra_r[stage] <= extra_r[stage-1];
@@ -624,6 +630,7 @@ module kin_tracker_lane
       o_release_valid <= 1'b0;
       o_result_final  <= 1'b0;
       o_timeout       <= 1'b0;
+      o_expire_valid  <= 1'b0;
       o_probe_valid   <= 1'b0;
       o_probe_give    <= 1'b0;
       o_mark_valid    <= 1'b0;
@@ -641,6 +648,7 @@ module kin_tracker_lane
       o_release_valid <= valid_r[LAST] && release_r[LAST];
       o_result_final <= valid_r[LAST] && final_r[LAST];
       o_timeout <= valid_r[LAST] && timeout_hit_r[LAST];
+      o_expire_valid <= valid_r[LAST] && expire_wait_r[LAST];
       o_probe_valid <= valid_r[LAST] && (op6.op == LOP_PROBE);
       o_probe_give <= valid_r[LAST] && (op6.op == LOP_PROBE) && give_r[LAST];
       o_mark_valid <= valid_r[LAST] && mark_r[LAST];

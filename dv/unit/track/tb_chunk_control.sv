@@ -572,7 +572,7 @@ module tb_chunk_control;
         stored_write = 0;
         count_write  = 0;
       end
-      MOP_SWEEP: begin
+      MOP_SWEEP, MOP_EXPIRE: begin
         state_write  = (view.state != v0.state);
         stored_write = 0;
         count_write  = 0;
@@ -653,7 +653,7 @@ module tb_chunk_control;
   // Lane results one cycle updated the write stage
   task automatic check_lane(input int lane);
     m_out_t out;
-    logic cand_v, final_v, timeout_v, free_v, disc_v, rel_v, probe_v;
+    logic cand_v, final_v, timeout_v, free_v, disc_v, rel_v, probe_v, expire_v;
     logic [1:0] job_v;
     kin_job_t [1:0] lane_job;
     kin_discard_req_t disc;
@@ -663,6 +663,7 @@ module tb_chunk_control;
         cand_v    = u_dut.u_tracker.g_lane[0].u_lane.o_cand_valid;
         final_v   = u_dut.u_tracker.g_lane[0].u_lane.o_result_final;
         timeout_v = u_dut.u_tracker.g_lane[0].u_lane.o_timeout;
+        expire_v  = u_dut.u_tracker.g_lane[0].u_lane.o_expire_valid;
         free_v    = u_dut.u_tracker.g_lane[0].u_lane.o_free_valid;
         disc_v    = u_dut.u_tracker.g_lane[0].u_lane.o_discard_valid;
         rel_v     = u_dut.u_tracker.g_lane[0].u_lane.o_release_valid;
@@ -675,6 +676,7 @@ module tb_chunk_control;
         cand_v    = u_dut.u_tracker.g_lane[1].u_lane.o_cand_valid;
         final_v   = u_dut.u_tracker.g_lane[1].u_lane.o_result_final;
         timeout_v = u_dut.u_tracker.g_lane[1].u_lane.o_timeout;
+        expire_v  = u_dut.u_tracker.g_lane[1].u_lane.o_expire_valid;
         free_v    = u_dut.u_tracker.g_lane[1].u_lane.o_free_valid;
         disc_v    = u_dut.u_tracker.g_lane[1].u_lane.o_discard_valid;
         rel_v     = u_dut.u_tracker.g_lane[1].u_lane.o_release_valid;
@@ -685,15 +687,16 @@ module tb_chunk_control;
       end
     endcase
     if (!out_pending_valid[lane]) begin
-      if (cand_v || final_v || timeout_v || free_v || disc_v || rel_v || job_v != 0)
+      if (cand_v || final_v || timeout_v || free_v || disc_v || rel_v || expire_v || job_v != 0)
         fail($sformatf("lane %0d result without an operation: %b", lane,
-                       {cand_v, final_v, timeout_v, free_v, disc_v, rel_v, job_v}));
+                       {cand_v, final_v, timeout_v, free_v, disc_v, rel_v, expire_v, job_v}));
       return;
     end
     if (cand_v !== out.cand)
       fail($sformatf("lane %0d candidate %0d, expected %0d", lane, cand_v, out.cand));
     if (final_v !== out.result_final) fail($sformatf("lane %0d result final mismatch", lane));
     if (timeout_v !== out.timeout) fail($sformatf("lane %0d timeout mismatch", lane));
+    if (expire_v !== out.expire_wait) fail($sformatf("lane %0d waiting timeout mismatch", lane));
     if (free_v !== out.free_result) fail($sformatf("lane %0d result free mismatch", lane));
     if (disc_v !== out.discard) fail($sformatf("lane %0d discard mismatch", lane));
     if (disc_v && disc.stop_only !== out.stop_only)
@@ -1834,6 +1837,87 @@ module tb_chunk_control;
     drain(5000);
   endtask
 
+  // Four late errors hold every discard slot, and a chunk times out on the
+  // given lane. Its discard must start as soon as a slot frees, not at the
+  // sweep's next visit, which is thousands of cycles away once the sweep has
+  // just passed the entry. With late_waits a further late error waits for a
+  // slot on the same lane and must take the first one.
+  localparam int EXPIRE_BOUND = 400;
+
+  task automatic test_timeout_wait(input int unsigned lane, input bit late_waits);
+    int unsigned waited;
+    int unsigned group;
+    int unsigned entry;
+    int unsigned late_entry_id;
+    int          late_at = -1;
+    int          discard_at = -1;
+    int unsigned freed_at;
+
+    for (int index = 0; index < 4; index++) begin
+      install(150 + index, 2, 1, 0, 1, 0, 0);
+      send(make_req(150 + index, lane, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+    end
+    late_entry_id = 154 * 8 + lane;
+    if (late_waits) begin
+      install(154, 2, 1, 0, 1, 0, 0);
+      send(make_req(154, lane, 0, KIND_CONTRIB, 300, stream_of(0, KIND_CONTRIB)));
+    end
+    step(40);
+    for (int index = 0; index < 4; index++) begin
+      landing[index][0][1] = '{valid: 1'b1, entry: ENTRY_W'((150 + index) * 8 + lane)};
+      raise_late(index, (150 + index) * 8 + lane, -1);
+    end
+    waited = 0;
+    while (u_dut.u_recovery.o_discard_count != 4) begin
+      step();
+      if (++waited > 2000) fail("discard slots not all taken");
+    end
+
+    // A chunk with a timeout of one unit, children 1 to 3 never sent
+    group = 160;
+    entry = group * 8 + lane;
+    install(group, 4, 1, 0, 1, 1, 0);
+    send(make_req(group, lane, 0, KIND_CONTRIB, 100, stream_of(0, KIND_CONTRIB)));
+    waited = 0;
+    while (n_timeouts == 0) begin
+      step();
+      if (++waited > 2 * TICK + SWEEP_PERIOD + 200) fail("chunk never timed out");
+    end
+    step(20);
+    if (resolved[entry].state != M_TIMED_OUT) fail("timed-out chunk not waiting for a slot");
+    if (late_waits) begin
+      raise_late(4, late_entry_id, -1);
+      step(20);
+      if (resolved[late_entry_id].state != M_COLLECT) fail("late error discarded with no slot free");
+    end
+
+    // The packets end, and their discards free the slots one by one
+    for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
+    freed_at = cycle;
+    waited = 0;
+    while (discard_at < 0) begin
+      step();
+      if (late_waits && late_at < 0 && resolved[late_entry_id].state != M_COLLECT)
+        late_at = int'(cycle);
+      if (resolved[entry].state != M_TIMED_OUT) discard_at = int'(cycle);
+      if (++waited > EXPIRE_BOUND)
+        fail($sformatf("timed-out chunk not discarded within %0d cycles of its slots freeing",
+                       EXPIRE_BOUND));
+    end
+    $display("timed-out chunk on lane %0d discarded %0d cycles after the late errors' packets ended",
+             lane, discard_at - int'(freed_at));
+    if (late_waits) begin
+      if (late_at < 0 || late_at > discard_at) fail("timed-out chunk took a slot ahead of a late error");
+      $display("waiting late error discarded %0d cycles after the packets ended",
+               late_at - int'(freed_at));
+    end
+    step(200);
+    if (resolved[entry].state != M_COLLECT || resolved[entry].stored != 0) fail("discard end state");
+    // Children 1 to 3 were charged and never written, four beats each
+    if (!returned(group, 32'hE, 4) || returns_of(group) != 1) fail("timeout discard return");
+    drain(5000);
+  endtask
+
   task automatic test_late();
     int unsigned frees_before = n_free_mode[FREE_ENTRY];
     int unsigned stops_before = n_stops;
@@ -2943,6 +3027,22 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "timeout_wait") begin
+      test_timeout_wait(0, 0);
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "timeout_wait_late") begin
+      test_timeout_wait(1, 1);
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "abort") begin
       test_abort();
       tests_done = 1;
@@ -3161,7 +3261,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

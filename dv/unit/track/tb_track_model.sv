@@ -43,7 +43,8 @@ package tb_track_model;
     MOP_DISCARD_END,
     MOP_INIT,
     MOP_PROBE,
-    MOP_RESEND
+    MOP_RESEND,
+    MOP_EXPIRE
   } m_op_e;
 
   // What one operation must produce
@@ -69,6 +70,7 @@ package tb_track_model;
     bit          release_op;
     bit          result_final;
     bit          timeout;
+    bit          expire_wait;
     bit          probe_busy;
   } m_out_t;
 
@@ -122,6 +124,7 @@ package tb_track_model;
         release_op: 0,
         result_final: 0,
         timeout: 0,
+        expire_wait: 0,
         probe_busy: 0
     };
     out.bank = req.child % 8;
@@ -292,15 +295,28 @@ package tb_track_model;
         if (ctx.state == GS_ACTIVE && !aborting && ctx.timeout != 0 && view.state == M_COLLECT &&
             view.stored != 0 && (view.stored & mask) != mask && ((now - view.start) % 8192) > ctx.timeout &&
             (discard_slot || due)) begin
-          view.state  = discard_slot ? M_DISCARD : M_TIMED_OUT;
-          out.discard = discard_slot;
-          out.give    = discard_slot;
-          out.timeout = 1;
-        end else if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT &&
-                     discard_slot) begin
-          view.state  = M_DISCARD;
-          out.discard = 1;
-          out.give    = 1;
+          view.state      = discard_slot ? M_DISCARD : M_TIMED_OUT;
+          out.discard     = discard_slot;
+          out.give        = discard_slot;
+          out.timeout     = 1;
+          out.expire_wait = !discard_slot;
+        end else if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT) begin
+          if (discard_slot) begin
+            view.state  = M_DISCARD;
+            out.discard = 1;
+            out.give    = 1;
+          end else out.expire_wait = 1;
+        end
+      end
+
+      // A timed-out chunk offered again for a discard slot
+      MOP_EXPIRE: begin
+        if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT) begin
+          if (discard_slot) begin
+            view.state  = M_DISCARD;
+            out.discard = 1;
+            out.give    = 1;
+          end else out.expire_wait = 1;
         end
       end
 

@@ -33,3 +33,5 @@ $(eval $(call kin_test,track_reset,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+tes
 $(eval $(call kin_test,track_follow_refused,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=follow_refused,46))
 $(eval $(call kin_test,track_retire_empty,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=retire_empty,47))
 $(eval $(call kin_test,track_abort_stop,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=abort_stop,48))
+$(eval $(call kin_test,track_timeout_wait,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait,49))
+$(eval $(call kin_test,track_timeout_wait_late,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_late,50))
