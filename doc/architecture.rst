@@ -204,11 +204,20 @@ that a contribution is stored only into a charged chunk. ``track_charge`` sends 
 entry in one cycle and in consecutive cycles, refuses a charge with two followers, and changes the count after
 the charge.
 
-A charger or follower whose answer is still open takes a place on the result channel under the half-free rule
-at s4. At s7 the place becomes a retry notice job (kind ``JOB_RETRY``, the refused child, the group's epoch, no
-payload) if the contribution is refused, and is given back otherwise. A notice is never queued while the
-group is being aborted. ``track_notice`` checks the notice and its absence with twelve of the sixteen
-multicast places taken.
+A charger or follower that is refused at s7 takes a place on the result channel there under the half-free
+rule, and the place becomes a retry notice job (kind ``JOB_RETRY``, the refused child, the group's epoch, no
+payload) in the next cycle. The reservation is held for that one cycle only, after which the queue count
+holds the job. A lane gives admission one take per job queue and cycle, so a replay decided at s4 in the
+same cycle keeps the take and the notice is not sent. A notice is never queued while the group is being
+aborted. ``track_notice`` checks the notice and its absence with twelve of the sixteen multicast places
+taken.
+
+The place was once taken at s4 for every charger and follower and given back at s7 when the charge held,
+so heavy first-contribution traffic kept up to four places of each lane reserved and held back replays,
+notices, result starts and parents' results. ``track_charge_places`` holds eight multicasts in the
+replicator, which leaves exactly half the places free, sends 96 first contributions on lane 0, and requires a
+replay of a retained result on lane 0 while the charges are in flight. ``a_notice_place_used`` checks that a
+notice's place becomes its job in the next cycle.
 
 A discard that starts (late error or timeout) carries the never-written slots of a charged chunk in its
 discard request: the children below n not stored and the chunk's beats. The return waits in the discard slot,

@@ -639,9 +639,9 @@ A contribution dropped as ``NO_SPACE`` gets a retry notice, a header-only packet
 channel to the refused child. It leaves on port ``c mod 8`` with ``tuser.ext_port = child_port[c]`` and
 carries the group, the group's epoch, the chunk sequence and the child, with count zero. It is queued like a
 replay, under the half-free rule of section 10.4.4, and none is queued while the group is being aborted. The
-rule is applied when the contribution is decided, before its charge is answered, and the place is given back
-if the charge succeeds. When the rule stops it, no notice is sent, and the host's loss timeout covers the
-refusal.
+rule is applied when the charge is answered, so a contribution whose charge succeeds takes no place. When the
+rule stops it, or when a replay of a chunk of the same sequence parity decided three cycles after the refused
+contribution takes a place at that moment, no notice is sent, and the host's loss timeout covers the refusal.
 
 At a non-root engine, a notice taken from the parent (section 6.4) marks the partial for resend. A resend is
 queued under the half-free rule ``RESEND_DELAY`` x 16 cycles after the notice was taken, if the entry still

@@ -142,12 +142,11 @@ module kin_tracker_classify
                     end else begin
                       o_follow = i_charge_pending;
                     end
-                    // A notice place is taken for every answer still open and
-                    // given back at the write if the charge holds
-                    if ((o_charge || o_follow) && i_extra_ok[1] && !i_aborting) begin
+                    // The notice's place is taken at the write, and only if
+                    // the charge is refused
+                    if ((o_charge || o_follow) && !i_aborting) begin
                       o_notice        = 1'b1;
                       o_job_kind_down = JOB_RETRY;
-                      o_extra_take[1] = 1'b1;
                     end
                   end
                 end

@@ -315,6 +315,8 @@ module kin_tracker_lane
   kin_job_e                 job_kind_up;
   kin_job_e                 job_kind_down;
   logic        [       1:0] extra_take;
+  logic        [       1:0] early_take;
+  logic                     notice_take;
   logic                     free_valid;
   logic                     discard_valid;
   logic                     stop_only;
@@ -385,7 +387,8 @@ module kin_tracker_lane
       .o_anomaly          (anomaly)
   );
 
-  assign o_extra_take      = valid_r[4] ? extra_take : '0;
+  assign early_take        = valid_r[4] ? extra_take : '0;
+  assign o_extra_take      = early_take | {notice_take, 1'b0};
   assign o_mark_take       = valid_r[4] && mark;
   assign o_charge_valid    = valid_r[4] && charge;
   assign o_charge.group    = op_r[4].entry[ENTRY_W-1-:GROUP_W];
@@ -570,6 +573,12 @@ module kin_tracker_lane
   assign wr_entry = op6.entry;
   assign reason6 = refused6 ? DROP_NO_SPACE : reason_r[LAST];
 
+  // A refused contribution takes its notice's place here under the half-free
+  // rule. A replay decided at s4 in the same cycle has the lane's one take,
+  // and the notice is then not sent.
+  assign notice_take = valid_r[LAST] && notice_r[LAST] && refused6 && i_extra_ok[1] &&
+      !early_take[1];
+
   // ---------------------------------------------------------------------------
   // s8: results
   // ---------------------------------------------------------------------------
@@ -598,16 +607,17 @@ module kin_tracker_lane
     held_late            = op6.resv | NUM_RES'(extra_r[LAST]);
     used_early           = '0;
     used_early[RES_JOB0] = job_valid_r[LAST-1][0];
-    used_early[RES_JOB1] = job_valid_r[LAST-1][1] || notice_r[LAST-1];
+    used_early[RES_JOB1] = job_valid_r[LAST-1][1];
     used_early[RES_FREE] = free_r[LAST-1];
     used_early[RES_DISC] = discard_r[LAST-1];
     used_late            = '0;
     used_late[RES_JOB0]  = job_valid_r[LAST][0];
-    used_late[RES_JOB1]  = job_valid_r[LAST][1] || notice_r[LAST];
+    used_late[RES_JOB1]  = job_valid_r[LAST][1];
     used_late[RES_FREE]  = free_r[LAST];
     used_late[RES_DISC]  = discard_r[LAST];
     resv_early           = valid_r[LAST-1] ? (held_early & ~used_early) : '0;
     resv_late            = valid_r[LAST] ? (held_late & used_late) : '0;
+    resv_late[RES_JOB1]  = resv_late[RES_JOB1] || notice_take;
   end
 
   always_ff @(posedge i_clk) begin
@@ -642,7 +652,7 @@ module kin_tracker_lane
       o_error.valid   <= (is_port6 && logged6) || (valid_r[LAST] && op6.op == LOP_RELEASE &&
                                                    anomaly_r[LAST]);
       o_cand_valid <= valid_r[LAST] && complete;
-      o_job_valid <= valid_r[LAST] ? (job_valid_r[LAST] | {notice_r[LAST] && refused6, 1'b0}) : '0;
+      o_job_valid <= valid_r[LAST] ? (job_valid_r[LAST] | {notice_take, 1'b0}) : '0;
       o_free_valid <= valid_r[LAST] && free_r[LAST];
       o_discard_valid <= valid_r[LAST] && discard_r[LAST];
       o_release_valid <= valid_r[LAST] && release_r[LAST];
@@ -746,6 +756,11 @@ module kin_tracker_lane
   a_store_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[LAST] && stored_now && contrib6 |-> (follow_word.stored & own6) == '0);
+
+  // A notice's place becomes its job in the next cycle
+  a_notice_place_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      notice_take |=> o_job_valid[1] && o_job[1].kind == JOB_RETRY);
 
   a_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> !$isunknown(

@@ -345,10 +345,11 @@ module tb_chunk_control;
     int unsigned lane;
     int unsigned entry;
     int unsigned done_at;
+    bit          multicast;
   } rep_job_t;
   rep_job_t    rep_q[$];
   kin_job_t    jobs_seen[$];
-  // A lane whose jobs are taken and then held without a done
+  // A lane whose multicasts are taken and then held without a done
   bit          hold_done[2] = '{0, 0};
   int unsigned res_start_at[int];
   // Banks: free requests finish updated a delay
@@ -433,6 +434,8 @@ module tb_chunk_control;
   function automatic string key_of(int unsigned entry, int unsigned seq, int unsigned child);
     return $sformatf("%0d/%0d/%0d", entry, seq, child);
   endfunction
+
+  bit early_take_now[2];
 
   task automatic model_step(input int lane, input bit ok);
     seen_op_t           op;
@@ -600,8 +603,9 @@ module tb_chunk_control;
       out.reason = refused ? DROP_NO_SPACE : DROP_NONE;
       out.write  = !refused;
     end
-    // A refused contribution gets a notice when its place was taken
-    if (out.notice && refused) begin
+    // A refused contribution gets a notice when the half-free rule allows it at
+    // the write and no replay of the lane takes a place in the same cycle
+    if (out.notice && refused && room_hist[lane][0][1] && !early_take_now[lane]) begin
       out.job_down      = 1;
       out.job_down_kind = JOB_RETRY;
       out.job_child     = op.req.child;
@@ -939,7 +943,8 @@ module tb_chunk_control;
       job_done_valid[lane] = 1'b0;
       job_done_entry[lane] = '0;
       foreach (rep_q[index]) begin
-        if (rep_q[index].lane == lane && rep_q[index].done_at <= cycle && !hold_done[lane]) begin
+        if (rep_q[index].lane == lane && rep_q[index].done_at <= cycle &&
+            !(hold_done[lane] && rep_q[index].multicast)) begin
           job_done_valid[lane] = 1'b1;
           job_done_entry[lane] = ENTRY_W'(rep_q[index].entry);
           rep_q.delete(index);
@@ -1177,6 +1182,8 @@ module tb_chunk_control;
 
     // Lane results of the last step, then this step
     for (int lane = 0; lane < 2; lane++) check_lane(lane);
+    early_take_now[0] = u_dut.u_tracker.g_lane[0].u_lane.early_take[1];
+    early_take_now[1] = u_dut.u_tracker.g_lane[1].u_lane.early_take[1];
     for (int lane = 0; lane < 2; lane++) model_step(lane, charge_ok[lane]);
 
     // Decisions, in order per stream
@@ -1259,7 +1266,8 @@ module tb_chunk_control;
         if ((lane == 0) != (j.kind inside {JOB_UP, JOB_RESEND, JOB_ACK_UP}))
           fail("job on the wrong lane");
         done_at = cycle + 4 + ((early_result && lane == 0) ? 40 : $urandom_range(0, 30));
-        rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at});
+        rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
+                          multicast: j.kind == JOB_MULTICAST});
         jobs_seen.push_back(j);
         on_job(j, done_at);
       end
@@ -2345,6 +2353,66 @@ module tb_chunk_control;
     run_until_delivered(40000);
   endtask
 
+  // The replicator holds eight multicasts, which leaves exactly half the result
+  // job places free, while first contributions charge chunks on lane 0 every
+  // cycle. A granted charge takes no place, so every retransmission of a
+  // retained result on lane 0 is replayed while the charges flow. The
+  // retransmissions are 50 cycles apart, so each replay is done before the
+  // next one asks.
+  localparam int FLOW_GROUPS = 160;
+  localparam int FLOW_ASKS = 12;
+
+  task automatic test_charge_places();
+    int unsigned waited;
+    int unsigned replays_before;
+    int unsigned charges_before;
+    int unsigned asks = 0;
+    ack_pct = 0;
+    install(210, 2, 1, 0, 1, 0, 1);
+    run_until_delivered(20000);
+    if (resolved[210*8].state != M_FINAL) fail("result not retained");
+
+    hold_done[1] = 1;
+    for (int index = 0; index < 2; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
+    waited = 0;
+    while (held_jobs(1) < 8) begin
+      pump_groups();
+      step();
+      if (++waited > 5000) fail("replicator never held eight multicasts");
+    end
+    step(40);
+    if (u_dut.job_places[1] != 8)
+      fail($sformatf("%0d multicast places taken, 8 expected", u_dut.job_places[1]));
+
+    // One contribution for each even chunk of the flow's eight-child groups,
+    // from children 2 to 7, so that no chunk completes
+    for (int index = 0; index < FLOW_GROUPS; index++) install(500 + index, 8, 1, 0, 1, 0, 0);
+    charges_before = n_charges;
+    replays_before = n_replay_jobs;
+    for (int index = 0; index < FLOW_GROUPS; index++) begin
+      for (int seq = 0; seq < 8; seq += 2) begin
+        int unsigned child = 2 + (index * 4 + seq / 2) % 6;
+        send(make_req(500 + index, seq, child, KIND_CONTRIB, 64, stream_of(child, KIND_CONTRIB)));
+      end
+    end
+    step(20);
+    for (int index = 0; index < FLOW_ASKS; index++) begin
+      send(make_req(210, 0, index % 2, KIND_CONTRIB, groups[210].count[0],
+                    stream_of(index % 2, KIND_CONTRIB)));
+      asks++;
+      step(50);
+      if (n_charges - charges_before >= FLOW_GROUPS * 4 - 8) fail("charges ended before the last ask");
+    end
+    $display("%0d of %0d retransmissions replayed while %0d first contributions were charged",
+             n_replay_jobs - replays_before, asks, n_charges - charges_before);
+    if (n_replay_jobs - replays_before != asks)
+      fail("retransmissions not replayed while first contributions were charged");
+
+    hold_done[1] = 0;
+    ack_pct = 100;
+    drain(20000);
+  endtask
+
   // The last contribution of a timed-out chunk is offered as the sweep reaches
   // its entry. Idle sweeps wait for discard reservations, so the gap between
   // the two varies, and eight chunks are tried. Where the sweep is decided
@@ -3043,6 +3111,14 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "charge_places") begin
+      test_charge_places();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "abort") begin
       test_abort();
       tests_done = 1;
@@ -3261,7 +3337,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

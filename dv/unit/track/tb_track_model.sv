@@ -186,8 +186,8 @@ package tb_track_model;
                   out.follow = charge_pending;
                 end
                 view.stored |= own;
-                // A notice place is held while the answer is open
-                if ((out.charge || out.follow) && job_room[1] && !aborting) out.notice = 1;
+                // A notice is sent only if the answer refuses, which the write decides
+                if ((out.charge || out.follow) && !aborting) out.notice = 1;
               end
             end
             M_DISCARD, M_TIMED_OUT: out.reason = DROP_DISCARD;

@@ -35,3 +35,4 @@ $(eval $(call kin_test,track_retire_empty,tb_chunk_control,$(TRACK_F),$(TRACK_SR
 $(eval $(call kin_test,track_abort_stop,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=abort_stop,48))
 $(eval $(call kin_test,track_timeout_wait,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait,49))
 $(eval $(call kin_test,track_timeout_wait_late,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_late,50))
+$(eval $(call kin_test,track_charge_places,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=charge_places,51))
