@@ -102,7 +102,7 @@ module kin_recovery
   logic [                       1:0]                             expire_valid;
   logic [                       1:0][               ENTRY_W-1:0] expire_entry;
   logic [                       1:0]                             expire_offer;
-  logic [                       1:0]                             expire_due;
+  logic                                                          lane1_expire_due;
   logic [                       1:0]                             expire_take;
   logic [                       1:0]                             expire_used_r;
   logic                                                          slot_free;
@@ -130,6 +130,7 @@ module kin_recovery
   end
 
   assign slot_free = (disc_count_r != (DISCARD_DEPTH + 1)'(DISCARD_DEPTH));
+  assign lane1_expire_due = expire_offer[1] && due_r[1];
 
   // A waiting chunk takes its lane's forced sweep slot once per interval,
   // where the due sweep would take a free discard slot, and the due sweep
@@ -140,7 +141,6 @@ module kin_recovery
     for (int lane = 0; lane < 2; lane++) begin
       expire_offer[lane] = expire_valid[lane] &&
           (!due_r[lane] || (!expire_used_r[lane] && slot_free));
-      expire_due[lane] = expire_offer[lane] && due_r[lane];
       expire_take[lane] = i_sweep_take[lane] && expire_offer[lane];
     end
   end
@@ -186,7 +186,7 @@ module kin_recovery
       o_sweep_op[lane].seq = '0;
       o_sweep_op[lane].epoch = '0;
     end
-    if (expire_due[1] && !expire_offer[0]) begin
+    if (lane1_expire_due && !expire_offer[0]) begin
       o_sweep_due[0] = 1'b0;
     end
   end
