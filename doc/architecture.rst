@@ -215,9 +215,11 @@ taken.
 The place was once taken at s4 for every charger and follower and given back at s7 when the charge held,
 so heavy first-contribution traffic kept up to four places of each lane reserved and held back replays,
 notices, result starts and parents' results. ``track_charge_places`` holds eight multicasts in the
-replicator, which leaves exactly half the places free, sends 96 first contributions on lane 0, and requires a
-replay of a retained result on lane 0 while the charges are in flight. ``a_notice_place_used`` checks that a
-notice's place becomes its job in the next cycle.
+replicator, which leaves exactly half the places free, sends 640 first contributions on lane 0, and asks for a
+replay of a retained result on lane 0 twelve times, 50 cycles apart, while the charges flow. Every ask must
+be replayed. With the place taken at s4 one of the twelve was, and with the place taken at s7 all twelve
+were (``make test TESTS=track_charge_places``). ``a_notice_place_used`` checks that a notice's place becomes
+its job in the next cycle.
 
 A discard that starts (late error or timeout) carries the never-written slots of a charged chunk in its
 discard request: the children below n not stored and the chunk's beats. The return waits in the discard slot,
@@ -286,9 +288,10 @@ entry it does nothing. An entry that finds its queue full waits for a sweep visi
 timed-out entry did before the queues were added. ``a_sweep_due_taken`` checks that a forced sweep is
 delayed by one cycle at most, so the visit bound holds. ``track_timeout_wait`` frees the four slots held by
 late errors just after a chunk has timed out on lane 0 and requires its discard within 400 cycles, where the
-sweep's next visit is thousands of cycles away. The discard started 25 cycles after the packets ended.
-``track_timeout_wait_late`` does the same on lane 1 with a late error waiting, which must take a slot first,
-and the chunk was discarded after 30 cycles.
+sweep's next visit is thousands of cycles away. ``track_timeout_wait_late`` does the same on lane 1 with a
+late error waiting, which must take a slot first. Without the queues both tests failed at the 400-cycle
+bound, and with them the discards started 25 and 30 cycles after the packets ended
+(``make test TESTS="track_timeout_wait track_timeout_wait_late"``).
 
 A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
 result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its
