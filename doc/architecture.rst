@@ -159,7 +159,7 @@ and each lane holds its half of the tracker (4,096 entries) in one RAM of 4,096 
 the sequence, state, seen and stored bitmaps (the stored bitmap becomes the acknowledgement bitmap once the
 result is final), the chunk's count, whose valid bit also marks the chunk as charged, the captured epoch, a
 coarse start time and the mark of a partial waiting for a delayed resend. Internal operations (completion,
-release, parent's result final, discard, sweep, install, abort scan, resend) run through the same lane pipeline
+release, parent's result final, discard, sweep, expire, install, abort scan, resend) run through the same lane pipeline
 as headers, so there is one read-modify-write path per entry.
 
 Each stream (port and virtual channel) has one header place in front of selection, and the ready to the stream
@@ -204,11 +204,22 @@ that a contribution is stored only into a charged chunk. ``track_charge`` sends 
 entry in one cycle and in consecutive cycles, refuses a charge with two followers, and changes the count after
 the charge.
 
-A charger or follower whose answer is still open takes a place on the result channel under the half-free rule
-at s4. At s7 the place becomes a retry notice job (kind ``JOB_RETRY``, the refused child, the group's epoch, no
-payload) if the contribution is refused, and is given back otherwise. A notice is never queued while the
-group is being aborted. ``track_notice`` checks the notice and its absence with twelve of the sixteen
-multicast places taken.
+A charger or follower that is refused at s7 takes a place on the result channel there under the half-free
+rule, and the place becomes a retry notice job (kind ``JOB_RETRY``, the refused child, the group's epoch, no
+payload) in the next cycle. The reservation is held for that one cycle only, after which the queue count
+holds the job. A lane gives admission one take per job queue and cycle, so a replay decided at s4 in the
+same cycle keeps the take and the notice is not sent. A notice is never queued while the group is being
+aborted. ``track_notice`` checks the notice and its absence with twelve of the sixteen multicast places
+taken.
+
+The place was once taken at s4 for every charger and follower and given back at s7 when the charge held,
+so heavy first-contribution traffic kept up to four places of each lane reserved and held back replays,
+notices, result starts and parents' results. ``track_charge_places`` holds eight multicasts in the
+replicator, which leaves exactly half the places free, sends 640 first contributions on lane 0, and asks for a
+replay of a retained result on lane 0 twelve times, 50 cycles apart, while the charges flow. Every ask must
+be replayed. With the place taken at s4 one of the twelve was, and with the place taken at s7 all twelve
+were (``make test TESTS=track_charge_places``). ``a_notice_place_used`` checks that a notice's place becomes
+its job in the next cycle.
 
 A discard that starts (late error or timeout) carries the never-written slots of a charged chunk in its
 discard request: the children below n not stored and the chunk's beats. The return waits in the discard slot,
@@ -259,12 +270,28 @@ Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced s
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
 chunk out: the entry goes to a timed-out state that refuses contributions as ``DISCARD``, the timeout is
-counted, and the next sweep that reaches the entry with a free slot starts the discard. Late errors come
+counted, and the entry joins its lane's expire queue of 16 entries in ``kin_recovery``. Late errors come
 first because the forced sweeps of both lanes arrive every 8 cycles and hold their slot for 8, so with two
 slots free they would keep a late error waiting for ever. An idle sweep runs only while two discard slots are
 free (three in lane 1) and takes one, so it leaves one for a forced sweep. Lane 1 needs two free slots for
 any discard, because lane 0 may take one in the same cycle, except when lane 0 has no late error waiting, no
 forced sweep and no idle sweep, in which case it takes the last slot.
+
+The head of an expire queue is offered to its lane as an expire operation. While a discard slot is free, it
+takes the lane's forced sweep slot, where the slot rules of the forced sweep apply, and the forced sweep
+follows one cycle later. This is the cycle in which a forced sweep would otherwise take the slot that the
+previous one has just given back. Lane 0 holds its forced sweep back for that cycle when the head of lane 1
+takes the forced slot and lane 0 has no head of its own, or lane 0 would keep the last free slot from lane 1.
+Between forced slots the head stands in for the idle sweeps. An expire operation that finds the entry timed
+out starts its discard with a slot and goes back to the tail of the queue without one, and on any other
+entry it does nothing. An entry that finds its queue full waits for a sweep visit with a slot, as every
+timed-out entry did before the queues were added. ``a_sweep_due_taken`` checks that a forced sweep is
+delayed by one cycle at most, so the visit bound holds. ``track_timeout_wait`` frees the four slots held by
+late errors just after a chunk has timed out on lane 0 and requires its discard within 400 cycles, where the
+sweep's next visit is thousands of cycles away. ``track_timeout_wait_late`` does the same on lane 1 with a
+late error waiting, which must take a slot first. Without the queues both tests failed at the 400-cycle
+bound, and with them the discards started 25 and 30 cycles after the packets ended
+(``make test TESTS="track_timeout_wait track_timeout_wait_late"``).
 
 A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
 result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its

@@ -50,6 +50,7 @@ module kin_tracker_lane
     output kin_int_op_t                    o_release,
     output logic                           o_result_final,
     output logic                           o_timeout,
+    output logic                           o_expire_valid,
     output logic                           o_probe_valid,
     output logic                           o_probe_busy,
     output logic                           o_probe_give,
@@ -123,6 +124,7 @@ module kin_tracker_lane
   logic                            release_r          [5:LAST];
   logic                            final_r            [5:LAST];
   logic                            timeout_hit_r      [5:LAST];
+  logic                            expire_wait_r      [5:LAST];
   logic                            probe_busy_r       [5:LAST];
   logic                            anomaly_r          [5:LAST];
   logic         [             1:0] extra_r            [5:LAST];
@@ -313,12 +315,15 @@ module kin_tracker_lane
   kin_job_e                 job_kind_up;
   kin_job_e                 job_kind_down;
   logic        [       1:0] extra_take;
+  logic        [       1:0] early_take;
+  logic                     notice_take;
   logic                     free_valid;
   logic                     discard_valid;
   logic                     stop_only;
   logic                     release_valid;
   logic                     result_final;
   logic                     timeout_hit;
+  logic                     expire_wait;
   logic                     probe_busy;
   logic                     anomaly;
   logic                     aborting;
@@ -377,11 +382,13 @@ module kin_tracker_lane
       .o_release_valid    (release_valid),
       .o_result_final     (result_final),
       .o_timeout          (timeout_hit),
+      .o_expire_wait      (expire_wait),
       .o_probe_busy       (probe_busy),
       .o_anomaly          (anomaly)
   );
 
-  assign o_extra_take      = valid_r[4] ? extra_take : '0;
+  assign early_take        = valid_r[4] ? extra_take : '0;
+  assign o_extra_take      = early_take | {notice_take, 1'b0};
   assign o_mark_take       = valid_r[4] && mark;
   assign o_charge_valid    = valid_r[4] && charge;
   assign o_charge.group    = op_r[4].entry[ENTRY_W-1-:GROUP_W];
@@ -471,6 +478,7 @@ module kin_tracker_lane
     release_r[5]     <= release_valid;
     final_r[5]       <= result_final;
     timeout_hit_r[5] <= timeout_hit;
+    expire_wait_r[5] <= expire_wait;
     probe_busy_r[5]  <= probe_busy;
     anomaly_r[5]     <= anomaly;
     extra_r[5]       <= valid_r[4] ? extra_take : '0;
@@ -499,6 +507,7 @@ module kin_tracker_lane
       release_r[stage] <= release_r[stage-1];
       final_r[stage] <= final_r[stage-1];
       timeout_hit_r[stage] <= timeout_hit_r[stage-1];
+      expire_wait_r[stage] <= expire_wait_r[stage-1];
       probe_busy_r[stage] <= probe_busy_r[stage-1];
       anomaly_r[stage] <= anomaly_r[stage-1];
       extra_r[stage] <= extra_r[stage-1];
@@ -564,6 +573,12 @@ module kin_tracker_lane
   assign wr_entry = op6.entry;
   assign reason6 = refused6 ? DROP_NO_SPACE : reason_r[LAST];
 
+  // A refused contribution takes its notice's place here under the half-free
+  // rule. A replay decided at s4 in the same cycle has the lane's one take,
+  // and the notice is then not sent.
+  assign notice_take = valid_r[LAST] && notice_r[LAST] && refused6 && i_extra_ok[1] &&
+      !early_take[1];
+
   // ---------------------------------------------------------------------------
   // s8: results
   // ---------------------------------------------------------------------------
@@ -592,16 +607,17 @@ module kin_tracker_lane
     held_late            = op6.resv | NUM_RES'(extra_r[LAST]);
     used_early           = '0;
     used_early[RES_JOB0] = job_valid_r[LAST-1][0];
-    used_early[RES_JOB1] = job_valid_r[LAST-1][1] || notice_r[LAST-1];
+    used_early[RES_JOB1] = job_valid_r[LAST-1][1];
     used_early[RES_FREE] = free_r[LAST-1];
     used_early[RES_DISC] = discard_r[LAST-1];
     used_late            = '0;
     used_late[RES_JOB0]  = job_valid_r[LAST][0];
-    used_late[RES_JOB1]  = job_valid_r[LAST][1] || notice_r[LAST];
+    used_late[RES_JOB1]  = job_valid_r[LAST][1];
     used_late[RES_FREE]  = free_r[LAST];
     used_late[RES_DISC]  = discard_r[LAST];
     resv_early           = valid_r[LAST-1] ? (held_early & ~used_early) : '0;
     resv_late            = valid_r[LAST] ? (held_late & used_late) : '0;
+    resv_late[RES_JOB1]  = resv_late[RES_JOB1] || notice_take;
   end
 
   always_ff @(posedge i_clk) begin
@@ -624,6 +640,7 @@ module kin_tracker_lane
       o_release_valid <= 1'b0;
       o_result_final  <= 1'b0;
       o_timeout       <= 1'b0;
+      o_expire_valid  <= 1'b0;
       o_probe_valid   <= 1'b0;
       o_probe_give    <= 1'b0;
       o_mark_valid    <= 1'b0;
@@ -635,12 +652,13 @@ module kin_tracker_lane
       o_error.valid   <= (is_port6 && logged6) || (valid_r[LAST] && op6.op == LOP_RELEASE &&
                                                    anomaly_r[LAST]);
       o_cand_valid <= valid_r[LAST] && complete;
-      o_job_valid <= valid_r[LAST] ? (job_valid_r[LAST] | {notice_r[LAST] && refused6, 1'b0}) : '0;
+      o_job_valid <= valid_r[LAST] ? (job_valid_r[LAST] | {notice_take, 1'b0}) : '0;
       o_free_valid <= valid_r[LAST] && free_r[LAST];
       o_discard_valid <= valid_r[LAST] && discard_r[LAST];
       o_release_valid <= valid_r[LAST] && release_r[LAST];
       o_result_final <= valid_r[LAST] && final_r[LAST];
       o_timeout <= valid_r[LAST] && timeout_hit_r[LAST];
+      o_expire_valid <= valid_r[LAST] && expire_wait_r[LAST];
       o_probe_valid <= valid_r[LAST] && (op6.op == LOP_PROBE);
       o_probe_give <= valid_r[LAST] && (op6.op == LOP_PROBE) && give_r[LAST];
       o_mark_valid <= valid_r[LAST] && mark_r[LAST];
@@ -738,6 +756,11 @@ module kin_tracker_lane
   a_store_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[LAST] && stored_now && contrib6 |-> (follow_word.stored & own6) == '0);
+
+  // A notice's place becomes its job in the next cycle
+  a_notice_place_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      notice_take |=> o_job_valid[1] && o_job[1].kind == JOB_RETRY);
 
   a_write_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> !$isunknown(
