@@ -84,11 +84,30 @@ less one per beat received, plus one per pulse returned. A beat that arrives whi
 written and is counted as ``NO_CREDIT``. Link-ready rises when enable is set and both channels are idle, which
 after reset is the first cycle after reset ends when enable is already set.
 
-Every request of a packet with payload takes a landing tag, one of four per virtual channel, in rotation, and
-waits until that tag is free. The tag's landing register
-is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
-beat or stop beat written. A parent's result keeps it one cycle longer, for its final event, which leaves the
-port from a register. A header leaves the FIFO head only when its decision has arrived.
+Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
+tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle
+after the bank reports the packet's last beat or stop beat written. A parent's result keeps it one cycle
+longer, for its final event, which leaves the port from a register. A header leaves the FIFO head only when its
+decision has arrived.
+
+A port has eight landing registers, six for the contribution channel and two for the result channel. They are
+exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
+register with an entry and never take the channel from its place in the array.
+
+===============================  ====================================
+Exported place (channel, index)  Landing register
+===============================  ====================================
+0, 0 to 3                        Contribution channel, tags 0 to 3
+1, 0 and 1                       Contribution channel, tags 4 and 5
+1, 2 and 3                       Result channel, tags 0 and 1
+===============================  ====================================
+
+A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat, 50 cycles
+on average in the eight-child window of ``top_throughput_ci`` on port 3. With four tags per channel, requests of
+the contribution channel waited for a tag in about 6% of the cycles of that window, which delayed their
+decisions past the header's arrival at the FIFO head. The result channel carries a parent's result only at a non-root engine, where its FIFO of
+16 beats rarely holds more than one packet behind the one landing. The landing tags and the landed events
+carry three bits.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2
 only on the contribution channel and kind 3 only on the result channel, each with ``tlast`` on the header beat,
@@ -162,13 +181,16 @@ coarse start time and the mark of a partial waiting for a delayed resend. Intern
 release, parent's result final, discard, sweep, install, abort scan, resend) run through the same lane pipeline
 as headers, so there is one read-modify-write path per entry.
 
-Each stream (port and virtual channel) has one header place in front of selection, and the ready to the stream
-is the register that marks its place empty, so no ready depends on selection in the same cycle. A header taken
-under that ready goes to its lane at once when selection picks it in the same cycle, and waits in the place
-otherwise. One place per stream, 16 in all, therefore holds every header that a registered ready lets through,
-and ``a_place_taken`` and ``a_place_kept`` check that a header taken and not selected waits there unchanged
-until it is selected. A stream whose header waits is not ready, so a stream moves one header per cycle only
-while selection picks each header as it arrives.
+Each stream (port and virtual channel) has two header places in front of selection. The ready to the stream is
+high while one of them is empty and is formed from the place count register alone, so no ready depends on
+selection in the same cycle. A header taken under that ready goes to its lane at once when selection picks it
+in the same cycle with both places empty, and waits in a place otherwise. Selection is always offered the
+oldest waiting header of the stream, so a stream's headers reach their lanes in order. Two places per stream,
+32 in all, hold every header that the ready lets through. ``a_place_taken``, ``a_place_queued``,
+``a_place_kept`` and ``a_place_moves_up`` check that a header taken and not selected waits in order and
+unchanged until it is selected. With a single place the ready fell for a cycle after every header that
+selection did not pick at once, so a stream that lost one arbitration moved at most one header every two
+cycles.
 
 The lane pipeline has nine stages, listed below. A header selected in cycle t is answered in t+8, with no
 stall, so decisions leave in request order.
@@ -311,8 +333,8 @@ hold rises and checks this promise at the block's input.
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
-more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
-result channel (final bound 2 + 4) and 8 on both channels. A stop can also free the landing register of a late
+more on its way. After that only the packets holding the port's landing registers can add an event: 2 on the
+result channel, within the final bound of 2 + 4, and 8 on both channels. A stop can also free the landing register of a late
 packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
 port's output register. New headers can take those registers, so up to three more late events can follow
 (late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing
