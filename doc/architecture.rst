@@ -482,14 +482,15 @@ the order of the beats of each result (``a_result_order``).
 
 The staging figures below were measured by ``make test TESTS=store_traffic`` and
 ``make test TESTS=store_traffic_port_banks``, with eight ports at full rate and chunk sizes uniform from 1 to 32
-beats, over 20,000 cycles after a warm-up of 2,000. Each test fails below 95% of offered beats accepted. The
-staging mean is the range over the eight banks.
+beats, over 20,000 cycles after a warm-up of 2,000. Each port has six packets in flight at most, as the
+contribution channel has six landing tags. Each test fails below 95% of offered beats accepted. The staging
+mean is the range over the eight banks.
 
 ===================================  ===============  ============  =============  ============================
 Bank choice                          Beats accepted   Staging peak  Staging mean   Quarter accesses per bank
 ===================================  ===============  ============  =============  ============================
 Bank equal to port                   100.0%           1             0.94           1.89 per cycle
-Random bank per packet               98.6%            128           7.95 to 13.28  1.85 per cycle
+Random bank per packet               98.4%            128           8.03 to 13.74  1.86 per cycle
 ===================================  ===============  ============  =============  ============================
 
 The staging figures leave out the four beats a bank holds. The occupancy per quarter is the mean number of
@@ -501,7 +502,7 @@ banks for the same two runs.
 Bank choice                          Quarter 0     Quarter 1     Quarter 2     Quarter 3
 ===================================  ============  ============  ============  ============
 Bank equal to port                   0.49          0.49 to 0.50  0.49          0.49
-Random bank per packet               2.35 to 3.73  2.32 to 3.73  2.35 to 3.74  2.35 to 3.73
+Random bank per packet               2.35 to 3.85  2.36 to 3.84  2.35 to 3.87  2.34 to 3.86
 ===================================  ============  ============  ============  ============
 
 With a random bank per packet, the second payload lane stands idle on a quarter conflict in about a fifth of
@@ -587,13 +588,13 @@ bank workload of section 7.5 (seed 63). The first is the staging as built.
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 Staging of one bank       Grants  Macro              Macro size (um)  Macros  Area (um2)  Accepted  Measured by
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
-Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       98.6%     ``make test TESTS=store_traffic``
-Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.7%     ``make test TESTS=store_traffic_two_columns``
+Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       98.4%     ``make test TESTS=store_traffic``
+Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.3%     ``make test TESTS=store_traffic_two_columns``
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 
 The eight banks hold 768 staging macros with an area of 78,447 um2. A staged beat is 1,065 bits wide, which
 takes 24 macros of 46 bits or 17 of 64 bits in each column. The deeper and narrower staging saves 19% of the
-area, but it accepts 88.7% of beats, below the 95% floor, and its staging never held more than 91 beats. The
+area, but it accepts 88.3% of beats, below the 95% floor, and its staging never held more than 73 beats. The
 grants per cycle set the limit, not the capacity. Three grants need three columns written in one cycle, the
 column count is a power of two, and 32 beats is the shallowest register-file macro, so the staging keeps four
 columns of 32 beats. No area budget holds the staging yet.
