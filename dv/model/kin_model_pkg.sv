@@ -96,6 +96,9 @@ package kin_model_pkg;
     bit                delivered;
     longint            not_before;
     kin_job            job;
+    kin_packet         answer;
+    bit                charge_open;
+    int                outcome;
     beat_t             data[$];
     keep_t             keep[$];
     bit                last[$];
@@ -112,6 +115,9 @@ package kin_model_pkg;
       delivered      = 1'b0;
       not_before     = -1;
       job            = null;
+      answer         = null;
+      charge_open    = 1'b0;
+      outcome        = -1;
     endfunction
 
     function automatic int beats();
@@ -282,10 +288,16 @@ package kin_model_pkg;
     int           epoch;
     bit           uncertain;
     kin_packet    operand[MAX_CHILDREN];
-    kin_packet    tentative[MAX_CHILDREN];
+    kin_packet    tentative[MAX_CHILDREN][$];
+    kin_packet    refusals[MAX_CHILDREN][$];
+    kin_packet    doubtful[MAX_CHILDREN][$];
+    kin_packet    admitted[MAX_CHILDREN];
     bit           reopen[MAX_CHILDREN];
+    bit           overturned;
+    bit           engine_done;
     bit           refused_child[MAX_CHILDREN];
     longint       refused_at;
+    longint       charge_first;
     int           refused_count;
     bit           resend_marked;
     kin_packet    repeats[$];
@@ -309,6 +321,7 @@ package kin_model_pkg;
         operand[c] = null;
       end
       forget_refusals();
+      engine_done = 1'b0;
       resend_marked = 1'b0;
       repeats.delete();
       last_ack = null;
@@ -328,6 +341,7 @@ package kin_model_pkg;
         operand[c] = null;
       end
       forget_refusals();
+      engine_done   = 1'b0;
       resend_marked = 1'b0;
       repeats.delete();
       result.delete();
@@ -335,11 +349,16 @@ package kin_model_pkg;
 
     function automatic void forget_refusals();
       foreach (tentative[c]) begin
-        tentative[c]     = null;
+        tentative[c].delete();
+        refusals[c].delete();
+        doubtful[c].delete();
+        admitted[c]      = null;
         reopen[c]        = 1'b0;
         refused_child[c] = 1'b0;
       end
+      overturned    = 1'b0;
       refused_at    = -1;
+      charge_first  = -1;
       refused_count = 0;
     endfunction
 
@@ -386,6 +405,11 @@ package kin_model_pkg;
     localparam int CHARGE_SETTLE = 8;
     localparam int FOLLOW_CYCLES = 3;
 
+    // Cycles after the header of a chunk's charging copy within which a copy
+    // of another child may have followed that charge in the engine, because
+    // the engine decides at the header and the model at the last beat
+    localparam int CHARGE_OPEN = 64;
+
     typedef struct {
       longint at;
       longint header;
@@ -425,7 +449,16 @@ package kin_model_pkg;
     longint         refusals_seen;
     longint         notices_expected;
     longint         resends_marked;
-    kin_packet      resolved[$];
+
+    // Outcomes changed once the engine showed its choice, for the error log
+    // the testbench expects, and the counts of each kind of change
+    kin_packet      relabel_packet[$];
+    int             relabel_from[$];
+    int             relabel_to[$];
+    longint         refusals_overturned;
+    longint         admissions_overturned;
+    longint         duplicates_overturned;
+    string          note;
 
     function new();
       foreach (group[g]) begin
@@ -475,7 +508,25 @@ package kin_model_pkg;
       refusals_seen      = 0;
       notices_expected   = 0;
       resends_marked     = 0;
-      resolved.delete();
+      relabel_packet.delete();
+      relabel_from.delete();
+      relabel_to.delete();
+      refusals_overturned   = 0;
+      admissions_overturned = 0;
+      duplicates_overturned = 0;
+      note                  = "";
+    endfunction
+
+    // Moves one packet's predicted outcome once the engine has shown another
+    function automatic void relabel(kin_packet packet, input kin_drop_e from, input kin_drop_e to);
+      predicted[packet.port][from]--;
+      predicted[packet.port][to]++;
+      relabel_packet.push_back(packet);
+      relabel_from.push_back(int'(from));
+      relabel_to.push_back(int'(to));
+      if (verbose) begin
+        $display("model: cycle %0d relabelled %s -> %s: %s", now, from.name(), to.name(), packet.describe());
+      end
     endfunction
 
     // -------------------------------------------------------------------------
@@ -855,16 +906,17 @@ package kin_model_pkg;
     // Retry notice to a refused child. The half-free rule can stop it, so it is
     // optional where the bound cannot tell, and none is expected where a test
     // holds more than half of the queue.
-    function automatic void notice(input int g, kin_entry entry, input int child, input longint first_cycle,
-                                   input bit force_optional = 1'b0);
+    function automatic kin_packet notice(input int g, kin_entry entry, input int child, input longint first_cycle,
+                                         input bit force_optional = 1'b0);
       kin_job    job;
       kin_packet packet;
-      if (queue_held) return;
+      if (queue_held) return null;
       job             = open_job(JOB_NOTICE, g, entry, child);
       packet          = make_out(g, entry, KIND_RETRY, child, child % NUM_PORTS, group[g].ctx.child_port[child]);
       packet.optional = force_optional || replay_optional || !job_room(VC_RESULT, first_cycle);
       notices_expected++;
       expect_packet(job, packet);
+      return packet;
     endfunction
 
     function automatic void send_ack(input int g, kin_entry entry);
@@ -885,9 +937,16 @@ package kin_model_pkg;
       string     key;
       kin_packet want;
       key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+      if (verbose) begin
+        $display("engine: cycle %0d first %0d %s%s", now, packet.first_cycle, packet.describe(),
+                 (expected.exists(key) && expected[key].size() != 0) ? "" : " (not predicted)");
+      end
       if ((!expected.exists(key) || expected[key].size() == 0) && packet.hdr.kind == KIND_RETRY) begin
         notice_seen(packet);
         return;
+      end
+      if (!expected.exists(key) || expected[key].size() == 0) begin
+        if (!admit_refused(packet)) kin_fail($sformatf("unexpected packet: %s", packet.describe()));
       end
       if (!expected.exists(key) || expected[key].size() == 0) begin
         kin_fail($sformatf("unexpected packet: %s", packet.describe()));
@@ -904,7 +963,28 @@ package kin_model_pkg;
         kin_fail($sformatf("header mismatch on %s: seen %h expected %h", packet.describe(), packet.hdr,
                            want.hdr));
       end
-      if (packet.hdr.kind == KIND_RETRY) refusals_seen++;
+
+      // A multicast or send-up shows that the engine holds every child of the
+      // chunk, so a copy sent after it finds the chunk complete
+      if (want.job != null && (want.job.kind == JOB_MULTICAST || want.job.kind == JOB_SEND_UP)) begin
+        kin_entry entry;
+        entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+        if (entry.seq == int'(packet.hdr.seq)) begin
+          entry.engine_done = 1'b1;
+          foreach (entry.reopen[c]) entry.reopen[c] = 1'b0;
+        end
+      end
+      if (packet.hdr.kind == KIND_RETRY) begin
+        kin_entry entry;
+        refusals_seen++;
+        entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+        foreach (entry.refusals[packet.hdr.child][i]) begin
+          if (entry.refusals[packet.hdr.child][i].answer == want) begin
+            entry.refusals[packet.hdr.child].delete(i);
+            break;
+          end
+        end
+      end
       if (want.not_before >= 0) begin
         kin_entry entry;
         if (packet.first_cycle < want.not_before) begin
@@ -936,25 +1016,110 @@ package kin_model_pkg;
       matched++;
     endfunction
 
-    // A notice the model did not predict must answer a contribution it
-    // admitted on an uncertain charge, which the engine refused
+    // A notice the model did not predict must answer a copy whose refusal the
+    // engine was free to choose: one admitted on an uncertain charge, the copy
+    // that charged the chunk or followed that charge when the engine refused
+    // it, or one that the model counted against an older refused copy of the
+    // same child. Any other notice is an error.
     function automatic void notice_seen(kin_packet packet);
-      int       g;
-      kin_entry entry;
+      int        g;
+      int        child;
+      kin_entry  entry;
+      kin_packet copy;
       g     = packet.hdr.group;
+      child = packet.hdr.child;
       entry = group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
-      if (!group[g].valid || entry.seq != int'(packet.hdr.seq) || entry.tentative[packet.hdr.child] == null) begin
+      if (!group[g].valid || entry.seq != int'(packet.hdr.seq)) begin
         kin_fail($sformatf("unexpected retry notice: %s", packet.describe()));
       end
-      if (packet.hdr !== make_out(g, entry, KIND_RETRY, packet.hdr.child, 0, 0).hdr ||
-          packet.ext_port != group[g].ctx.child_port[packet.hdr.child] ||
-          packet.port != packet.hdr.child % NUM_PORTS) begin
+      if (packet.hdr !== make_out(g, entry, KIND_RETRY, child, 0, 0).hdr ||
+          packet.ext_port != group[g].ctx.child_port[child] || packet.port != child % NUM_PORTS) begin
         kin_fail($sformatf("retry notice fields: %s", packet.describe()));
       end
+      copy = null;
+      if (entry.tentative[child].size() != 0) begin
+        copy = entry.tentative[child].pop_front();
+        refused(copy.port, copy);
+      end else if (entry.admitted[child] != null && !entry.engine_done &&
+                   (entry.admitted[child].charge_open || entry.overturned)) begin
+        copy = entry.admitted[child];
+        refused(copy.port, copy);
+        admissions_overturned++;
+      end else if (entry.doubtful[child].size() != 0) begin
+        copy = entry.doubtful[child].pop_front();
+        relabel(copy, kin_drop_e'(copy.outcome), DROP_NO_SPACE);
+        copy.outcome = int'(DROP_NO_SPACE);
+        duplicates_overturned++;
+      end
+      if (copy == null) kin_fail($sformatf("unexpected retry notice: %s", packet.describe()));
+      if (verbose) $display("model: cycle %0d notice answers the copy %s first %0d", now, copy.describe(), copy.first_cycle);
       refusals_seen++;
-      resolved.push_back(entry.tentative[packet.hdr.child]);
-      refused(entry.tentative[packet.hdr.child].port, entry.tentative[packet.hdr.child]);
       matched++;
+    endfunction
+
+    // A result or partial that the model did not predict. For a chunk that
+    // the model holds as collecting, the engine admitted copies that the model
+    // refused for space or counted as duplicates, and every child not stored
+    // must have one, the first of which is taken. For a final result, a copy
+    // of the child whose outcome was open found the chunk complete and was
+    // answered with a replay.
+    function automatic bit admit_refused(kin_packet packet);
+      int        g;
+      int        child;
+      kin_entry  entry;
+      kin_packet copy;
+      g     = packet.hdr.group;
+      child = packet.hdr.child;
+      if (packet.hdr.kind != KIND_RESULT && packet.hdr.kind != KIND_CONTRIB) return 1'b0;
+      if (!group[g].valid) return 1'b0;
+      entry = group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+      if (entry.seq != int'(packet.hdr.seq)) return 1'b0;
+
+      // Replay of a copy whose outcome was open
+      if (entry.state == ENTRY_FINAL && packet.hdr.kind == KIND_RESULT) begin
+        copy = null;
+        if (entry.doubtful[child].size() != 0) copy = entry.doubtful[child].pop_front();
+        else if (entry.tentative[child].size() != 0) copy = entry.tentative[child].pop_front();
+        if (copy == null || copy.first_cycle > packet.first_cycle) return 1'b0;
+        if (copy.outcome == int'(DROP_NONE) && uncertain[copy.port] > 0) uncertain[copy.port]--;
+        relabel(copy, kin_drop_e'(copy.outcome), DROP_REPLAY);
+        copy.outcome = int'(DROP_REPLAY);
+        duplicates_overturned++;
+        replay(g, entry, child, 1'b0);
+        if (verbose) $display("model: cycle %0d the engine replayed for the copy %s", now, copy.describe());
+        return 1'b1;
+      end
+
+      // Admission of copies the model refused
+      if (entry.state != ENTRY_COLLECT) return 1'b0;
+      for (int c = 0; c < group[g].ctx.children; c++) begin
+        if (entry.stored[c]) continue;
+        copy = (entry.refusals[c].size() != 0) ? entry.refusals[c][0] :
+               (entry.doubtful[c].size() != 0) ? entry.doubtful[c][0] : null;
+        if (copy == null) return 1'b0;
+        if (entry.count != 0 && int'(copy.hdr.count) != entry.count) return 1'b0;
+      end
+      for (int c = 0; c < group[g].ctx.children; c++) begin
+        if (entry.stored[c]) continue;
+        if (entry.refusals[c].size() != 0) begin
+          copy = entry.refusals[c].pop_front();
+          refusals_overturned++;
+        end else begin
+          copy = entry.doubtful[c].pop_front();
+          duplicates_overturned++;
+        end
+        relabel(copy, kin_drop_e'(copy.outcome), DROP_NONE);
+        copy.outcome = int'(DROP_NONE);
+        if (copy.answer != null && copy.answer.job != null) make_optional(copy.answer.job);
+        if (entry.count == 0) begin
+          charge_chunk(g, copy.beats(), 1, copy.first_cycle);
+          for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
+          entry.count = copy.hdr.count;
+        end
+        if (verbose) $display("model: cycle %0d the engine admitted the copy %s", now, copy.describe());
+        admit(g, entry, copy);
+      end
+      return 1'b1;
     endfunction
 
     function automatic string missing();
@@ -1140,8 +1305,15 @@ package kin_model_pkg;
         count(port, format);
         return format;
       end
+      note   = "";
       reason = lookup(port, packet, format);
-      count(port, reason);
+      packet.outcome = int'(reason);
+      predicted[port][reason]++;
+      if (verbose) begin
+        $display("model: cycle %0d %s first %0d last %0d exit %0d%s -> %s%s%s", now, packet.describe(),
+                 packet.first_cycle, packet.last_cycle, packet.header_exit, packet.retransmission ? " again" : "",
+                 reason.name(), (note == "") ? "" : ", ", note);
+      end
       return reason;
     endfunction
 
@@ -1237,29 +1409,50 @@ package kin_model_pkg;
         entry.seen[child] = 1'b1;
         if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
       end
+
+      // The engine refused the copy of this child that completed the chunk in
+      // the model. Every copy is then admitted in the model until the engine
+      // shows its result, and a copy behind another such copy may find the
+      // chunk complete and be answered as a retransmission.
       if (entry.reopen[child] && entry.state != ENTRY_COLLECT && format == DROP_NONE) begin
-        entry.reopen[child]    = 1'b0;
-        entry.tentative[child] = packet;
+        if (entry.tentative[child].size() != 0) begin
+          if (group[g].ctx.root) replay(g, entry, child, 1'b1);
+          else send_up(g, entry, JOB_RESEND, 1'b1);
+        end
+        entry.tentative[child].push_back(packet);
         uncertain[packet.port]++;
+        note = "admitted while the engine's answer is open";
         return DROP_NONE;
       end
       case (entry.state)
         ENTRY_COLLECT: begin
           int verdict;
+          bit ambiguous;
+          ambiguous = 1'b0;
           if (entry.stored[child]) begin
             if (format != DROP_NONE) return format;
             entry.repeats.push_back(packet);
+            if (entry.uncertain || entry.overturned || entry.operand[child].charge_open) begin
+              entry.doubtful[child].push_back(packet);
+              note = "duplicate of a copy whose charge is open";
+            end
             return DROP_DUPLICATE;
           end
 
           // Follower of a refused charge, or a second copy counted against it
           if (entry.count == 0 && entry.refused_at >= 0 && packet.first_cycle - entry.refused_at <= FOLLOW_CYCLES) begin
             if (format != DROP_NONE) return format;
-            if (entry.refused_child[child]) return DROP_DUPLICATE;
+            if (entry.refused_child[child]) begin
+              entry.doubtful[child].push_back(packet);
+              note = "second copy within the follow window of a refusal";
+              return DROP_DUPLICATE;
+            end
             if (packet.hdr.count != entry.refused_count) return DROP_COUNT;
             entry.refused_child[child] = 1'b1;
             refusals_predicted++;
-            notice(g, entry, child, packet.first_cycle);
+            packet.answer = notice(g, entry, child, packet.first_cycle);
+            entry.refusals[child].push_back(packet);
+            note = "follower of a refused charge";
             return DROP_NO_SPACE;
           end
           if (entry.count != 0 && packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
@@ -1274,19 +1467,38 @@ package kin_model_pkg;
               entry.refused_count        = packet.hdr.count;
               entry.refused_child[child] = 1'b1;
               refusals_predicted++;
-              notice(g, entry, child, packet.first_cycle, format != DROP_NONE);
+
+              // A copy decided within three cycles of an older refused copy of
+              // the same child is a duplicate without a notice. The model
+              // cannot see the decision, only that the older copy's header had
+              // not left its FIFO more than three cycles before this one came.
+              if (entry.refusals[child].size() != 0 && format == DROP_NONE) begin
+                kin_packet older;
+                older = entry.refusals[child][entry.refusals[child].size() - 1];
+                if (older.header_exit < 0 || older.header_exit + FOLLOW_CYCLES >= packet.first_cycle) begin
+                  ambiguous = 1'b1;
+                  uncertain[packet.port]++;
+                  note = "chunk charge refused or duplicate of the older copy";
+                end
+              end
+              packet.answer = notice(g, entry, child, packet.first_cycle, format != DROP_NONE || ambiguous);
+              if (format == DROP_NONE) entry.refusals[child].push_back(packet);
+              if (!ambiguous) note = "chunk charge refused";
               return (format != DROP_NONE) ? format : DROP_NO_SPACE;
             end
             charge_chunk(g, packet.beats(), 1, packet.first_cycle);
             for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
-            entry.count = packet.hdr.count;
+            entry.count        = packet.hdr.count;
+            entry.charge_first = packet.first_cycle;
             if (verdict < 0) begin
               entry.uncertain = 1'b1;
               charges_unsure++;
             end
+            note = (verdict < 0) ? "chunk charge uncertain" : "chunk charge accepted";
           end
+          packet.charge_open = packet.first_cycle - entry.charge_first <= CHARGE_OPEN;
           if (entry.uncertain) begin
-            entry.tentative[child] = packet;
+            entry.tentative[child].push_back(packet);
             uncertain[packet.port]++;
           end
           if (format != DROP_NONE) begin
@@ -1298,6 +1510,11 @@ package kin_model_pkg;
         end
         ENTRY_FINAL: begin
           if (format != DROP_NONE) return format;
+          if (!entry.engine_done && (entry.uncertain || entry.overturned ||
+                                     (entry.admitted[child] != null && entry.admitted[child].charge_open))) begin
+            entry.doubtful[child].push_back(packet);
+            note = "retransmission before the engine showed the chunk complete";
+          end
           if (queue_held) return DROP_REPLAY;
           optional = entry.uncertain || replay_optional || !job_room(VC_RESULT, packet.first_cycle) ||
                      entry.job_open(JOB_MULTICAST) || entry.job_open(JOB_REPLAY, child);
@@ -1334,9 +1551,10 @@ package kin_model_pkg;
     function automatic void admit(input int g, kin_entry entry, kin_packet packet);
       int child;
       child = packet.hdr.child;
-      entry.count          = packet.hdr.count;
-      entry.stored[child]  = 1'b1;
-      entry.operand[child] = packet;
+      entry.count           = packet.hdr.count;
+      entry.stored[child]   = 1'b1;
+      entry.operand[child]  = packet;
+      entry.admitted[child] = packet;
       if (all_set(entry.stored, group[g].ctx.children)) complete(g, entry);
     endfunction
 
@@ -1354,14 +1572,16 @@ package kin_model_pkg;
       if (entry.seq != int'(packet.hdr.seq) || (entry.state == ENTRY_COLLECT && !entry.stored[child])) begin
         kin_fail($sformatf("model: refusal of a packet it did not hold: %s", packet.describe()));
       end
-      entry.tentative[child] = null;
-      predicted[port][DROP_NONE]--;
-      predicted[port][DROP_NO_SPACE]++;
+      relabel(packet, DROP_NONE, DROP_NO_SPACE);
+      packet.outcome = int'(DROP_NO_SPACE);
       if (uncertain[port] > 0) uncertain[port]--;
+      if (entry.admitted[child] == packet) entry.admitted[child] = null;
       if (entry.state != ENTRY_COLLECT) begin
-        entry.reopen[child] = 1'b1;
+        if (!entry.engine_done) entry.reopen[child] = 1'b1;
         return;
       end
+      if (entry.operand[child] != packet) return;
+      entry.overturned     = 1'b1;
       entry.stored[child]  = 1'b0;
       entry.operand[child] = null;
       if (!entry.any_stored()) begin
