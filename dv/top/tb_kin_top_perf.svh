@@ -66,7 +66,9 @@ endtask
 // the same number of children. +chunk_timeout installs every group with that
 // timeout, +group_on_one_port puts every child of a group on one port, and
 // +ack makes every child acknowledge each result on receipt. +drain_only
-// reports the window's figures and fails only when the drain does.
+// reports the window's figures and fails only when the drain does, and
+// +perf_trace_group=G prints each packet of group G as it becomes ready in its
+// host queue, reaches the driver and leaves.
 //
 // Every beat slot of the window on every port counts as offered, because a
 // port falls idle only while its children wait for results. The accepted
@@ -99,6 +101,22 @@ typedef struct packed {
   int     beats;
 } perf_offer_t;
 
+// Host queue entry of a port. A first transmission has seq -1 and takes the
+// child's next chunk when it leaves; a retransmission names its chunk.
+typedef struct packed {
+  int     id;
+  int     seq;
+  int     cause;
+  longint ready;
+} perf_ready_t;
+
+localparam int CAUSE_FIRST  = 0;
+localparam int CAUSE_NOTICE = 1;
+localparam int CAUSE_LOSS   = 2;
+localparam int CAUSES       = 3;
+
+string cause_names[CAUSES] = '{"first", "notice", "loss"};
+
 string       perf_name;
 int          perf_groups;
 int          perf_children;
@@ -109,7 +127,7 @@ bit          perf_blocked[PERF_MAX_GROUPS][MAX_CHILDREN];
 kin_packet   perf_sent[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
 int          perf_count[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
 int          perf_count_seq[PERF_MAX_GROUPS][ENTRIES_PER_GROUP];
-int          perf_ready_q[NUM_PORTS][$];
+perf_ready_t perf_ready_q[NUM_PORTS][$];
 int          perf_wake[WAKE_SLOTS][$];
 perf_retry_t perf_retry[$];
 perf_retry_t perf_notice_wake[WAKE_SLOTS][$];
@@ -137,6 +155,11 @@ bit          perf_drain_only;
 int          perf_acked_seq[PERF_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
 int          perf_latest_reason[longint];
 string       perf_log_tail[$];
+longint      perf_queue_wait_max[CAUSES];
+longint      perf_queue_wait_sum[CAUSES];
+longint      perf_queue_left[CAUSES];
+int          perf_queue_max;
+int          perf_trace_group;
 
 function automatic longint perf_key(input int g, input int child, input int seq);
   return (longint'(g) << 24) | (longint'(child) << 16) | longint'(seq & 16'hFFFF);
@@ -182,9 +205,23 @@ function automatic void perf_draw_ports();
   end
 endfunction
 
+// Packet of child id ready to leave its port, behind every packet of the
+// port that became ready before it
+function automatic void perf_enqueue(input int id, input int seq, input int cause);
+  int port;
+  port = perf_port[id / MAX_CHILDREN][id % MAX_CHILDREN];
+  if (id / MAX_CHILDREN == perf_trace_group) begin
+    $display("%s host: %0d group %0d child %0d %s%s ready, %0d packets ahead, %0d with the driver", perf_name,
+             cycle - perf_start, id / MAX_CHILDREN, id % MAX_CHILDREN, cause_names[cause],
+             (seq < 0) ? "" : $sformatf(" chunk %0d", seq), perf_ready_q[port].size(), drv[port].pending[0].size());
+  end
+  perf_ready_q[port].push_back('{id, seq, cause, cycle});
+  if (perf_ready_q[port].size() > perf_queue_max) perf_queue_max = perf_ready_q[port].size();
+endfunction
+
 // Child id ready at cycle at, or at once when that has passed
 function automatic void perf_wake_at(input int id, input longint at);
-  if (at <= cycle) perf_ready_q[perf_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
+  if (at <= cycle) perf_enqueue(id, -1, CAUSE_FIRST);
   else perf_wake[at % WAKE_SLOTS].push_back(id);
 endfunction
 
@@ -202,8 +239,10 @@ function automatic void perf_schedule(input int g, input int child);
 endfunction
 
 // Keeps two packets queued on every port and retransmits a contribution whose
-// result has not come back in RETRY_CYCLES. The work per cycle follows the
-// packets that moved, never the number of groups.
+// result has not come back in RETRY_CYCLES. Retransmissions wait in the same
+// host queue as first transmissions, because a retransmission that skipped it
+// could hold a port for ever while a first transmission waited. The work per
+// cycle follows the packets that moved, never the number of groups.
 function automatic void perf_feed(input int mode, input bit stop);
   // Results open the window
   while (engine_out.size() != 0) begin
@@ -252,8 +291,15 @@ function automatic void perf_feed(input int mode, input bit stop);
   // First transmissions with their header in the window
   while (engine_in.size() != 0) begin
     kin_packet packet;
-    packet = engine_in.pop_front();
-    void'(engine_in_outcome.pop_front());
+    kin_drop_e outcome;
+    packet  = engine_in.pop_front();
+    outcome = engine_in_outcome.pop_front();
+    if (int'(packet.hdr.group) == perf_trace_group && packet.hdr.kind == KIND_CONTRIB) begin
+      $display("%s host: %0d group %0d child %0d %s chunk %0d header left at %0d, %s", perf_name,
+               cycle - perf_start, packet.hdr.group, packet.hdr.child,
+               packet.retransmission ? "retransmission" : "first", packet.hdr.seq, packet.first_cycle - perf_start,
+               outcome.name());
+    end
     if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle >= perf_start &&
         packet.first_cycle < perf_window_end) begin
       perf_offers.push_back('{perf_key(packet.hdr.group, packet.hdr.child, packet.hdr.seq), packet.port,
@@ -263,73 +309,74 @@ function automatic void perf_feed(input int mode, input bit stop);
   end
 
   while (perf_wake[cycle % WAKE_SLOTS].size() != 0) begin
-    int id;
-    id = perf_wake[cycle % WAKE_SLOTS].pop_front();
-    perf_ready_q[perf_port[id/MAX_CHILDREN][id%MAX_CHILDREN]].push_back(id);
+    perf_enqueue(perf_wake[cycle % WAKE_SLOTS].pop_front(), -1, CAUSE_FIRST);
   end
 
   // Retransmissions after a retry notice
   while (perf_notice_wake[cycle % WAKE_SLOTS].size() != 0) begin
     perf_retry_t entry;
-    int          g;
-    int          child;
     entry = perf_notice_wake[cycle % WAKE_SLOTS].pop_front();
-    g     = entry.id / MAX_CHILDREN;
-    child = entry.id % MAX_CHILDREN;
-    if (!perf_held(g, child, entry.seq) && perf_sent[g][child][entry.seq % 8] != null &&
-        int'(perf_sent[g][child][entry.seq % 8].hdr.seq) == (entry.seq & 16'hFFFF)) begin
-      kin_packet again;
-      longint    key;
-      again = perf_sent[g][child][entry.seq % 8].copy();
-      again.retransmission = 1'b1;
-      key = perf_key(g, child, entry.seq);
-      if (!perf_resent_at.exists(key)) perf_resent_at[key] = cycle;
-      perf_retransmits++;
-      send(again);
-    end
+    perf_enqueue(entry.id, entry.seq, CAUSE_NOTICE);
   end
 
-  // Retransmissions after the loss timeout, oldest first
+  // Retransmissions after the loss timeout, oldest first. The timer starts
+  // again when the copy leaves the host queue.
   while (perf_retry.size() != 0 && perf_retry[0].sent + RETRY_CYCLES <= cycle) begin
     perf_retry_t entry;
-    int          g;
-    int          child;
     entry = perf_retry.pop_front();
-    g     = entry.id / MAX_CHILDREN;
-    child = entry.id % MAX_CHILDREN;
-    if (!perf_held(g, child, entry.seq)) begin
-      kin_packet again;
-      longint    key;
-      again = perf_sent[g][child][entry.seq % 8].copy();
-      again.retransmission = 1'b1;
-      key = perf_key(g, child, entry.seq);
-      if (!perf_resent_at.exists(key)) perf_resent_at[key] = cycle;
-      perf_retransmits++;
-      send(again);
-      perf_retry.push_back('{entry.id, entry.seq, cycle});
+    if (!perf_held(entry.id / MAX_CHILDREN, entry.id % MAX_CHILDREN, entry.seq)) begin
+      perf_enqueue(entry.id, entry.seq, CAUSE_LOSS);
     end
   end
   if (stop) return;
 
+  // Every packet of a port, first transmission or retransmission, leaves in
+  // the order it became ready while the driver holds fewer than two. A
+  // retransmission whose result came meanwhile is dropped from the queue.
   for (int p = 0; p < NUM_PORTS; p++) begin
     while (drv[p].pending[0].size() < 2 && perf_ready_q[p].size() != 0) begin
-      int        id;
-      int        g;
-      int        child;
-      int        seq;
-      kin_packet packet;
-      id     = perf_ready_q[p].pop_front();
-      g      = id / MAX_CHILDREN;
-      child  = id % MAX_CHILDREN;
-      seq    = perf_next[g][child];
-      if (perf_draining && seq > perf_last[g]) continue;
-      packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
-      packet.port = p;
-      perf_sent[g][child][seq % 8] = packet;
-      perf_next[g][child]++;
+      perf_ready_t entry;
+      int          g;
+      int          child;
+      int          seq;
+      kin_packet   packet;
+      longint      key;
+      longint      waited;
+      entry = perf_ready_q[p].pop_front();
+      g     = entry.id / MAX_CHILDREN;
+      child = entry.id % MAX_CHILDREN;
+
+      if (entry.cause == CAUSE_FIRST) begin
+        seq = perf_next[g][child];
+        if (perf_draining && seq > perf_last[g]) continue;
+        packet = contribution(g, seq & 16'hFFFF, child, perf_chunk_count(g, seq, mode));
+        packet.port = p;
+        perf_sent[g][child][seq % 8] = packet;
+        perf_next[g][child]++;
+        perf_schedule(g, child);
+      end else begin
+        seq = entry.seq;
+        if (perf_held(g, child, seq) || perf_sent[g][child][seq % 8] == null ||
+            int'(perf_sent[g][child][seq % 8].hdr.seq) != (seq & 16'hFFFF)) begin
+          continue;
+        end
+        packet = perf_sent[g][child][seq % 8].copy();
+        packet.retransmission = 1'b1;
+        key = perf_key(g, child, seq);
+        if (!perf_resent_at.exists(key)) perf_resent_at[key] = cycle;
+        perf_retransmits++;
+      end
+
+      waited = cycle - entry.ready;
+      perf_queue_left[entry.cause]++;
+      perf_queue_wait_sum[entry.cause] += waited;
+      if (waited > perf_queue_wait_max[entry.cause]) perf_queue_wait_max[entry.cause] = waited;
+      if (g == perf_trace_group) begin
+        $display("%s host: %0d group %0d child %0d %s chunk %0d to the driver after %0d cycles in the queue",
+                 perf_name, cycle - perf_start, g, child, cause_names[entry.cause], seq, waited);
+      end
       send(packet);
-      perf_retry.push_back('{id, seq, cycle});
-      perf_schedule(g, child);
+      if (entry.cause != CAUSE_NOTICE) perf_retry.push_back('{entry.id, seq, cycle});
     end
   end
 endfunction
@@ -569,6 +616,8 @@ task automatic test_throughput(input int mode);
   perf_placement = $test$plusargs("group_on_one_port") ? 1 : 0;
   perf_ack       = $test$plusargs("ack");
   perf_drain_only = $test$plusargs("drain_only");
+  perf_trace_group = -1;
+  void'($value$plusargs("perf_trace_group=%d", perf_trace_group));
   if (timeout != 0) perf_name = {perf_name, "_timeout"};
   if (perf_placement == 1) perf_name = {perf_name, "_one_port"};
   if (perf_ack) perf_name = {perf_name, "_ack"};
@@ -609,6 +658,10 @@ task automatic test_throughput(input int mode);
   engine_out.delete();
   perf_logged       = '{default: 0};
   perf_retransmits  = 0;
+  perf_queue_max    = 0;
+  perf_queue_wait_max = '{default: 0};
+  perf_queue_wait_sum = '{default: 0};
+  perf_queue_left     = '{default: 0};
   perf_headers      = 0;
   perf_chunks       = 0;
   perf_completed    = 0;
@@ -723,6 +776,13 @@ task automatic test_throughput(input int mode);
   headers_x100 = int'((perf_headers * 100) / window);
   $display("%s: %0d groups of %0d children, %0d cycles, %0d retransmissions, %0d retry notices, %0d packets refused for space, %0d credit-stalled slots",
            perf_name, perf_groups, perf_children, window, perf_retransmits, perf_notices, refused, account_stalls);
+  for (int c = 0; c < CAUSES; c++) begin
+    if (perf_queue_left[c] != 0) begin
+      $display("%s: host queues, %0d %s packets, mean wait %0d cycles, largest %0d", perf_name, perf_queue_left[c],
+               cause_names[c], perf_queue_wait_sum[c] / perf_queue_left[c], perf_queue_wait_max[c]);
+    end
+  end
+  $display("%s: host queues, largest %0d packets on a port", perf_name, perf_queue_max);
   if (perf_window_refused >= 0) begin
     $display("%s: %0d packets refused for space by cycle %0d of the run, the first sample after the window",
              perf_name, perf_window_refused, perf_window_refused_at - perf_start);
