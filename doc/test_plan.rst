@@ -751,6 +751,9 @@ near 20.
 8. Hosts
 ========
 
+8.1 Hosts of the directed tests
+-------------------------------
+
 The top-level testbench models the hosts of the children as the specification describes them (section
 6.3). A host acknowledges every result once, on receipt, and sends its contribution again a fixed delay
 after a retry notice for it. It can also send a contribution again when no result came within a loss
@@ -783,14 +786,48 @@ Name                                       Use
 on. ``check_pool_invariant`` runs at the end of every test, after the engine has gone quiet, and checks the
 pool registers of every bank against section 6.7 and the model.
 
+8.2 Hosts of the measurement windows
+------------------------------------
+
+The measurement windows of section 9 use hosts of their own, which follow the same rules of the interface
+specification (section 6.3) at full rate. Every child has a fixed port, and every port has one host queue. A contribution
+enters the queue of its child's port when it becomes ready, and the queue is served in that order whatever
+the kind of the contribution. The events that make a contribution ready are given in the table below.
+
+==========================  ==================================================================================
+Contribution                Ready
+==========================  ==================================================================================
+First transmission          When the child holds the result of chunk ``s - 4`` and its delay after that result
+                            has passed (0 cycles, or the skew of section 9.1)
+Retransmission, notice      16 to 64 cycles after the retry notice, drawn per notice from the fixed seed
+Retransmission, loss        30,000 cycles after the last copy left the queue without a result since
+==========================  ==================================================================================
+
+A contribution leaves the queue for the port's driver while the driver holds fewer than two packets on the
+contribution channel. A retransmission whose result arrived while it waited is removed without being sent.
+A first transmission therefore waits only behind the contributions of its own port that became ready before
+it, and a stream of refused retransmissions cannot hold a port while a first transmission waits. Each child
+holds at most one first transmission in the queue and has at most four chunks open, so the queue of a port
+is bounded by the number of its children.
+
+With ``+ack``, acknowledgements bypass the queue and go to the driver when the result is received, because the
+specification asks for them on receipt. Without it no acknowledgement is sent. The hosts never read the pool registers and never hold back a first
+transmission to spare the engine a refusal, so a refusal for space stays possible in every window and is
+counted. They do not send the repeated acknowledgements that the specification asks for with a retry notice,
+so a lost acknowledgement would be repaired only by the release of its entry.
+
+Each window prints, for first transmissions and for both kinds of retransmission, the number that left the
+host queues with their mean and largest wait, and the largest queue on any port. With
+``+perf_trace_group=G`` it also prints every contribution of group ``G`` as it becomes ready, with the number
+of contributions ahead of it, as it reaches the driver, and as its header leaves with the model's outcome.
+
 9. Measurements
 ===============
 
 The top-level measurements run the engine as root with every port at full rate. Each child has a fixed port,
 drawn at random per group and child so that every port carries the same number of children, and the switch
-returns egress credits at full rate. A child sends chunk ``s`` only once it holds the result of ``s - 4``. A
-host acknowledges every result on receipt, retransmits a contribution 16 to 64 cycles after a retry notice
-for it (a fixed-seed random delay) and retransmits any unanswered contribution after 30,000 cycles. After the
+returns egress credits at full rate. A child sends chunk ``s`` only once it holds the result of ``s - 4``, and
+the hosts of section 8.2 send, retransmit and acknowledge the contributions. After the
 window no chunk is started, and the run drains when every child holds the result of every chunk that its
 group started. A run that has not drained four retransmission periods after the window fails.
 
