@@ -911,20 +911,33 @@ own, and draws nothing from the pool beforehand, so chunks are refused for space
 run short. A chunk has 1 to 8 payload beats, and one chunk in ten has 1 to 32. Every port has random idle
 cycles on receive. On transmit, ``tready`` is high in 70 to 100 percent of cycles, drawn per port, and
 credits return one a cycle or one every two cycles. The run ends when every child holds every result, and it
-fails when no child receives a new result for 20,000 cycles.
+fails when no child receives a new result for 60,000 cycles, which is longer than the longest loss timeout.
 
 A chunk is opened by the first child that reaches it, and only while the bank 0 charges of the open chunks
-(``ceil(n/8)`` x ``B`` for ``n`` children and ``B`` beats) stay within a budget of 512 slots and the error
-log held fewer than 8 entries at the test's last pass over it. It stays open until the engine has sent its
-result to every child. Without the budget the open chunks charged several
-times the bank and the result channels fell behind, so that results took longer than the hosts' loss
-timeout, and the retransmissions that followed filled the error log faster than the test could read it.
+(``ceil(n/8)`` x ``B`` for ``n`` children and ``B`` beats) stay within a budget of 256 slots. It stays open
+until the engine has sent its result to every child. With more chunks open the ports' queues grow, and
+results take longer without more of them completing.
 
 The hosts acknowledge every result they receive. A child that gets a retry notice acknowledges again every
 result of a later chunk that it holds, and sends the chunk again after a random delay of 16 to 96 cycles.
-A child that holds no result 2,500 to 5,000 cycles after its last send of a chunk sends it again. The
-timeout is drawn for every send, so that the children of a chunk with a lost contribution do not all send
-again at once. The faults below are drawn from the seed, with the same rates for root and non-root groups.
+Each child keeps a loss timer as a TCP sender does. Its timeout is the smoothed result time of its earlier
+chunks plus four times their mean deviation, 6,000 cycles before the first result and never below 2,000,
+with up to half again added at random so that the children of a chunk do not time out together. A chunk
+sent more than once gives no sample. When the timer of a chunk expires the child sends it again and doubles
+that chunk's timeout, up to 40,000 cycles, and the next chunk starts again from the estimate.
+
+A retransmission waits in its port's queue. A port takes first transmissions and retransmissions in turn,
+and either waits while two packets of the contribution channel are queued at the port, so that
+retransmissions never push past the first transmissions that a charged chunk waits for. The traffic is also
+paced by the error log, which the test reads at about one entry every nine cycles:
+
+* no host sends while the log held 4 or more entries at the test's last pass over it;
+* a retransmission leaves only while fewer than 8 others are sent whose decisions the log has not yet been
+  read past;
+* a late error is left out when more than 4 packets of its chunk are still waiting for their decisions,
+  because every one of them would be logged as ``DISCARD``.
+
+The faults below are drawn from the seed, with the same rates for root and non-root groups.
 
 =================================  =====  ==============================================================
 Fault                              Rate   Applied to
@@ -951,9 +964,14 @@ bound for a discard. Packets already sent land during the discard.
 -----------------------------------
 
 The test reads the error log while the traffic runs. It reads ``ERRLOG_STATUS`` and ``IRQ_STATUS``, then
-every entry held, and pops them, so the log never holds more than one pass of entries. An overflow fails the
-test. The overflow bit of ``ERRLOG_STATUS`` clears at the next pop, so an entry lost during a pass shows
-only in ``IRQ_STATUS.ERRLOG_OVERFLOW``, which is never cleared during the run.
+every entry held, and pops them, so the log never holds more than one pass of entries. The overflow bit of
+``ERRLOG_STATUS`` clears at the next pop, so an entry lost during a pass shows only in
+``IRQ_STATUS.ERRLOG_OVERFLOW``, which is never cleared during the run.
+
+The specification lets the log overflow when drops come faster than they are popped. The test cannot follow
+the engine's choices through a lost entry, because it takes them from the log, so it paces the hosts as in
+section 10.1 and fails on an overflow. It does not yet follow the engine from the ports and the counters
+alone.
 
 The scoreboard takes the packets that the engine received in the order in which their headers left the
 credit FIFO, where the engine decides them, and the packets that it sent in the order of their first beats.
@@ -1006,8 +1024,8 @@ port, kind, channel, sideband, epoch, child and zero count.
 Once the traffic has drained and the transmit ports have been quiet for 1,000 cycles, the test reads the log
 a last time and checks the following.
 
-* Every tracker entry that served a chunk, counted by the first result of each chunk, was reused at least
-  three times. The test prints the least and the mean reuse of the entries used.
+* Every tracker entry of every group, counted by the first result of each chunk, was reused at least three
+  times. The test prints the least and the mean reuse.
 * Every log entry belongs to a packet, and every predicted lookup drop was in the log.
 * Every ``PORT_COUNT`` reason equals the model's, with duplicates and replays compared as a sum, and accepted
   and discarded packets as a sum within the count of packets that were landing at a discard.

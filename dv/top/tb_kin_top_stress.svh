@@ -30,7 +30,12 @@ localparam int     STRESS_NOTICE_SPAN  = 64;
 localparam int     STRESS_NOTICE_MARGIN = 2;
 localparam int     STRESS_BUDGET_WAIT  = 16;
 localparam int     STRESS_MIN_REUSE    = 3;
-localparam int     STRESS_LOG_PRESSURE = 8;
+localparam int     STRESS_LOG_PRESSURE = 4;
+localparam int     STRESS_RTO_FIRST    = 6000;
+localparam int     STRESS_RTO_MIN      = 2000;
+localparam int     STRESS_RTO_MAX      = 40000;
+localparam int     STRESS_RESEND_FLIGHT = 8;
+localparam int     STRESS_LATE_COMPANIONS = 4;
 localparam int     STRESS_CAUSE_WAIT   = 40;
 localparam longint STRESS_NEVER        = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -89,6 +94,14 @@ longint         st_notice_due[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP
 longint         st_refused_exit[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
 kin_packet      st_duplicate[STRESS_MAX_GROUPS][MAX_CHILDREN];
 
+// Loss timers of the children's hosts
+int             st_srtt[STRESS_MAX_GROUPS][MAX_CHILDREN];
+int             st_rttvar[STRESS_MAX_GROUPS][MAX_CHILDREN];
+int             st_timeout[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+longint         st_first_send[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+bit             st_resent[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+bit             st_queued[STRESS_MAX_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
+
 // Chunks, by chunk number modulo 8
 int             st_chunk[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 int             st_count[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
@@ -107,8 +120,8 @@ int             st_open_slots;
 bit             st_result_sent[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
 int             st_results_sent[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 int             st_budget;
-int             st_retry_base;
-int             st_retry_jitter;
+int             st_rto_first;
+int             st_rto_min;
 int             st_max_beats;
 int             st_long_percent;
 int             st_served[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
@@ -117,6 +130,9 @@ int             st_last_served[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 int             st_ready_q[NUM_PORTS][$];
 int             st_wake[WAKE_SLOTS][$];
 int             st_resend_wake[WAKE_SLOTS][$];
+int             st_resend_q[NUM_PORTS][$];
+bit             st_resend_turn[NUM_PORTS];
+kin_packet      st_resend_flight[$];
 stress_retry_t  st_retry[longint][$];
 kin_packet      st_copy_wait[$];
 kin_packet      st_faulty_wait[$];
@@ -154,6 +170,13 @@ longint         st_duplicate_count;
 longint         st_header_count;
 longint         st_retransmit_count;
 longint         st_notice_resends;
+longint         st_loss_timeouts;
+longint         st_backoffs;
+longint         st_rtt_samples;
+longint         st_paced_cycles;
+longint         st_late_skipped;
+int             st_resend_peak;
+int             st_timeout_peak;
 longint         st_parent_count;
 longint         st_parent_lost;
 longint         st_parent_repeats;
@@ -238,45 +261,140 @@ endfunction
 // -----------------------------------------------------------------------------
 // Children
 // -----------------------------------------------------------------------------
+// A host sets its loss timeout from the result times of its earlier chunks,
+// as smoothed time plus four deviations, and adds up to half again so that
+// the children of one chunk do not time out together. Karn's rule applies: a
+// chunk sent more than once gives no sample.
+function automatic int st_base_timeout(input int index, input int child);
+  int rto;
+  rto = (st_srtt[index][child] == 0) ? st_rto_first : st_srtt[index][child] + 4 * st_rttvar[index][child];
+  if (rto < st_rto_min) rto = st_rto_min;
+  if (rto > STRESS_RTO_MAX) rto = STRESS_RTO_MAX;
+  return rto + $urandom_range(rto / 2);
+endfunction
+
+function automatic void st_sample_rtt(input int index, input int child, input int slot);
+  int sample;
+  int error;
+  if (st_resent[index][child][slot] || st_first_send[index][child][slot] < 0) return;
+  sample = cycle - st_first_send[index][child][slot];
+  st_rtt_samples++;
+  if (st_srtt[index][child] == 0) begin
+    st_srtt[index][child]   = sample;
+    st_rttvar[index][child] = sample / 2;
+  end else begin
+    error = (sample > st_srtt[index][child]) ? sample - st_srtt[index][child] : st_srtt[index][child] - sample;
+    st_rttvar[index][child] = (3 * st_rttvar[index][child] + error) / 4;
+    st_srtt[index][child]   = (7 * st_srtt[index][child] + sample) / 8;
+  end
+endfunction
+
 function automatic void st_arm_retry(input int index, input int child, input int chunk);
   st_last_send[index][child][chunk % 8] = cycle;
-  st_retry[cycle + st_retry_base + $urandom_range(st_retry_jitter)].push_back('{index * MAX_CHILDREN + child, chunk,
-                                                                               cycle});
+  st_retry[cycle + st_timeout[index][child][chunk % 8]].push_back('{index * MAX_CHILDREN + child, chunk, cycle});
 endfunction
 
 // A lost copy still arms the loss timeout
-function automatic void st_transmit(kin_packet packet, input int index, input int child, input int chunk);
+function automatic bit st_transmit(kin_packet packet, input int index, input int child, input int chunk);
   st_arm_retry(index, child, chunk);
   if ($urandom_range(99) < st_loss_rate) begin
     st_lost_count++;
-    return;
+    return 1'b0;
   end
   send(packet);
   if (st_duplicate[index][child] == null && $urandom_range(99) < st_duplicate_rate) begin
     st_duplicate[index][child] = packet;
     st_copy_wait.push_back(packet);
   end
+  return 1'b1;
+endfunction
+
+// A retransmission waits in its port's queue, and the loss timers of the
+// earlier sends end. The timer starts again when the copy leaves.
+function automatic void st_queue_resend(input int index, input int child, input int chunk);
+  int slot;
+  int port;
+  slot = chunk % 8;
+  if (st_holds(index, child, chunk) || st_chunk[index][slot] != chunk || st_queued[index][child][slot]) return;
+  port = st_port[index][child];
+  st_queued[index][child][slot]    = 1'b1;
+  st_last_send[index][child][slot] = -1;
+  st_resend_q[port].push_back((index * MAX_CHILDREN + child) * 65536 + chunk);
+  if (st_resend_q[port].size() > st_resend_peak) st_resend_peak = st_resend_q[port].size();
 endfunction
 
 // Retransmission of a chunk the child has no result for. New packets of a
 // chunk with a late error wait until its discard has ended.
-function automatic void st_retransmit(input int index, input int child, input int chunk);
+function automatic bit st_retransmit(input int index, input int child, input int chunk);
   kin_packet again;
   int        slot;
   slot = chunk % 8;
-  if (st_holds(index, child, chunk) || st_chunk[index][slot] != chunk) return;
+  if (st_holds(index, child, chunk) || st_chunk[index][slot] != chunk) return 1'b0;
   if (st_hold[index][slot] > cycle) begin
     longint at;
     at = (st_hold[index][slot] == STRESS_NEVER) ? cycle + 32 : st_hold[index][slot];
     if (at - cycle >= WAKE_SLOTS) at = cycle + WAKE_SLOTS - 1;
     st_notice_due[index][child][slot] = at;
     st_resend_wake[at % WAKE_SLOTS].push_back((index * MAX_CHILDREN + child) * 65536 + chunk);
-    return;
+    return 1'b0;
   end
   again = st_sent[index][child][slot].copy();
   again.retransmission = 1'b1;
+  st_resent[index][child][slot] = 1'b1;
   st_retransmit_count++;
-  st_transmit(again, index, child, chunk);
+  if (st_transmit(again, index, child, chunk)) st_resend_flight.push_back(again);
+  return 1'b1;
+endfunction
+
+// Retransmissions are paced by what the error log can take. Each one can
+// be logged (a copy of a stored child is a duplicate), and the test reads
+// about one entry every nine cycles, so no more than a few leave before the
+// log has been read past their decisions.
+function automatic bit st_resend_open();
+  for (int i = 0; i < st_resend_flight.size(); i++) begin
+    kin_packet copy;
+    copy = st_resend_flight[i];
+    if (copy.header_exit >= 0 && copy.header_exit + STRESS_DECIDE <= st_log_cycle) begin
+      st_resend_flight.delete(i);
+      i--;
+    end
+  end
+  return !st_log_pressure && st_resend_flight.size() < STRESS_RESEND_FLIGHT;
+endfunction
+
+function automatic void st_send_resend(input int port);
+  int code;
+  int index;
+  int child;
+  int chunk;
+  code  = st_resend_q[port].pop_front();
+  index = code / 65536 / MAX_CHILDREN;
+  child = code / 65536 % MAX_CHILDREN;
+  chunk = code % 65536;
+  st_queued[index][child][chunk % 8] = 1'b0;
+  void'(st_retransmit(index, child, chunk));
+endfunction
+
+// Packets of a chunk whose headers have not yet been decided
+function automatic int st_companions(input int g, input int seq);
+  int count;
+  count = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    foreach (drv[p].pending[0][i]) begin
+      if (int'(drv[p].pending[0][i].hdr.group) == g && int'(drv[p].pending[0][i].hdr.seq) == seq) count++;
+    end
+    if (drv[p].active[0] != null && drv[p].active[0].header_exit < 0 && int'(drv[p].active[0].hdr.group) == g &&
+        int'(drv[p].active[0].hdr.seq) == seq) begin
+      count++;
+    end
+  end
+  foreach (st_events[i]) begin
+    if (!st_event_out[i] && st_events[i].header_exit < 0 && int'(st_events[i].hdr.group) == g &&
+        int'(st_events[i].hdr.seq) == seq) begin
+      count++;
+    end
+  end
+  return count;
 endfunction
 
 function automatic void st_try_send(input int id);
@@ -285,6 +403,7 @@ function automatic void st_try_send(input int id);
   int        chunk;
   int        slot;
   int        g;
+  bit        late;
   kin_packet packet;
   index = id / MAX_CHILDREN;
   child = id % MAX_CHILDREN;
@@ -298,17 +417,16 @@ function automatic void st_try_send(input int id);
   end
 
   // The first child to reach a chunk draws its size. The chunk opens only
-  // while the open chunks' bank 0 charges stay within the budget and the
-  // error log held fewer than 8 entries at its last pass. This keeps the pool
-  // and the result channels from saturating, because both then hold results
-  // back past the hosts' loss timeout, and the retransmissions that follow
-  // flood the error log.
+  // while the open chunks' bank 0 charges stay within the budget. This keeps
+  // the pool and the result channels from saturating, because both then hold
+  // results back past the hosts' loss timeout, and the retransmissions that
+  // follow flood the error log.
   if (st_chunk[index][slot] != chunk) begin
     int beats;
     int cost;
     beats = ($urandom_range(99) < st_long_percent) ? $urandom_range(MAX_BEATS, 1) : $urandom_range(st_max_beats, 1);
     cost  = ((st_children[index] + NUM_BANKS - 1) / NUM_BANKS) * beats;
-    if (st_open_slots != 0 && (st_open_slots + cost > st_budget || st_log_pressure)) begin
+    if (st_open_slots != 0 && st_open_slots + cost > st_budget) begin
       st_budget_waits++;
       st_wake_at(id, cycle + STRESS_BUDGET_WAIT);
       return;
@@ -340,11 +458,22 @@ function automatic void st_try_send(input int id);
   st_sent[index][child][slot]         = packet;
   st_notice_due[index][child][slot]   = 0;
   st_refused_exit[index][child][slot] = -1;
+  st_timeout[index][child][slot]      = st_base_timeout(index, child);
+  st_first_send[index][child][slot]   = cycle;
+  st_resent[index][child][slot]       = 1'b0;
+  st_queued[index][child][slot]       = 1'b0;
   st_next[index][child]++;
   st_sent_count++;
 
-  // A late error may hit any child's packet, while the others land
-  if (st_faulty[index][slot] == null && $urandom_range(99) < st_late_rate) begin
+  // A late error may hit any child's packet, while the others land. Each
+  // packet of the chunk decided during the discard is logged, so the fault is
+  // left out while more than a few are on their way.
+  late = st_faulty[index][slot] == null && $urandom_range(99) < st_late_rate;
+  if (late && st_companions(g, st_real_seq(index, chunk)) > STRESS_LATE_COMPANIONS) begin
+    st_late_skipped++;
+    late = 1'b0;
+  end
+  if (late) begin
     kin_packet bad;
     bad = st_late_fault(packet);
     st_faulty[index][slot] = bad;
@@ -354,7 +483,7 @@ function automatic void st_try_send(input int id);
     st_arm_retry(index, child, chunk);
     send(bad);
   end else begin
-    st_transmit(packet, index, child, chunk);
+    void'(st_transmit(packet, index, child, chunk));
   end
   if ($urandom_range(99) < st_header_rate) begin
     st_header_count++;
@@ -424,6 +553,7 @@ function automatic void st_host_out(kin_packet packet);
         st_results_lost++;
       end else begin
         if (st_lost[index][child][slot]) st_replays_seen++;
+        st_sample_rtt(index, child, slot);
         st_held[index][child][slot] = chunk;
         st_lost[index][child][slot] = 1'b0;
         st_results[index][child]++;
@@ -1079,9 +1209,11 @@ function automatic void stress_feed(input bit stop);
     chunk = code % 65536;
     if (st_notice_due[index][child][chunk % 8] != cycle) continue;
     st_notice_resends++;
-    st_retransmit(index, child, chunk);
+    st_queue_resend(index, child, chunk);
   end
-  // Loss timeouts, each of the child's last send of its chunk
+
+  // Loss timeouts, each of the child's last send of its chunk, doubling the
+  // timeout of that chunk up to the bound
   begin
     longint due;
     while (st_retry.first(due) && due <= cycle) begin
@@ -1091,20 +1223,48 @@ function automatic void stress_feed(input bit stop);
       foreach (timers[i]) begin
         int index;
         int child;
+        int slot;
         index = timers[i].id / MAX_CHILDREN;
         child = timers[i].id % MAX_CHILDREN;
-        if (st_last_send[index][child][timers[i].chunk % 8] == timers[i].armed) st_retransmit(index, child, timers[i].chunk);
+        slot  = timers[i].chunk % 8;
+        if (st_last_send[index][child][slot] != timers[i].armed) continue;
+        if (st_holds(index, child, timers[i].chunk) || st_chunk[index][slot] != timers[i].chunk) continue;
+        st_loss_timeouts++;
+        if (st_timeout[index][child][slot] < STRESS_RTO_MAX) st_backoffs++;
+        st_timeout[index][child][slot] = (2 * st_timeout[index][child][slot] > STRESS_RTO_MAX) ?
+            STRESS_RTO_MAX : 2 * st_timeout[index][child][slot];
+        if (st_timeout[index][child][slot] > st_timeout_peak) st_timeout_peak = st_timeout[index][child][slot];
+        st_queue_resend(index, child, timers[i].chunk);
       end
     end
   end
   if (stop) return;
 
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    int tries;
+  // Each port takes first transmissions and retransmissions in turn, under
+  // one limit of waiting packets, so that neither starves the other. No host
+  // sends while the error log held several entries at its last pass.
+  if (st_log_pressure) begin
+    st_paced_cycles++;
+    return;
+  end
+  for (int k = 0; k < NUM_PORTS; k++) begin
+    int  p;
+    int  tries;
+    bit  resend;
+    p     = (k + cycle) % NUM_PORTS;
     tries = st_ready_q[p].size();
-    while (drv[p].pending[0].size() < 2 && tries != 0) begin
-      tries--;
-      st_try_send(st_ready_q[p].pop_front());
+    while (drv[p].pending[0].size() < 2) begin
+      resend = st_resend_q[p].size() != 0 && (st_resend_turn[p] || tries == 0) && st_resend_open();
+      if (resend) begin
+        st_resend_turn[p] = 1'b0;
+        st_send_resend(p);
+      end else if (tries != 0) begin
+        st_resend_turn[p] = 1'b1;
+        tries--;
+        st_try_send(st_ready_q[p].pop_front());
+      end else begin
+        break;
+      end
     end
   end
 endfunction
@@ -1157,28 +1317,23 @@ task automatic st_read_pool(input int bank, input int word, output logic [31:0] 
   end
 endtask
 
-// Every tracker entry that served a chunk must have served several, so that
-// release and reuse are exercised in every used entry
+// Every tracker entry of every group must serve several chunks, so that
+// release and reuse are exercised throughout
 task automatic stress_check_reuse();
   int     lowest;
   longint total;
   int     used;
-  lowest = -1;
+  lowest = st_chunks;
   total  = 0;
   used   = 0;
   for (int i = 0; i < st_groups; i++) begin
     for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
-      if (st_served[i][e] == 0) continue;
       used++;
       total += st_served[i][e] - 1;
-      if (lowest < 0 || st_served[i][e] - 1 < lowest) lowest = st_served[i][e] - 1;
+      if (st_served[i][e] - 1 < lowest) lowest = st_served[i][e] - 1;
     end
   end
-  if (used == 0) begin
-    st_problem("stress: no tracker entry served a chunk");
-    return;
-  end
-  $display("stress: %0d tracker entries used, each reused %0d times at least, %0.2f on average", used, lowest,
+  $display("stress: %0d tracker entries, each reused %0d times at least, %0.2f on average", used, lowest,
            real'(total) / used);
   if (lowest < STRESS_MIN_REUSE) begin
     st_problem($sformatf("stress: a tracker entry was reused %0d times, fewer than %0d", lowest, STRESS_MIN_REUSE));
@@ -1333,12 +1488,12 @@ task automatic test_stress();
   st_late_rate        = 2;
   st_duplicate_rate   = 2;
   st_header_rate      = 1;
-  limit               = 20000;
-  st_budget           = 512;
-  st_retry_base       = 2500;
-  st_retry_jitter     = 2500;
-  void'($value$plusargs("retry=%d", st_retry_base));
-  void'($value$plusargs("retry_jitter=%d", st_retry_jitter));
+  limit               = 60000;
+  st_budget           = 256;
+  st_rto_first        = STRESS_RTO_FIRST;
+  st_rto_min          = STRESS_RTO_MIN;
+  void'($value$plusargs("rto_first=%d", st_rto_first));
+  void'($value$plusargs("rto_min=%d", st_rto_min));
   st_max_beats        = 8;
   st_long_percent     = 10;
   ready_min           = 70;
@@ -1424,12 +1579,18 @@ task automatic test_stress();
       st_blocked[i][c]   = 1'b0;
       st_results[i][c]   = 0;
       st_duplicate[i][c] = null;
+      st_srtt[i][c]      = 0;
+      st_rttvar[i][c]    = 0;
       for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
         st_held[i][c][e]         = -1;
         st_lost[i][c][e]         = 1'b0;
         st_last_send[i][c][e]    = 0;
         st_notice_due[i][c][e]   = 0;
         st_refused_exit[i][c][e] = -1;
+        st_timeout[i][c][e]      = 0;
+        st_first_send[i][c][e]   = -1;
+        st_resent[i][c][e]       = 1'b0;
+        st_queued[i][c][e]       = 1'b0;
       end
     end
     for (int e = 0; e < ENTRIES_PER_GROUP; e++) begin
@@ -1448,6 +1609,9 @@ task automatic test_stress();
   foreach (st_ready_q[p]) st_ready_q[p].delete();
   foreach (st_wake[w]) st_wake[w].delete();
   foreach (st_resend_wake[w]) st_resend_wake[w].delete();
+  foreach (st_resend_q[p]) st_resend_q[p].delete();
+  foreach (st_resend_turn[p]) st_resend_turn[p] = 1'b0;
+  st_resend_flight.delete();
   foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   st_retry.delete();
   st_copy_wait.delete();
@@ -1471,6 +1635,13 @@ task automatic test_stress();
   st_header_count     = 0;
   st_retransmit_count = 0;
   st_notice_resends   = 0;
+  st_loss_timeouts    = 0;
+  st_backoffs         = 0;
+  st_rtt_samples      = 0;
+  st_paced_cycles     = 0;
+  st_late_skipped     = 0;
+  st_resend_peak      = 0;
+  st_timeout_peak     = 0;
   st_parent_count     = 0;
   st_parent_lost      = 0;
   st_parent_repeats   = 0;
@@ -1541,7 +1712,27 @@ task automatic test_stress();
            st_chunks, (st_chunks + ENTRIES_PER_GROUP - 1) / ENTRIES_PER_GROUP, cycle - start);
   $display("stress: %0d contributions, %0d lost, %0d late errors, %0d late duplicates, %0d header faults",
            st_sent_count, st_lost_count, st_late_count, st_duplicate_count, st_header_count);
-  $display("stress: %0d retransmissions, %0d of them after a notice", st_retransmit_count, st_notice_resends);
+  $display("stress: %0d retransmissions, %0d notices acted on, %0d loss timeouts, %0d of them doubling the timeout",
+           st_retransmit_count, st_notice_resends, st_loss_timeouts, st_backoffs);
+  begin
+    longint srtt_total;
+    int     srtt_count;
+    srtt_total = 0;
+    srtt_count = 0;
+    for (int i = 0; i < st_groups; i++) begin
+      for (int c = 0; c < st_children[i]; c++) begin
+        if (st_srtt[i][c] == 0) continue;
+        srtt_total += st_srtt[i][c];
+        srtt_count++;
+      end
+    end
+    $display("stress: %0d result time samples, mean smoothed result time %0d cycles, longest timeout %0d cycles",
+             st_rtt_samples, (srtt_count == 0) ? 0 : srtt_total / srtt_count, st_timeout_peak);
+  end
+  $display("stress: %0d cycles with every host paced by the error log, at most %0d retransmissions waiting at a port",
+           st_paced_cycles, st_resend_peak);
+  $display("stress: %0d late errors left out while more than %0d packets of the chunk were on their way",
+           st_late_skipped, STRESS_LATE_COMPANIONS);
   $display("stress: %0d refusals for space, %0d notices owed, %0d notices seen", st_refusals, st_notices_owed,
            st_notices_seen);
   $display("stress: %0d duplicates of a refused copy, %0d contributions caught by a discard", st_pair_duplicates,

@@ -105,7 +105,7 @@ $(eval $(call kin_test,top_stress_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=st
 $(eval $(call kin_test,top_stress_4,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress +nonroot_every=2 +wide=30,134,$(TOP_VFLAGS)))
 
 # The same traffic over 256 chunks a group, run by make measure outside CI
-STRESS_LONG := +chunks=256 +progress=40000 +watchdog=20000000
+STRESS_LONG := +chunks=256 +watchdog=20000000
 
 $(eval $(call kin_test,top_stress_long_1,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress $(STRESS_LONG),135,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_stress_long_2,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress +nonroot_every=2 +wide=30 $(STRESS_LONG),136,$(TOP_VFLAGS)))
