@@ -10,6 +10,11 @@
 # through each group is listed with its ends and logic levels.
 
 # The fast corner is timed as well where KIN_BC_LIBS is given
+set time_start [clock seconds]
+proc progress {step} {
+  puts "time.tcl: $step after [expr {[clock seconds] - $::time_start}] s"
+}
+
 set corners {WC}
 if { [info exists ::env(KIN_BC_LIBS)] && [llength $::env(KIN_BC_LIBS)] > 0 } {
   set corners {WC BC}
@@ -41,7 +46,9 @@ foreach port {i_rst_n} {
 # Synthesis leaves register outputs unbuffered, and a flop driving a few
 # hundred pins would read as nanoseconds. The pre-placement repair buffers
 # those nets for slew and capacitance without moving or resizing logic.
+progress "design read"
 repair_design -pre_placement
+progress "buffering done"
 
 set report [open $::env(KIN_REPORT) w]
 set macros 0
@@ -61,9 +68,12 @@ set failing [llength [find_timing_paths -path_delay max -corner WC -group_path_c
 puts $report "summary cells [llength [[ord::get_db_block] getInsts]] macros $macros\
  area [format %.0f $area] wns [format %.0f $wns] tns [format %.0f $tns]\
  failing_endpoints $failing"
+progress "summary done"
 if { "BC" in $corners } {
   puts $report "corner BC setup [format %.0f [worst_slack -corner BC -max]]"
 }
+
+progress "corners done"
 
 # Worst path into each register group
 if { [info exists ::env(KIN_STAGES)] } {
@@ -105,6 +115,7 @@ if { [info exists ::env(KIN_CROSS)] } {
   }
 }
 close $report
+progress "groups done"
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout cap slew} -digits 0 >> $::env(KIN_REPORT)
@@ -114,3 +125,4 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -group_path_count 10 -endpoint_path_count 1 -unique_paths_to_endpoint -fields {fanout cap slew} \
   -digits 0 >> $::env(KIN_REPORT)
+progress "reports done"
