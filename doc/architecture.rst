@@ -899,8 +899,9 @@ and the area includes the macros. Slack is the worst setup slack at the slow (SS
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc`` and
 ``kin_chunk_control`` were measured on this revision, with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of
-``kin_xbar_bank`` with its ranks counted in thermometer codes. The other rows are of earlier revisions of
-their blocks and were not run again.
+``kin_xbar_bank`` with its ranks counted in thermometer codes. The row of ``kin_bound_alloc_track`` was
+measured on the RTL of this revision as merged (commit 3fc7634) with the same options. The other rows are of
+earlier revisions of their blocks and were not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Notes
@@ -923,7 +924,7 @@ kin_gct                 40,706     160     49,928      +807     n/m      0
 kin_csr                 51,830     0       6,816       +877     n/m      0
 kin_egress              330,630    0       46,584      +374     n/m      0        ``SYN_STAGES`` in the text
 kin_bound_ingress_xbar  733,333    512     152,643     +254     n/m      0        Eight ports and one bank's block
-kin_bound_alloc_track   271,139    336     129,272     -54      +795     9        Per-packet charges, see 11.7
+kin_bound_alloc_track   483,837    512     204,841     -430     +804     1,684    Chunk charges, see 11.7
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
@@ -1176,27 +1177,32 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 11.5 Not synthesized
 --------------------
 
-The blocks below have not been synthesized on this revision. Runs are made one at a time, and on this
-revision the synthesis time went to the slot allocator, whose three runs took 34 to 40 minutes each, and to
-chunk control.
+The blocks below have not been synthesized on this revision. Runs are made one at a time behind the
+synthesis lock. On this revision the synthesis time went first to the slot allocator, whose three runs took 34
+to 40 minutes each, and to chunk control, and then to the wrappers of section 11.7 in the order
+``kin_bound_alloc_track``, ``kin_bound_ingress_xbar``, ``kin_bound_bank``. No run was started after the last
+start time of the revision, and the allocator wrapper's flow was slowed to 79 minutes by a machine out of
+memory.
 
 ==========================  ==========================================================================
 Block                       Reason
 ==========================  ==========================================================================
-``kin_xbar``                Not run for want of time. An earlier run was stopped after 16 minutes
-                            (about 1.2 million gates), and a run of the crossbar split into one
-                            module per bank after 28 minutes, while ABC mapped its bank blocks one
-                            by one. One bank's block alone is in section 11.2
+``kin_xbar``                Not run for want of time. Its eight bank blocks are mapped one by one,
+                            and bank 0's block alone took 674 s in the flow, so the crossbar needs
+                            at least 90 minutes. An earlier run was stopped after 16 minutes (about
+                            1.2 million gates), and a run of the crossbar split into one module per
+                            bank after 28 minutes, while ABC mapped its bank blocks one by one
 ``kin_bound_bank``          Not run for want of time (one bank with its crossbar block, section 11.7)
-``kin_bound_alloc_track``   Not run on this revision for want of time (section 11.7)
-``kin_store``               Not run, because the crossbar alone has not finished
+``kin_store``               Not run, because the crossbar alone has not been run
 ``kin_combiner``            Not run for want of time. The sequencer's run of section 11.2 contains the
                             partial combiner and its 192 operators
 ``kin_datapath`` (full)     Stopped unfinished on an earlier revision, see below, and not run again
+                            for want of time
 ``kin_top``                 Not run for want of time, so the hierarchical run under an 8,000 MB guard
-                            was not tried. The rows of section 11.2, with eight banks and eight
-                            crossbar blocks, add up to about 5.88 million cells after buffering
-                            without the datapath
+                            and a 60-minute limit was not tried and reached no figure of memory or
+                            time. The rows of section 11.2, with eight banks and eight crossbar
+                            blocks, add up to about 5.88 million cells after buffering without the
+                            datapath
 ==========================  ==========================================================================
 
 The full-width datapath was run by ``make synth SYN_TOP=kin_datapath SYN_NAME=kin_datapath
@@ -1429,52 +1435,50 @@ The other seven banks' grants, taken as an input, see the input budget rather th
 logic is that of bank 0 with another constant in the bank compare, so the path through bank 0 stands for them.
 ``kin_bound_bank`` was not run (section 11.5).
 
-The runs are listed below, with the flow's own time and peak memory. The crossbar run used the RTL of commit
-2de77fd. The allocator run used the RTL of commit 0d3b99a, so the slot allocator and chunk control
-changes made after it are not included. The allocator wrapper was then brought to the later interface, in
-which a charge is one record and chunk control also returns never-written slots to the allocator, and has not
-been run in that form.
-
-On this revision the charge request and answer were read instead from the port paths of the netlists of the
-two block runs of section 11.2, with OpenROAD and the buffering of ``syn/time.tcl``. Chunk control's charge
-request (``o_charge_valid``) leaves through the tracker lane's classification and arrives at 1,199 ps, 209 ps
-inside its output budget. The charge answer (``i_charge_ok``) reaches a tracker register 509 ps after it
-arrives, and the allocator gives it from a register, so the answer has about 1.3 ns to spare. The account
-result (``i_acct_done``) reaches a recovery register 393 ps after it arrives. The allocator's paths from the
-request were not read, so the request boundary is not shown to meet.
+The runs are listed below, with the flow's own time and peak memory. The allocator wrapper was run on the RTL
+of commit 3fc7634 by ``make synth SYN_TOP=kin_bound_alloc_track SYN_NAME=alloc_track
+SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="charge_ok*,acct_done*,acct_zero*,return_ready*
+charge_valid*,charge[*,return_valid*,return_item*,acct_valid*,acct_group*"``. Its flow took 4,743 s, 2,329 s
+of them in ABC, because full-size test builds used up the machine's memory for about half an hour of it, so
+the time is not comparable with the other rows. The timing step took 538 s, 377 s of them in the buffering.
+The crossbar row is of the RTL of commit 2de77fd.
 
 ==========================  =========  =================  =======  =======  =======
 Wrapper                     Total (s)  Flow               SS (ps)  FF (ps)  Failing
 ==========================  =========  =================  =======  =======  =======
 ``kin_bound_ingress_xbar``  2,730      2,144 s, 2,635 MB  +254     n/m      0
-``kin_bound_alloc_track``   3,182      1,528 s, 1,114 MB  -54      +795     9
+``kin_bound_alloc_track``   5,283      4,743 s, 1,728 MB  -430     +804     1,684
 ==========================  =========  =================  =======  =======  =======
 
 The worst path through each boundary is listed below, with its cell levels and, in parentheses, the buffers
-among them. The slack of the worst path through a group of nets bounds every path through the group.
+among them. The answers to chunk control are the charge answer, the account result and the return ready, and
+the requests to the allocator are the charges, the account checks and the never-written returns. The slack of
+the worst path through a group of nets bounds every path through the group.
 
-==================================  ========================================  =============================================  =======  =======
-Boundary                            Start                                     End                                            SS (ps)  Levels
-==================================  ========================================  =============================================  =======  =======
-Crossbar grant to port write ready  Port 1, VC 1 ``o_wr_beat`` register       Port 6, VC 1 buffer ``next_r``                 +254     45 (23)
-Port beats to the crossbar          Same path                                 Same path                                      +254     45 (23)
-Charge answer, account result       ``u_slot_alloc/o_charge_ok[0]`` register  ``u_slot_alloc/u_totals/charged_r``            +944     26 (10)
-Charges and account checks          ``u_tracker`` lane 0 ``hit_last_r``       Account RAM read enable (bank 2 counter copy)  +577     36 (18)
-==================================  ========================================  =============================================  =======  =======
+=====================================  ==========================================  ==============================================  =======  =======
+Boundary                               Start                                       End                                             SS (ps)  Levels
+=====================================  ==========================================  ==============================================  =======  =======
+Crossbar grant to port write ready     Port 1, VC 1 ``o_wr_beat`` register         Port 6, VC 1 buffer ``next_r``                  +254     45 (23)
+Port beats to the crossbar             Same path                                   Same path                                       +254     45 (23)
+Answers to chunk control               ``u_slot_alloc/o_charge_ok[0]`` register    ``u_slot_alloc/u_totals/charged_r``             +889     28 (16)
+Requests to the allocator              ``u_tracker`` lane 0 ``hit_last_r``         Account RAM read enable (bank 5 counter copy)   +673     35 (18)
+=====================================  ==========================================  ==============================================  =======  =======
 
 The crossbar run meets 480 MHz with 254 ps to spare, and its worst path is a boundary path. It starts at port
 1's beat register, runs through bank 0's compare, prefix counts and room limit and leaves the bank's block at
 1,006 ps, then runs through port 6's write ready into its buffer's ``next_r`` register at 1,760 ps. One bank's
 block alone failed by 61 ps before its ranks were counted in thermometer codes (section 11.2), because it is
-given both 30 percent budgets on this path. The
-crossbar run was made with ``SYN_CROSS`` unset, and a second timing of its netlist with the boundary nets and
-the fast corner was stopped after 30 minutes to free the synthesis lock. The worst path through the boundary
-is therefore the run's worst path, and the fast corner was not measured.
+given both 30 percent budgets on this path. The crossbar run was made with ``SYN_CROSS`` unset, and a second
+timing of its netlist with the boundary nets and the fast corner was stopped after 30 minutes to free the
+synthesis lock. The worst path through the boundary is therefore the run's worst path, and the fast corner was
+not measured.
 
-Across the slot allocator and chunk control, the worst path through the charge answer and the account result
-runs from the answer register into the allocator's own totals, so every path from the answer into chunk control
-has at least 944 ps of slack. The charge
-requests leave chunk control through the tracker's classification and reach the allocator's account RAM read
-enable at 1,406 ps, with 577 ps of slack. The run fails by 54 ps at 9 endpoints, all inside the slot allocator,
-on the path that fails by 4 ps alone (section 11.3), from ``ch2_beats_r`` (lane 1 charge) to ``step_free_r``
-(free count delta), 48 levels of which 17 are buffers. That path has no boundary on it.
+Both boundaries between the slot allocator and chunk control meet. The worst path through the charge answer,
+the account result and the return ready runs from the answer register into the allocator's own totals, so
+every path from them into chunk control has at least 889 ps of slack. The charge requests leave chunk control
+through the tracker's classification and reach the read enable of an account RAM macro at 1,310 ps, with 673
+ps of slack. The run fails by 430 ps at 1,684 endpoints. Its ten worst paths are inside the slot allocator and
+are those of section 11.3, from the share register through lane 1's fairness test after lane 0 into the claims
+(64 levels, 29 of them buffers) and from an event slot's copy of the decisions into the fairness limit delta
+(423 ps). The failing endpoints were not read by block, so it is not known whether chunk control has failing
+endpoints of its own in this run. Alone it meets by 93 ps (section 11.2).
