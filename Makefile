@@ -600,9 +600,10 @@ PNR_TOP      ?=
 PNR_FILELIST ?= rtl/kin_top.f
 PNR_FLAGS    ?=
 PNR_NAME     ?= $(PNR_TOP)
-PNR_CORES    ?= 3
-# Half of the 24 GB machine, because other builds share it
-PNR_MEMORY   ?= 12000
+PNR_CORES    ?= 2
+# A layout run may take 9 GB of the 24 GB machine, which leaves room for two
+# full-size test builds and a synthesis run beside it
+PNR_MEMORY   ?= 9000
 PNR_WORK     := $(BUILD)/pnr/$(PNR_NAME)
 PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base

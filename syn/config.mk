@@ -74,3 +74,12 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.60
+
+# ------------------------------------------------------------------------------
+# Timing repair
+# ------------------------------------------------------------------------------
+# Hold is repaired to 20 ps above zero after clock tree synthesis and global
+# routing. Repaired to zero, the ingress buffer's write data into its
+# register-file macros lost 7 ps at the fast corner once detailed placement
+# moved the hold buffers.
+export HOLD_SLACK_MARGIN  = 20
