@@ -1230,8 +1230,10 @@ layout run (section 11.6), and the check was not run on the other blocks.
 flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
 11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
 CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The
-flow repairs setup and hold at both corners after clock tree synthesis and again after global routing. Every
-port, reset included, is timed with its minimum and maximum delays, and no false path or multicycle path is
+flow repairs setup and hold at both corners after clock tree synthesis and again after global routing.
+Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because
+detailed placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast
+corner that way (see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or multicycle path is
 set for layout.
 
 ``syn/pnr_report.tcl`` reads the final database with the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C)
@@ -1243,9 +1245,11 @@ call (``/usr/bin/time -v``). A block fails when a report, a section or a figure 
 when a signal net with two or more pins has no wire, when the router leaves a violation, or when a slack is
 negative at either corner. The RAM macros have a single timing view, which is read at both corners.
 
-Each run waits for the machine's place and route lock (``/tmp/kin_pnr.lock``), runs with ``PNR_CORES`` (3)
-threads, and is stopped when the processes of the flow together pass ``PNR_MEMORY`` (12,000 MB). The limit
-is half of the 24 GB machine, because other builds share it. The flow runs with jemalloc preloaded
+Each run waits for the machine's place and route lock (``/tmp/kin_pnr.lock``), runs with ``PNR_CORES`` (2)
+threads, and is stopped when the processes of the flow together pass ``PNR_MEMORY`` (9,000 MB). The limit
+leaves room on the 24 GB machine for two full-size test builds and a synthesis run. The guard cannot protect
+a run from the rest of the machine, because the kernel stops the largest process when memory runs out, so a
+run should be started only with 11 GB available. The flow runs with jemalloc preloaded
 (``PNR_MALLOC``) where the library is installed. With the C library's allocator the detailed router of the
 egress port took 40 minutes for pin access and 27 minutes for the first fifth of its first pass, with a third
 of its processor time in the kernel. With jemalloc the same steps took 16 to 19 and 7 minutes, with two
@@ -1288,26 +1292,33 @@ Block                    Size                        Cells   Macros  Area (um2) 
 ``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,514  26      4,903       43         498       -7
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 
-The egress port was run twice on the current design by ``make pnr PNR_TOP=kin_egress_port
-PNR_NAME=kin_egress_port PNR_CORES=2``, first with ``PNR_MEMORY=7000`` and then with ``PNR_MEMORY=9000``.
-Synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of
-the earlier run whose figures are in the table above, so the global routing result of that run (37 minutes, 29 of them in pin
-access, no overflow on any layer) was copied in, and both runs started at detailed routing. Both were killed
-by the kernel when the shared machine ran out of memory, below their own limits. Their progress is listed
-below. The peak is that of the router step by ``/usr/bin/time -v``.
+The egress port was run three times on the current design by ``make pnr PNR_TOP=kin_egress_port
+PNR_NAME=kin_egress_port PNR_CORES=2``, with the ``PNR_MEMORY`` limits listed below. For the first two runs,
+synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of
+the earlier run whose figures are in the table above, so the global routing result of that run (37 minutes,
+29 of them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing.
+Before the third run, synthesis of the current design was repeated and gave the same netlist and database
+byte for byte, and clock tree synthesis was repeated with the 20 ps hold margin and gave the same database
+byte for byte, since no endpoint was within 20 ps of a hold violation. The repair after global routing had
+found no hold violation either, with 52 ps of hold slack at worst, so the third run also started at detailed
+routing. All three were killed by the kernel when the shared machine ran out of memory, below their own
+limits. Their progress is listed below. The peak is that of the router step by ``/usr/bin/time -v``.
 
 ===  ==========  ================  ==========  ==========  =========  ===========================================
 Run  Limit (MB)  Pin access (min)  First pass  Violations  Peak (MB)  End
 ===  ==========  ================  ==========  ==========  =========  ===========================================
 1    7,000       19.5              20 %        0           6,525      Killed by the kernel, machine out of memory
 2    9,000       15.9              60 %        2,123       7,558      Killed by the kernel, machine out of memory
+3    9,000       20.1              0 %         n/a         3,090      Killed by the kernel, machine out of memory
 ===  ==========  ================  ==========  ==========  =========  ===========================================
 
 In the second run the first pass reached 10 percent after 3 minutes, 20 percent after 6 and 60 percent after
 20. The first quarter peaked at 7.3 GB and the router reported 7.4 GB at 50 percent, so the block needs about
 8 GB for the whole of its detailed routing, which the machine did not have while the full-size test builds
-ran. The first pass had 1,093 violations at 40 percent and 2,123 at 60 percent, which the later passes must
-clear. Whether the port routes without violations, and its slack after routing, are therefore not known.
+ran. The third run was killed as its first pass began, while three full-size test builds, their C++
+compilers and a synthesis run held 21.7 GB. The first pass of the second run had 1,093 violations at 40
+percent and 2,123 at 60 percent, which the later passes must clear. Whether the port routes without
+violations, and its slack after routing, are therefore not known.
 An earlier run with the C library's allocator and three threads reached 20 percent after 27 minutes at
 6,218 MB and was stopped by a termination signal from outside the run, and the runs under the 6,144 MB limit
 before it were stopped about 10 percent into the first pass.
