@@ -78,8 +78,9 @@ export PLACE_DENSITY      = 0.60
 # ------------------------------------------------------------------------------
 # Timing repair
 # ------------------------------------------------------------------------------
-# Hold is repaired to 20 ps above zero after clock tree synthesis and global
+# Hold is repaired to 5 ps above zero after clock tree synthesis and global
 # routing. Repaired to zero, the ingress buffer's write data into its
 # register-file macros lost 7 ps at the fast corner once detailed placement
-# moved the hold buffers.
-export HOLD_SLACK_MARGIN  = 20
+# moved the hold buffers. With 10 or 20 ps the repair's buffers no longer fit
+# beside the macros at the core edge and detailed placement failed.
+export HOLD_SLACK_MARGIN  = 5
