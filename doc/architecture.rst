@@ -1231,7 +1231,7 @@ flow, from synthesis to the routed and extracted layout, with the configuration 
 11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
 CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The
 flow repairs setup and hold at both corners after clock tree synthesis and again after global routing.
-Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because
+Hold is repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because
 detailed placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast
 corner that way (see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or multicycle path is
 set for layout.
@@ -1298,8 +1298,9 @@ synthesis, floorplan, placement and clock tree synthesis gave databases identica
 the earlier run whose figures are in the table above, so the global routing result of that run (37 minutes,
 29 of them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing.
 Before the third run, synthesis of the current design was repeated and gave the same netlist and database
-byte for byte, and clock tree synthesis was repeated with the 20 ps hold margin and gave the same database
-byte for byte, since no endpoint was within 20 ps of a hold violation. The repair after global routing had
+byte for byte, and clock tree synthesis was repeated with a 20 ps hold margin and gave the same database
+byte for byte, since no endpoint was within 20 ps of a hold violation. The flow's 5 ps margin therefore gives
+that database too. The repair after global routing had
 found no hold violation either, with 52 ps of hold slack at worst, so the third run also started at detailed
 routing. All three were killed by the kernel when the shared machine ran out of memory, below their own
 limits. Their progress is listed below. The peak is that of the router step by ``/usr/bin/time -v``.
@@ -1351,10 +1352,16 @@ Block                                Reason
 ``kin_sequencer`` with combiner      956,200 cells (section 11.2). The combiner's width comes from the package,
                                      so there is no reduced size
 ``kin_bank``, reduced slot count     ``kin_bank`` has no parameter. Its slot count is ``BANK_SLOTS`` of the
-                                     package, so no reduced bank can be built from the top of ``kin_bank``
-``kin_chunk_control``,               190,324 and 79,706 cells (section 11.2). The parameters of chunk control
-``kin_slot_alloc``                   (``P``, ``V``, ``K``) set its port, channel and bank counts, and its tables
-                                     and the allocator take their sizes from the package
+                                     package, so no reduced bank can be built from the top of ``kin_bank``.
+                                     The parameter was not added on this revision, because no layout time
+                                     was left to route the bank
+``kin_chunk_control``                190,324 cells (section 11.2). Its parameters (``P``, ``V``, ``K``) set
+                                     its port, channel and bank counts, and its tables take their sizes from
+                                     the package
+``kin_slot_alloc``                   79,706 cells (section 11.2), sized by the package. It fails timing before
+                                     placement and would be routed only for its figures, but at more than
+                                     twice the cells of the egress port it would need well over the
+                                     9,000 MB limit, so it was not run
 ``kin_csr``, ``kin_gct``,            More than 40,000 cells each (section 11.2), with sizes from the package
 ``kin_ingress_port``, ``kin_xbar``,
 ``kin_egress``
