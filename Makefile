@@ -600,9 +600,10 @@ PNR_TOP      ?=
 PNR_FILELIST ?= rtl/kin_top.f
 PNR_FLAGS    ?=
 PNR_NAME     ?= $(PNR_TOP)
-PNR_CORES    ?= 3
-# Half of the 24 GB machine, because other builds share it
-PNR_MEMORY   ?= 12000
+PNR_CORES    ?= 2
+# A layout run may take 9 GB of the 24 GB machine, which leaves room for two
+# full-size test builds and a synthesis run beside it
+PNR_MEMORY   ?= 9000
 PNR_WORK     := $(BUILD)/pnr/$(PNR_NAME)
 PNR_RESULTS  := $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_LOGS     := $(PNR_WORK)/logs/asap7/$(PNR_TOP)/base
@@ -634,7 +635,8 @@ PNR_GATE := \
     kin_fifo:syn/gate/tb_reset_kin_fifo.sv:tb_reset_kin_fifo \
     kin_fifo:dv/unit/common/tb_kin_fifo.sv:tb_kin_fifo \
     kin_rr_arb:dv/unit/common/tb_kin_rr_arb.sv:tb_kin_rr_arb \
-    kin_egress_port:syn/gate/tb_reset_kin_egress_port.sv:tb_reset_kin_egress_port
+    kin_egress_port:syn/gate/tb_reset_kin_egress_port.sv:tb_reset_kin_egress_port \
+    kin_ingress_buffer:syn/gate/tb_reset_kin_ingress_buffer.sv:tb_reset_kin_ingress_buffer
 
 # The flow runs on jemalloc where it is installed, because the C library's
 # allocator slowed the router two to four times. On the egress port it took

@@ -74,3 +74,13 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.60
+
+# ------------------------------------------------------------------------------
+# Timing repair
+# ------------------------------------------------------------------------------
+# Hold is repaired to 5 ps above zero after clock tree synthesis and global
+# routing. Repaired to zero, the ingress buffer's write data into its
+# register-file macros lost 7 ps at the fast corner once detailed placement
+# moved the hold buffers. With 10 or 20 ps the repair's buffers no longer fit
+# beside the macros at the core edge and detailed placement failed.
+export HOLD_SLACK_MARGIN  = 5
