@@ -92,11 +92,13 @@ $(addprefix lint-,$(BUILD_NAMES)): lint-%:
 	 top=$(call build_field,$(call build_entry,$*),2); \
 	 flags='$(call build_flags,$(call build_entry,$*))'; \
 	 mkdir -p $(BUILD)/lint; \
-	 if ! $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $$file --top-module $$top $$flags \
+	 if ! scripts/timed.sh $(BUILD)/lint/$*.verilator.seconds "$* verilator" \
+	      $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $$file --top-module $$top $$flags \
 	      > $(BUILD)/lint/$*.verilator.log 2>&1; then \
 	   cat $(BUILD)/lint/$*.verilator.log; echo "lint: verilator failed on $*"; exit 1; \
 	 fi; \
-	 if ! $(SLANG) -f $(LINT_SLANG) -f $$file --top $$top $$flags \
+	 if ! scripts/timed.sh $(BUILD)/lint/$*.slang.seconds "$* slang" \
+	      $(SLANG) -f $(LINT_SLANG) -f $$file --top $$top $$flags \
 	      > $(BUILD)/lint/$*.slang.log 2>&1; then \
 	   cat $(BUILD)/lint/$*.slang.log; echo "lint: slang failed on $*"; exit 1; \
 	 fi; \
@@ -122,6 +124,7 @@ $(addprefix elab-,$(BUILD_NAMES)): elab-%:
 	      KIN_TOP=$(call build_field,$(call build_entry,$*),2) \
 	      KIN_FLAGS='$(call build_flags,$(call build_entry,$*))' \
 	      KIN_LIBS='$(ELAB_LIBS)' KIN_KEEP='$(ELAB_KEEP)' KIN_RTLIL=$(BUILD)/elab/$*.il \
+	      scripts/timed.sh $(BUILD)/elab/$*.seconds "$*" \
 	      $(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null 2>&1; then \
 	   tail -n 30 $(BUILD)/elab/$*.log; echo "elab: yosys checks failed on $*"; exit 1; \
 	 fi; \
@@ -175,15 +178,62 @@ TEST_VFLAGS     := --binary --timing --assert --x-assign unique --x-initial uniq
 # 60 MB, so the number of units is fixed here.
 TEST_OUTPUT_GROUPS ?= 24
 TEST_OPT_FAST      ?= -O1
-TEST_OPT_VFLAGS  := --output-split 20000 --output-split-cfuncs 2000 --output-groups $(TEST_OUTPUT_GROUPS) \
-                    -MAKEFLAGS OPT_FAST=$(TEST_OPT_FAST) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+test_opt_vflags   = --output-split 20000 --output-split-cfuncs 2000 --output-groups $(TEST_OUTPUT_GROUPS) \
+                    -MAKEFLAGS OPT_FAST=$1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+TEST_OPT_VFLAGS  := $(call test_opt_vflags,$(TEST_OPT_FAST))
 LARGE_TOPS       := tb_kin_top tb_kin_datapath tb_kin_combiner tb_kin_reduce
 LARGE_BUILD_JOBS ?= 3
 # A full-size build peaks near 6 GB, because Verilator's 2.5 GB stay resident
 # while its compilers run, so at most LARGE_BUILD_SLOTS of them run at once,
 # mutant copies included
-LARGE_BUILD_SLOTS ?= 2
+LARGE_BUILD_SLOTS ?= 3
 build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JOBS))
+
+# Unit builds
+# -----------
+# Every testbench other than the top-level one is built once, and that build
+# serves its tests, the coverage figures and the runs with the bound
+# properties of make formal. It compiles at -O0, because a unit build's
+# compile is most of its cost and its runs are short, and it carries line
+# coverage unless the test reads no RTL. Coverage counters form loops that
+# Verilator reports as circular, which are harmless in simulation.
+UNIT_OPT_FAST        ?= -O0
+UNIT_OPT_VFLAGS      := $(call test_opt_vflags,$(UNIT_OPT_FAST))
+UNIT_COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT
+COVERAGE_SKIP        := datapath_model top_bfm_loopback formal_bypass_fifo
+# In these testbenches the loops let the immediate assertions of kin_ffs_from
+# see unsettled values (tb_kin_bank stopped at 27 ns), so their tests are built
+# without coverage and the coverage figures come from a second build without
+# assertions (Coverage below).
+COVERAGE_APART_TOPS  := tb_kin_bank
+is_top_level          = $(filter tb_kin_top,$($1_TOP))
+has_coverage          = $(if $(filter $($1_TOP),$(LARGE_TOPS) $(COVERAGE_APART_TOPS)),,$(if $(filter $1,$(COVERAGE_SKIP)),,1))
+
+# Bound properties
+# ----------------
+# The properties of formal/bind are bound into every build of a test listed
+# here, so that each test of that build checks them.
+FORMAL_BIND := formal/bind
+formal_binds_common_fifo         := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_fifo_depth1  := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_fifo_depth32 := $(FORMAL_BIND)/kin_fifo_props.sv
+formal_binds_common_rr_arb       := $(FORMAL_BIND)/kin_rr_arb_props.sv
+formal_binds_common_rr_arb_16    := $(FORMAL_BIND)/kin_rr_arb_props.sv
+formal_binds_common_rr_arb2      := $(FORMAL_BIND)/kin_rr_arb2_props.sv
+formal_binds_common_rr_arb2_full := $(FORMAL_BIND)/kin_rr_arb2_props.sv
+formal_binds_ingress_buffer      := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
+formal_binds_ingress_buffer_16   := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
+formal_binds_formal_bypass_fifo  := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_bypass_fifo_props.sv
+formal_binds_ingress_port        := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_ingress_buffer_props.sv \
+                                    $(FORMAL_BIND)/kin_ingress_port_props.sv
+formal_binds_egress_unit         := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
+                                    $(FORMAL_BIND)/kin_egress_port_props.sv
+formal_binds_egress_random       := $(formal_binds_egress_unit)
+formal_binds_store_bank          := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
+                                    $(FORMAL_BIND)/kin_bank_alloc_props.sv
+FORMAL_BOUND := $(patsubst formal_binds_%,%,$(filter formal_binds_%,$(.VARIABLES)))
+build_binds   = $(sort $(foreach name,$(FORMAL_BOUND),$(if $(filter $($1_KEY),$($(name)_KEY)),$(formal_binds_$(name)))))
+
 KNOWN_FAILURES  := dv/tests/known_failures.txt
 
 # The 200,000-cycle measurements at full size run only under `make measure`,
@@ -208,8 +258,9 @@ test-summary:
 	@REGISTERED_TESTS='$(TEST_NAMES)' scripts/test_summary.sh $(BUILD)/test $(KNOWN_FAILURES) $(RUN_TESTS)
 
 # Top module and Verilator arguments of a test's build
-build_args = $($1_TOP) $(TEST_VFLAGS) $(TEST_OPT_VFLAGS) --build-jobs $(call build_jobs,$($1_TOP)) \
-             $($1_VFLAGS) $(addprefix -f ,$($1_FILELISTS)) $($1_SOURCES)
+build_args = $($1_TOP) $(TEST_VFLAGS) $(if $(call is_top_level,$1),$(TEST_OPT_VFLAGS),$(UNIT_OPT_VFLAGS)) \
+             --build-jobs $(call build_jobs,$($1_TOP)) $($1_VFLAGS) $(addprefix -f ,$($1_FILELISTS)) $($1_SOURCES) \
+             $(if $(call has_coverage,$1),$(UNIT_COVERAGE_VFLAGS)) $(call build_binds,$1)
 build_env  = VERILATOR=$(VERILATOR) KIN_LARGE=$(if $(filter $($1_TOP),$(LARGE_TOPS)),1,0) \
              KIN_LARGE_SLOTS=$(LARGE_BUILD_SLOTS)
 
@@ -405,54 +456,43 @@ synth-reset:
 FORMAL_TIMEOUT ?= 300
 FORMAL_DIR     := $(abspath $(BUILD))/formal
 
+# Longest first, as measured in CI, so that a parallel make ends on short tasks
 FORMAL_PROOFS := \
-    kin_fifo.prove_depth4 kin_fifo.prove_depth3 kin_fifo.prove_depth1 kin_fifo.cover_depth4 \
-    kin_bypass_fifo.prove_depth2 kin_bypass_fifo.prove_depth3 kin_bypass_fifo.cover_depth3 \
-    kin_rr_arb.prove_n4 kin_rr_arb.prove_n5 kin_rr_arb.cover_n5 \
-    kin_rr_arb2.prove_2x2 kin_rr_arb2.prove_4x2 kin_rr_arb2.cover_4x2 \
-    kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 kin_ingress_buffer.cover_depth4 \
-    kin_ingress_port.prove kin_ingress_port.cover kin_egress_port.prove kin_egress_port.cover \
-    kin_bank_alloc.prove_slots_16 kin_bank_alloc.prove_slots_32 kin_bank_alloc.prove_counts_16 \
-    kin_bank_alloc.bmc_slots kin_bank_alloc.bmc_counts kin_bank_alloc.cover
+    kin_bank_alloc.bmc_slots kin_ingress_port.cover kin_bank_alloc.prove_counts_16 \
+    kin_bank_alloc.bmc_counts kin_egress_port.cover kin_egress_port.prove kin_bank_alloc.cover \
+    kin_bank_alloc.prove_slots_32 kin_bypass_fifo.prove_depth3 kin_rr_arb2.cover_4x2 \
+    kin_rr_arb2.prove_4x2 kin_rr_arb.prove_n5 kin_bank_alloc.prove_slots_16 kin_fifo.prove_depth3 \
+    kin_ingress_port.prove kin_ingress_buffer.prove_depth4 kin_ingress_buffer.prove_depth3 \
+    kin_rr_arb2.prove_2x2 kin_bypass_fifo.cover_depth3 kin_rr_arb.cover_n5 kin_bypass_fifo.prove_depth2 \
+    kin_fifo.prove_depth4 kin_fifo.prove_depth1 kin_fifo.cover_depth4 kin_ingress_buffer.cover_depth4 \
+    kin_rr_arb.prove_n4
 
-# Unit testbenches and formal/sim harnesses run with the bound properties
-FORMAL_BIND := formal/bind
+# Runs with the bound properties. The unit tests among them are the ordinary
+# test runs, whose builds carry the properties (Unit builds above), and the
+# bypass FIFO runs in a harness of formal/sim.
 FORMAL_SIMS := common_fifo common_fifo_depth1 common_fifo_depth32 common_rr_arb common_rr_arb_16 \
                common_rr_arb2 common_rr_arb2_full ingress_buffer ingress_buffer_16 formal_bypass_fifo \
                ingress_port egress_unit egress_random store_bank
-
-formal_binds_common_fifo         := $(FORMAL_BIND)/kin_fifo_props.sv
-formal_binds_common_fifo_depth1  := $(FORMAL_BIND)/kin_fifo_props.sv
-formal_binds_common_fifo_depth32 := $(FORMAL_BIND)/kin_fifo_props.sv
-formal_binds_common_rr_arb       := $(FORMAL_BIND)/kin_rr_arb_props.sv
-formal_binds_common_rr_arb_16    := $(FORMAL_BIND)/kin_rr_arb_props.sv
-formal_binds_common_rr_arb2      := $(FORMAL_BIND)/kin_rr_arb2_props.sv
-formal_binds_common_rr_arb2_full := $(FORMAL_BIND)/kin_rr_arb2_props.sv
-formal_binds_ingress_buffer      := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
-formal_binds_ingress_buffer_16   := $(FORMAL_BIND)/kin_ingress_buffer_props.sv
-formal_binds_formal_bypass_fifo  := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_bypass_fifo_props.sv
-formal_binds_ingress_port        := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_ingress_buffer_props.sv \
-                                    $(FORMAL_BIND)/kin_ingress_port_props.sv
-formal_binds_egress_unit         := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
-                                    $(FORMAL_BIND)/kin_egress_port_props.sv
-formal_binds_egress_random       := $(formal_binds_egress_unit)
-formal_binds_store_bank          := $(FORMAL_BIND)/kin_fifo_props.sv $(FORMAL_BIND)/kin_rr_arb_props.sv \
-                                    $(FORMAL_BIND)/kin_bank_alloc_props.sv
+FORMAL_HARNESSES := $(filter-out $(TEST_NAMES),$(FORMAL_SIMS))
+formal_sim_status = $(if $(filter $1,$(TEST_NAMES)),$(BUILD)/test/$1/status,$(FORMAL_DIR)/sim/$1/status)
 
 formal_bypass_fifo_TOP       := tb_kin_bypass_fifo
 formal_bypass_fifo_FILELISTS := rtl/common/common.f
 formal_bypass_fifo_SOURCES   := rtl/reduce/kin_bypass_fifo.sv formal/sim/tb_kin_bypass_fifo.sv
 formal_bypass_fifo_SEED      := 71
 
-.PHONY: formal
-formal: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/proof/$(proof).status) \
-        $(foreach name,$(FORMAL_SIMS),$(FORMAL_DIR)/sim/$(name)/status)
-	@formal/summary.sh $(FORMAL_DIR) formal/known_failures.txt $(FORMAL_PROOFS) -- $(FORMAL_SIMS)
+.PHONY: formal formal-proofs
+formal: formal-proofs $(foreach name,$(FORMAL_SIMS),$(call formal_sim_status,$(name)))
+	@formal/summary.sh $(FORMAL_DIR) formal/known_failures.txt $(FORMAL_PROOFS) -- \
+	  $(foreach name,$(FORMAL_SIMS),$(name)=$(call formal_sim_status,$(name)))
+
+formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/proof/$(proof).status)
 
 $(FORMAL_DIR)/proof/%.status: FORCE
 	@formal/prove.sh formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) $(FORMAL_DIR)/proof/$* \
 	  $(FORMAL_TIMEOUT)
 
+# The harness builds add their own bound files, because they are not tests
 define formal_sim_rule
 $(FORMAL_DIR)/sim/$(1)/status: FORCE
 	@$(call build_env,$(1)) CCACHE_DIR=$(BUILD)/test/ccache \
@@ -460,36 +500,22 @@ $(FORMAL_DIR)/sim/$(1)/status: FORCE
 	@scripts/run_test.sh run $$(@D) $(FORMAL_DIR)/sim/build/$(1) $($(1)_SEED) $(TEST_TIMEOUT) $($(1)_PLUSARGS)
 endef
 
-$(foreach name,$(FORMAL_SIMS),$(eval $(call formal_sim_rule,$(name))))
+$(foreach name,$(FORMAL_HARNESSES),$(eval $(call formal_sim_rule,$(name))))
 
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-# Line and branch coverage of the RTL from the unit tests, each built again
-# with Verilator's --coverage-line, merged by verilator_coverage and reported
-# per RTL folder by formal/coverage/report.py against the exclusions of
-# formal/coverage/exclusions.txt. The same report reads the cover points of
-# the test plan (formal/coverage/cover_points.txt) from the logs of the
-# ordinary test runs. The target fails below 90% of line or branch points, on
-# a folder or a file with always blocks without points, on a cover point not
-# reached and on a run that does not pass, unless the run is listed in the
-# known failures.
+# Line and branch coverage of the RTL from the unit test runs, whose builds
+# carry Verilator's --coverage-line (Unit builds above), merged by
+# verilator_coverage and reported per RTL folder by formal/coverage/report.py
+# against the exclusions of formal/coverage/exclusions.txt. The same report
+# reads the cover points of the test plan (formal/coverage/cover_points.txt)
+# from the logs of the ordinary test runs. The target fails below 90% of line
+# or branch points, on a folder or a file with always blocks without points,
+# on a cover point not reached and on a run that does not pass, unless the run
+# is listed in the known failures.
 COVERAGE_DIR    := $(abspath $(BUILD))/coverage
 COVERAGE_POINTS := formal/coverage/cover_points.txt
-# The coverage counters split signals that Verilator then reports as circular,
-# and the loops let the immediate assertions of kin_ffs see unsettled values
-# at time 0 in the store builds, so coverage builds leave assertions out. The
-# tests pass or fail on their own checks.
-COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT --no-assert
-# Coverage builds compile at -O0, because their compile time is most of the
-# target's time and their runs are short
-COVERAGE_OPT_VFLAGS := $(subst OPT_FAST=$(TEST_OPT_FAST),OPT_FAST=-O0,$(TEST_OPT_VFLAGS))
-# datapath_model and top_bfm_loopback read no RTL. store_traffic_two_columns
-# is store_traffic with two staging columns. Every line and branch point of
-# its build, reached or not, is also a point of the store_traffic build and
-# reached there (make coverage on commit 4fa41e4), so its build, the second
-# longest at 454 s on the loaded machine, is left out.
-COVERAGE_SKIP   := datapath_model top_bfm_loopback store_traffic_two_columns
 
 # Reduced builds of the reduction block
 # ---------------------------------------
@@ -499,8 +525,13 @@ COVERAGE_SKIP   := datapath_model top_bfm_loopback store_traffic_two_columns
 # the scheduler, sequencer, unpack, tree, pack and combiner real.
 # cov_datapath_quarter runs the datapath and the combiner at BEAT_W = 256 on
 # the low quarter of the softfloat and ml-dtypes vectors, and gives the lane
-# operator's own points.
+# operator's own points. These builds and the coverage builds of
+# COVERAGE_APART_TOPS leave assertions out, because the coverage loops let
+# immediate assertions see unsettled values, so they pass or fail on the
+# testbenches' own checks. The tests of the same testbenches keep their
+# assertions in their own builds.
 COVERAGE_REDUCED := cov_reduce_control cov_datapath_quarter
+COVERAGE_VFLAGS  := $(UNIT_COVERAGE_VFLAGS) --no-assert
 
 cov_reduce_control_TOP         := tb_kin_reduce
 cov_reduce_control_FILELISTS   := formal/coverage/reduce_control.f
@@ -515,30 +546,36 @@ cov_datapath_quarter_SEED      := 31
 $(foreach name,$(COVERAGE_REDUCED),$(eval $(name)_KEY := \
   $(shell printf '%s' '$($(name)_TOP)|$($(name)_FILELISTS)|$($(name)_SOURCES)|cov' | md5sum | cut -c1-12)))
 
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
-                    $(if $(filter $($(name)_TOP),$(LARGE_TOPS)),,$(name)))) $(COVERAGE_REDUCED)
+COVERAGE_UNIT     := $(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
+                       $(if $(call is_top_level,$(name)),,$(if $(call has_coverage,$(name)),$(name))))
+COVERAGE_SEPARATE := $(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
+                       $(if $(filter $($(name)_TOP),$(COVERAGE_APART_TOPS)),$(name))) $(COVERAGE_REDUCED)
+COVERAGE_TESTS    := $(COVERAGE_UNIT) $(COVERAGE_SEPARATE)
+coverage_dir       = $(if $(filter $1,$(COVERAGE_SEPARATE)),$(COVERAGE_DIR)/run/$1,$(BUILD)/test/$1)
 
 # Tests whose ordinary runs print the cover points of the test plan
 COVERAGE_COVER_TESTS := $(sort $(shell awk -F'\t' '!/^\#/ && NF >= 4 {print $$2}' $(COVERAGE_POINTS) 2> /dev/null))
 
 .PHONY: coverage coverage-runs coverage-report
-coverage: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status) \
-          $(foreach name,$(COVERAGE_COVER_TESTS),$(BUILD)/test/$(name)/status)
+coverage: coverage-runs $(foreach name,$(COVERAGE_COVER_TESTS),$(BUILD)/test/$(name)/status)
 	@$(MAKE) --no-print-directory coverage-report
 
-# The coverage builds and runs alone, without the report and the test runs
-# that give the cover points
-coverage-runs: $(foreach name,$(COVERAGE_TESTS),$(COVERAGE_DIR)/run/$(name)/status)
+# The coverage runs alone, without the report and the test runs that give the
+# cover points
+coverage-runs: $(foreach name,$(COVERAGE_TESTS),$(call coverage_dir,$(name))/status)
 
 # The report alone, from the run data already in COVERAGE_DIR and BUILD/test
 coverage-report:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage not found"; exit 1; }
-	@mkdir -p $(COVERAGE_DIR); failed=0; \
-	 data=$$(for name in $(COVERAGE_TESTS); do \
-	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] && echo $(COVERAGE_DIR)/run/$$name/coverage.dat; done); \
-	 for name in $(COVERAGE_TESTS); do \
-	   status=$$(cat $(COVERAGE_DIR)/run/$$name/status 2> /dev/null || echo "FAIL no status written"); \
-	   [ -f $(COVERAGE_DIR)/run/$$name/coverage.dat ] || echo "coverage: $$name wrote no coverage data ($$status)"; \
+	@mkdir -p $(COVERAGE_DIR); failed=0; data=""; \
+	 for entry in $(foreach name,$(COVERAGE_TESTS),$(name):$(call coverage_dir,$(name))); do \
+	   name=$${entry%%:*}; folder=$${entry#*:}; \
+	   status=$$(cat $$folder/status 2> /dev/null || echo "FAIL no status written"); \
+	   if [ -f $$folder/coverage.dat ]; then \
+	     data="$$data $$folder/coverage.dat"; \
+	   else \
+	     echo "coverage: $$name wrote no coverage data ($$status)"; \
+	   fi; \
 	   [ "$$status" = PASS ] && continue; \
 	   if grep -q "^$$name[[:space:]]" $(KNOWN_FAILURES); then \
 	     echo "coverage: $$name did not pass ($$status), a listed known failure, its data is counted if written"; \
@@ -553,36 +590,32 @@ coverage-report:
 	 verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null 2>&1; \
 	 $(PYTHON) formal/coverage/report.py $(COVERAGE_DIR)/merged.dat formal/coverage/exclusions.txt \
 	   --missed $(COVERAGE_DIR)/missed.txt --points $(COVERAGE_POINTS) --logs $(abspath $(BUILD))/test \
-	   --known $(KNOWN_FAILURES) --times $(COVERAGE_DIR) || failed=1; \
+	   --known $(KNOWN_FAILURES) || failed=1; \
 	 echo "coverage: $(words $(COVERAGE_TESTS)) coverage runs, missed points in $(COVERAGE_DIR)/missed.txt," \
 	      "annotated sources in $(COVERAGE_DIR)/annotated"; \
 	 exit $$failed
 
-# Coverage builds never take a build slot, because none of them is full size.
-# Each build and run leaves its wall-clock and CPU seconds beside its status.
+# Builds of their own for the reduced tests and for the tests of
+# COVERAGE_APART_TOPS. None of them takes a build slot, because none is full
+# size.
 define coverage_build_rule
 $(COVERAGE_DIR)/build/$($(1)_KEY)/status: FORCE
-	@mkdir -p $$(@D); start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
-	 { time VERILATOR=$(VERILATOR) KIN_LARGE=0 CCACHE_DIR=$(BUILD)/test/ccache \
-	   scripts/run_test.sh build $$(@D) $($(1)_TOP) $(TEST_VFLAGS) $(COVERAGE_OPT_VFLAGS) \
-	   --build-jobs $(TEST_BUILD_JOBS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES) \
-	   $(COVERAGE_VFLAGS); } 2> $$(@D)/cpu; \
-	 echo "$$$$(( $$$$(date +%s) - start )) $$$$(awk '{printf "%d", $$$$1 + $$$$2}' $$(@D)/cpu) $(1)" > $$(@D)/seconds
+	@VERILATOR=$(VERILATOR) KIN_LARGE=0 CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $$(@D) $($(1)_TOP) $(TEST_VFLAGS) $(UNIT_OPT_VFLAGS) \
+	  --build-jobs $(TEST_BUILD_JOBS) $($(1)_VFLAGS) $(addprefix -f ,$($(1)_FILELISTS)) $($(1)_SOURCES) \
+	  $(COVERAGE_VFLAGS)
 endef
 
-$(foreach name,$(COVERAGE_TESTS),$(if $(COVERAGE_BUILT_$($(name)_KEY)),,\
+$(foreach name,$(COVERAGE_SEPARATE),$(if $(COVERAGE_BUILT_$($(name)_KEY)),,\
   $(eval COVERAGE_BUILT_$($(name)_KEY) := 1)$(eval $(call coverage_build_rule,$(name)))))
 
 define coverage_run_rule
 $(COVERAGE_DIR)/run/$(1)/status: $(COVERAGE_DIR)/build/$($(1)_KEY)/status
-	@rm -f $$(@D)/coverage.dat; mkdir -p $$(@D)
-	@start=$$$$(date +%s); TIMEFORMAT='%U %S'; \
-	 { time scripts/run_test.sh run $$(@D) $(COVERAGE_DIR)/build/$($(1)_KEY) $($(1)_SEED) $(TEST_TIMEOUT) \
-	   $($(1)_PLUSARGS) +verilator+coverage+file+$$(@D)/coverage.dat; } 2> $$(@D)/cpu; \
-	 echo "$$$$(( $$$$(date +%s) - start )) $$$$(awk '{printf "%d", $$$$1 + $$$$2}' $$(@D)/cpu) $(1)" > $$(@D)/seconds
+	@scripts/run_test.sh run $$(@D) $(COVERAGE_DIR)/build/$($(1)_KEY) $($(1)_SEED) $(TEST_TIMEOUT) \
+	  $($(1)_PLUSARGS)
 endef
 
-$(foreach name,$(COVERAGE_TESTS),$(eval $(call coverage_run_rule,$(name))))
+$(foreach name,$(COVERAGE_SEPARATE),$(eval $(call coverage_run_rule,$(name))))
 
 $(COVERAGE_DIR)/run/cov_datapath_quarter/status: $(DATAPATH_VECTORS)/counts.hex
 
@@ -767,7 +800,8 @@ mutants: $(foreach name,$(MUTANT_TESTS),$(BUILD)/test/$(name)/status)
 	@[ -n "$(MUTANT_IDS)" ] || { echo "mutants: no rows of $(MUTANT_UNITS) in dv/mutants/mutants.tsv"; exit 1; }
 	@$(if $(MUTANT_SAMPLE),echo "mutants: $(words $(MUTANT_IDS)) rows$(comma) $(MUTANT_SAMPLE) per unit from seed $(MUTANT_SEED):" \
 	   "$(MUTANT_IDS)",true)
-	@TEST_OPT_FAST=$(MUTANT_OPT_FAST) scripts/mutants_run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	@TEST_OPT_FAST=$(MUTANT_OPT_FAST) UNIT_OPT_FAST=$(MUTANT_OPT_FAST) LARGE_BUILD_SLOTS=$(LARGE_BUILD_SLOTS) \
+	  scripts/mutants_run.sh --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
 	  --build-jobs $(TEST_BUILD_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --units "$(MUTANT_UNITS)" --baseline-dir $(BUILD)/test $(MUTANT_IDS)
 
@@ -784,10 +818,10 @@ clean:
 # priority and fill the cores the chain leaves idle. The coverage report and
 # the summary of every test follow once both streams are done. The output of
 # the top-level stream is printed when it ends, and each stream's wall-clock
-# and CPU seconds are given.
+# and CPU seconds are given, with the largest parts of the run.
 CI_TOP_JOBS       ?= 7
 CI_TOP_BUILD_JOBS ?= 6
-CI_JOBS           ?= 4
+CI_JOBS           ?= 6
 CI_MUTANT_SAMPLE  ?= 1
 CI_MUTANT_UNITS   ?= common ingress track store egress csr
 CI_CHECKS         ?= lint elab test formal coverage-runs mutants
@@ -796,27 +830,45 @@ TOP_LEVEL_TESTS := $(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
                      $(if $(filter tb_kin_top,$($(name)_TOP)),$(name)))
 UNIT_TESTS      := $(filter-out $(MEASURE_TESTS) $(TOP_LEVEL_TESTS),$(TEST_NAMES))
 
-# The longest runs start first, and so do the unit tests with full-size builds
-CI_TOP_LONG   := top_throughput% top_skew% top_stress_% top_one_beat_rate% top_latency top_vectors \
-                 top_loss_account_ci top_count_timeout
-CI_TOP_TESTS  := $(filter $(CI_TOP_LONG),$(TOP_LEVEL_TESTS)) $(filter-out $(CI_TOP_LONG),$(TOP_LEVEL_TESTS))
-CI_UNIT_LARGE := $(foreach name,$(UNIT_TESTS),$(if $(filter $($(name)_TOP),$(LARGE_TOPS)),$(name)))
-CI_UNIT_TESTS := $(CI_UNIT_LARGE) $(filter-out $(CI_UNIT_LARGE),$(UNIT_TESTS))
+# The longest runs start first in each stream
+CI_TOP_LONG   := top_skew_lag% top_skew% top_throughput% top_stress_% top_one_beat_rate% top_charge_return \
+                 top_latency top_vectors top_loss_account_ci top_count_timeout
+uniq           = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
+long_first     = $(call uniq,$(foreach pattern,$1,$(filter $(pattern),$2)) $2)
+CI_TOP_TESTS  := $(call long_first,$(CI_TOP_LONG),$(TOP_LEVEL_TESTS))
+CI_UNIT_LONG  := store_traffic% common_ffs_wide datapath% reduce_control track_timeout_full% csr_random \
+                 egress_random store_bank_long
+CI_UNIT_TESTS := $(call long_first,$(CI_UNIT_LONG),$(UNIT_TESTS))
 
-.PHONY: ci
+# The other stream starts its longest parts first, by their CPU seconds in CI:
+# the engine's elaboration and lint, the builds named by CI_FIRST_BUILDS (each
+# through one of its tests) and the formal proofs. make then fills the cores
+# with the shorter parts in the order of CI_CHECKS.
+CI_FIRST_BUILDS := reduce_control datapath datapath_combiner cov_reduce_control cov_datapath_quarter \
+                   csr_registers store_traffic store_traffic_two_columns track_basic store_xbar_reset \
+                   store_bank top_bfm_loopback egress_unit ingress_slot_alloc ingress_eight_ports
+ci_build_status  = $(if $(filter $1,$(COVERAGE_REDUCED)),$(COVERAGE_DIR),$(BUILD)/test)/build/$($1_KEY)/status
+CI_FIRST         := elab-kin_top lint-kin_top $(foreach name,$(CI_FIRST_BUILDS),$(call ci_build_status,$(name))) \
+                    $(sort $(foreach name,$(filter-out $(COVERAGE_REDUCED),$(COVERAGE_SEPARATE)),\
+                      $(COVERAGE_DIR)/build/$($(name)_KEY)/status)) formal-proofs
+
+.PHONY: ci ci-times
 ci:
 	@mkdir -p $(BUILD)/ci
 	@start=$$(date +%s); failed=""; TIMEFORMAT='%R %U %S'; \
 	 { time $(MAKE) --no-print-directory test TESTS="$(CI_TOP_TESTS)" JOBS=$(CI_TOP_JOBS) \
 	     LARGE_BUILD_JOBS=$(CI_TOP_BUILD_JOBS) > $(BUILD)/ci/top.log 2>&1; } 2> $(BUILD)/ci/top.time & \
 	 top=$$!; \
-	 { time nice -n 10 $(MAKE) --no-print-directory -k $(CI_CHECKS) \
+	 { time nice -n 10 $(MAKE) --no-print-directory -k $(CI_FIRST) $(CI_CHECKS) \
 	     TESTS="$(CI_UNIT_TESTS)" JOBS=$(CI_JOBS) MUTANT_UNITS="$(CI_MUTANT_UNITS)" \
-	     MUTANT_SAMPLE=$(CI_MUTANT_SAMPLE); } 2> $(BUILD)/ci/rest.time || failed="$$failed other-checks"; \
+	     MUTANT_SAMPLE=$(CI_MUTANT_SAMPLE); } 2> $(BUILD)/ci/rest.time & \
+	 rest=$$!; \
+	 wait $$rest || failed="$$failed other-checks"; \
 	 wait $$top || failed="$$failed top-level-tests"; \
 	 cat $(BUILD)/ci/top.log; \
 	 $(MAKE) --no-print-directory coverage-report || failed="$$failed coverage"; \
 	 $(MAKE) --no-print-directory test-summary || failed="$$failed tests"; \
+	 $(MAKE) --no-print-directory ci-times || failed="$$failed times"; \
 	 for stream in top rest; do \
 	   read -r wall user system < <(tail -n 1 $(BUILD)/ci/$$stream.time); \
 	   case $$stream in top) label="engine build and top-level tests" ;; *) label="other checks" ;; esac; \
@@ -826,3 +878,7 @@ ci:
 	 echo "ci: $$(( $$(date +%s) - start )) s in all"; \
 	 if [ -n "$$failed" ]; then echo "ci: FAILED:$$failed"; exit 1; fi; \
 	 echo "ci: every check passed"
+
+# Totals of each kind of part and the ten largest parts of the last run
+ci-times:
+	@scripts/ci_times.sh $(abspath $(BUILD)) 10

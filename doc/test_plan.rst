@@ -561,18 +561,28 @@ the mutants and coverage. This section gives what each target does and the optio
 rtl-flow image: Verilator 5.052, slang, Yosys with read_slang and SymbiYosys. The longest chain of CI is the
 full-size build of the top-level testbench followed by the 86 top-level tests, so ``make ci`` starts it at once
 in a make of its own, with six compilers for the build (``CI_TOP_BUILD_JOBS``) and then seven tests at a time
-(``CI_TOP_JOBS``), the longest tests first. Beside it a second make runs ``lint elab test formal coverage-runs
-mutants`` over the unit tests with four jobs (``CI_JOBS``, ``CI_CHECKS``) at nice level 10, so that it takes
-the cores the chain leaves idle, above all during the single-threaded Verilation, without slowing the chain.
-The unit tests with full-size builds start first in that make. When both are done the coverage report and the
-summary of every test are printed, with the wall-clock and CPU seconds of each stream. A failure in any part
-fails the target, and every part runs to its end (``make -k``) so that all failures are reported.
+(``CI_TOP_JOBS``), the longest tests first (``CI_TOP_LONG``). Beside it a second make runs ``lint elab test
+formal coverage-runs mutants`` over the unit tests with six jobs (``CI_JOBS``, ``CI_CHECKS``) at nice level 10,
+so that it takes the cores the chain leaves idle, above all during the single-threaded Verilation, without
+slowing the chain. That make starts its longest parts first (``CI_FIRST``): the elaboration and lint of the
+engine, the full-size unit builds, the two reduced coverage builds, the unit builds named in
+``CI_FIRST_BUILDS`` and the formal proofs, each list in order of CPU seconds measured in CI. make then starts
+the shorter parts in the order of ``CI_CHECKS``. It starts a test's run only once every build of the stream
+has started, because it looks for runnable targets again only after a full pass over its goals, so the runs
+come last, the longest first (``CI_UNIT_LONG``). When both makes are done the coverage report, the summary of every test and the
+largest parts of the run (``make ci-times``) are printed, with the wall-clock and CPU seconds of each stream.
+A failure in any part fails the target, and every part runs to its end (``make -k``) so that all failures are
+reported. Each stream is timed in a shell of its own, because a shell's timer counts every child it has
+reaped, and the figure of the other stream had held the CPU seconds of the top-level stream as well.
 
-Test builds are compiled at -O1 from generated C++ split into bounded files and functions and joined into 24
-compile units. Each build runs its own compilers outside the jobserver of the calling make, two for a unit
-testbench and three for a full-size one (``TEST_BUILD_JOBS``, ``LARGE_BUILD_JOBS``), and at most two
-full-size builds run at once on the machine, mutant copies included. A build is kept while its inputs are
-unchanged since it last passed. The inputs are the Verilator and compiler versions, the arguments, and the
+The top-level build is compiled at -O1 from generated C++ split into bounded files and functions and joined into
+24 compile units. Every other build, the full-size unit builds included, is compiled at -O0 (``UNIT_OPT_FAST``),
+because its compile is most of its cost and its runs are short. The level of the C++ optimization does not
+change the simulated logic. Each build runs its own compilers outside the jobserver of the calling make, two for
+a unit testbench and three for a full-size one (``TEST_BUILD_JOBS``, ``LARGE_BUILD_JOBS``), and at most three
+full-size builds run at once on the machine (``LARGE_BUILD_SLOTS``), mutant copies included. Every build and
+run writes its wall-clock and CPU seconds beside its status. A build is kept while its inputs are unchanged
+since it last passed. The inputs are the Verilator and compiler versions, the arguments, and the
 content of every file that the last Verilation read (Verilator's own list, which holds the sources, the
 included files, the file lists, the configuration files and Verilator itself) and of every file named in the
 arguments, such as the C sources. Any difference rebuilds, and a failed or interrupted build is never kept.
@@ -593,10 +603,10 @@ of the same make. A survivor without a waiver, a build error or a time-out fails
 consecutive rows of each unit instead of all, from a row set by the commit (``MUTANT_SEED``), so that
 successive commits take successive rows, and the rows taken are printed. CI takes one row of each of its six
 units (``CI_MUTANT_SAMPLE``, ``CI_MUTANT_UNITS``), and ``make mutants`` alone runs the whole table. Mutant
-copies compile their C++ at -O0 (``MUTANT_OPT_FAST``), because a mutant's build is most of its cost. For the
-chunk control testbench this took the build from 205 to 141 CPU seconds and the run of ``track_random`` from
-0.5 to 7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine). The level
-of the C++ optimization does not change the simulated logic. ``make model`` runs the rumur models and
+copies compile their C++ at -O0 (``MUTANT_OPT_FAST``) for the top-level testbench as well, because a mutant's
+build is most of its cost, and their unit builds have the options of the unmutated builds. For the chunk
+control testbench -O0 took the build from 205 to 141 CPU seconds and the run of ``track_random`` from 0.5 to
+7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine). ``make model`` runs the rumur models and
 ``make synth SYN_TOP=<block> SYN_NAME=<block>`` synthesizes and times one block, both outside CI.
 
 ``make pnr`` places and routes blocks at 480 MHz with the stock OpenROAD flow for ASAP7, from the one
@@ -610,16 +620,16 @@ After routing, Icarus runs the block's gate-level benches on its routed netlist.
 of the microarchitecture gives the flow, the figures and the blocks that were not run.
 
 ``make formal`` runs SymbiYosys on the blocks below and then runs the same properties in Verilator, bound into
-the unit testbenches (and, for the bypass FIFO, into a small harness in formal/sim). The RTL is read as for
+the unit testbenches (and, for the bypass FIFO, into a small harness in formal/sim). The properties are bound
+into the ordinary build of each unit test listed in ``FORMAL_SIMS``, so every test of that build checks them,
+and the Verilator runs of ``make formal`` are those test runs. The RTL is read as for
 synthesis, with the RAM wrapper replaced by a model whose read data is free except in the cycle after a clean
 read. Each proof is unbounded (k-induction, with the depth of the induction step) or bounded (cycles from
 reset), and each cover task must reach every cover point. A counterexample, an undecided induction, an
 unreached cover, a failing Verilator run or a time-out (``FORMAL_TIMEOUT``, 300 s per task) fails the target.
 Proofs that fail or stay undecided are listed with their reasons in ``formal/known_failures.txt``, so that they
 stay in without failing the target, in the way ``dv/tests/known_failures.txt`` lists tests.
-The target runs in CI beside the tests. Alone it took 444 s with two jobs at a load average near 33 on the
-8-core machine (``make formal JOBS=2``), most of it in the 14 Verilator builds. The 26 SymbiYosys tasks took
-214 s between them, the longest 60 s (``kin_bank_alloc.bmc_slots``).
+The target runs in CI beside the tests, the longest proofs first.
 
 The blocks and their properties are listed in the following table.
 
@@ -667,24 +677,24 @@ Verilator runs every assumption is checked as an assertion. The properties are c
 Boolean expression each, with ``$past`` where needed, because that is the form Yosys reads. The RTL's own
 assertions use implications and are restated in that form in formal/bind.
 
-``make coverage`` builds each unit test again with Verilator's line coverage, runs it, merges the results with
+``make coverage`` takes the counts of Verilator's line coverage from the unit test runs, merges them with
 verilator_coverage and prints a table of line and branch points per RTL folder. Line points are Verilator's,
 one per block of statements, and branch points are one per arm of each if and case. The rules of
 formal/coverage/exclusions.txt leave out the assertion sections, the RAM wrappers' macro choice (made while
 parameters are elaborated), the lane operator checker, the top-level wiring and four functions of the
 datapath's unpack and pack, each with its reason. Those four are chains of returns whose later arms Verilator
-5.052 never counts, although they run. The coverage builds leave assertions out, because the coverage counters
-form loops that let immediate assertions see unsettled values, so the runs pass or fail on the testbenches' own
-checks. They compile at -O0, which took the largest unit build (``csr_registers``) from 234 to 127 CPU seconds
-in two builds made side by side, while the runs are short at either level.
+5.052 never counts, although they run. The unit builds carry the coverage counters, so each unit test gives
+its pass or fail and its counts in one run. The counters form loops that let immediate assertions see
+unsettled values, and in the bank testbench (``COVERAGE_APART_TOPS``) the assertions of ``kin_ffs_from``
+failed on them. Those tests are therefore built twice, once with assertions and without counters for the
+test, and once with counters and without assertions for the figures, as every coverage build was before.
 
-The full-size tests of the reduction block are replaced by two reduced builds, so that no coverage build needs
-a build slot. ``cov_reduce_control`` is ``reduce_control`` with an INT32 stand-in for the lane operator
+The full-size tests of the reduction block carry no counters and are replaced by two reduced builds without
+assertions, so that no coverage build needs a build slot. ``cov_reduce_control`` is ``reduce_control`` with an INT32 stand-in for the lane operator
 (formal/coverage), so its scheduler, sequencer, write-back queue, unpack, tree, pack and combiner are the RTL.
 ``cov_datapath_quarter`` runs the datapath and the combiner at BEAT_W = 256 on the low quarter of the softfloat
 and ml-dtypes vectors and checks the low quarter of each result, which gives the lane operator's points. The
-build of ``store_traffic_two_columns`` is left out, because every point of it is also a point of ``store_traffic``
-and reached there, and ``top_bfm_loopback`` reads no RTL.
+builds of ``datapath_model`` and ``top_bfm_loopback`` carry no counters, because they read no RTL.
 
 The report also counts the cover points of the test plan (test plan, section 5). Each test prints one line per
 point at its end, and the report reads the count from the log of the ordinary ``make test`` run, so the top-level
@@ -693,7 +703,7 @@ and run alone it builds the full-size engine for them. The target fails below 90
 the measured RTL, when an RTL folder or a file with always blocks has no points, when a cover point is not
 reached or not counted, and when a coverage run or the test of a cover point does not pass, unless the test is
 listed in ``dv/tests/known_failures.txt``. ``make coverage-report`` prints the report again from the data already
-built, with the wall-clock and CPU seconds of every build and run. The target runs in CI after the tests, from
+built. The target runs in CI after the tests, from
 whose logs it reads the cover points.
 
 ``make speed`` builds the top-level testbench from scratch without ccache and runs the throughput workload

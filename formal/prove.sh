@@ -44,9 +44,14 @@ engine=$(awk '/^\[/ { inside = ($0 == "[engines]") } inside && NF && !/^\[/ { pr
 # Run
 # -----------------------------------------------------------------------------
 start=$SECONDS
-(cd "$folder" && timeout "$limit" sby -f -d "$work" "$file" "$task") > "$log" 2>&1
+began=$(date +%s.%N)
+TIMEFORMAT='%U %S'
+{ time (cd "$folder" && timeout "$limit" sby -f -d "$work" "$file" "$task") > "$log" 2>&1; } 2> "$work.cpu"
 rc=$?
 seconds=$((SECONDS - start))
+awk -v began="$began" -v now="$(date +%s.%N)" -v label="$(basename "$work")" '{
+  printf "%.1f %.1f %s\n", now - began, $1 + $2, label }' "$work.cpu" > "$work.seconds"
+rm -f "$work.cpu"
 
 if [ $rc -eq 124 ]; then
   status "FAIL time-out after $limit s, undecided, see $log"

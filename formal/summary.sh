@@ -3,7 +3,7 @@
 # summary.sh : table of the formal proofs and the bound-property runs
 # =============================================================================
 #
-# Usage: summary.sh FORMAL_DIR KNOWN_FAILURES PROOF... -- SIM...
+# Usage: summary.sh FORMAL_DIR KNOWN_FAILURES PROOF... -- NAME=STATUS_FILE...
 # A proof listed in KNOWN_FAILURES that fails is reported as known and does
 # not fail the target. Exits 1 on any other failure or missing status.
 
@@ -64,8 +64,9 @@ for name in "${!known[@]}"; do
 done
 
 printf '\n%-40s %s\n' "Verilator run with the bound properties" "result"
-for name in "${sims[@]}"; do
-  status=$(cat "$dir/sim/$name/status" 2> /dev/null || echo "FAIL no status written")
+for sim in "${sims[@]}"; do
+  name=${sim%%=*}
+  status=$(cat "${sim#*=}" 2> /dev/null || echo "FAIL no status written")
   case "$status" in PASS*) passed=$((passed + 1)) ;; *) failed=$((failed + 1)) ;; esac
   printf '%-40s %s\n' "$name" "$status"
 done

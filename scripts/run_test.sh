@@ -21,6 +21,13 @@ status() {
   exit 0
 }
 
+# Wall-clock and CPU seconds of the step, with its label, into DIR/seconds
+seconds() {
+  awk -v start="$start" -v now="$(date +%s.%N)" -v label="$1" '{
+    printf "%.1f %.1f %s\n", now - start, $1 + $2, label }' "$dir/cpu" > "$dir/seconds" 2> /dev/null
+  rm -f "$dir/cpu"
+}
+
 # -----------------------------------------------------------------------------
 # Build, sharing compiled runtime objects between builds through ccache
 # -----------------------------------------------------------------------------
@@ -85,11 +92,14 @@ if [ "$mode" = "build" ]; then
   # Verilator leaves out its own -j when MAKEFLAGS names a jobserver, and its
   # compilers would then share the tokens of the calling make. The build is
   # taken out of that jobserver, so that --build-jobs holds.
-  if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  start=$(date +%s.%N)
+  TIMEFORMAT='%U %S'
+  { time env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
       "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
-      > "$dir/build.log" 2>&1; then
-    status "FAIL build error, see $dir/build.log"
-  fi
+      > "$dir/build.log" 2>&1; } 2> "$dir/cpu"
+  rc=$?
+  seconds "$top $(basename "$dir")"
+  [ $rc -eq 0 ] || status "FAIL build error, see $dir/build.log"
   [ -x "$dir/sim" ] || status "FAIL no binary, see $dir/build.log"
   inputs "$@" > "$dir/inputs.new" && mv "$dir/inputs.new" "$dir/inputs"
   status "PASS"
@@ -106,9 +116,19 @@ shift 3
 build_status=$(cat "$build_dir/status" 2> /dev/null || echo "FAIL no build status")
 [ "$build_status" = "PASS" ] || status "${build_status}"
 
-timeout "$limit" "$build_dir/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" \
-  > "$dir/run.log" 2>&1
+# A build with coverage writes its counts beside the run's log
+coverage=()
+if grep -qs '^VM_COVERAGE = 1' "$build_dir"/obj/*_classes.mk; then
+  rm -f "$dir/coverage.dat"
+  coverage=(+verilator+coverage+file+"$dir/coverage.dat")
+fi
+
+start=$(date +%s.%N)
+TIMEFORMAT='%U %S'
+{ time timeout "$limit" "$build_dir/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 "${coverage[@]}" "$@" \
+  > "$dir/run.log" 2>&1; } 2> "$dir/cpu"
 rc=$?
+seconds "$(basename "$dir")"
 if [ $rc -eq 124 ]; then
   status "FAIL wall-clock time-out after $limit s, see $dir/run.log"
 elif [ $rc -ne 0 ]; then

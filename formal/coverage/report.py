@@ -160,24 +160,6 @@ def report_points(table_path, logs, known):
     return failed
 
 
-def report_times(folder):
-    """Wall-clock and CPU seconds of the coverage builds and runs."""
-    for kind in ("build", "run"):
-        times = []
-        for path in sorted((folder / kind).glob("*/seconds")):
-            fields = path.read_text().split()
-            if len(fields) != 3 or not (fields[0].isdigit() and fields[1].isdigit()):
-                sys.exit(f"coverage: unparsed time in {path}")
-            times.append((int(fields[1]), int(fields[0]), fields[2]))
-        if not times:
-            continue
-        times.sort(reverse=True)
-        # A build is named by the first test that uses it
-        slowest = ", ".join(f"{name} {cpu}" for cpu, _wall, name in times[:5])
-        print(f"coverage: {len(times)} {kind}s, {sum(t[1] for t in times)} s of wall clock and "
-              f"{sum(t[0] for t in times)} CPU seconds in all, most CPU seconds in {slowest}")
-
-
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
@@ -194,7 +176,6 @@ def main():
     parser.add_argument("--points", help="table of the test plan's cover points")
     parser.add_argument("--logs", default="build/test", help="folder of the test runs")
     parser.add_argument("--known", help="list of known test failures")
-    parser.add_argument("--times", help="coverage folder whose builds and runs hold seconds")
     args = parser.parse_args()
     root = Path(args.root)
 
@@ -264,8 +245,6 @@ def main():
     failed = False
     if args.points:
         failed |= report_points(args.points, Path(args.logs), read_known(args.known))
-    if args.times:
-        report_times(Path(args.times))
 
     listed = [source for source in silent if unit_of[source] not in unmeasured]
     if listed:

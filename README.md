@@ -52,8 +52,11 @@ make ci
 the rtl-flow image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla.
 `make ci` runs the checks of `make lint elab test formal coverage` and one mutant row of each unit but the
 reduction block. The engine's full-size build and the top-level tests start at once, and the other checks
-run beside them at a lower priority. A test build is kept while its inputs are unchanged since it last
-passed, so a second `make test TESTS=top_basic` only runs the test.
+run beside them at a lower priority, the longest first. Each unit testbench is built once, with line
+coverage and the bound properties of `make formal`, and its runs give the test results, the coverage figures
+and the formal runs together. A test build is kept while its inputs are unchanged since it last passed, so a
+second `make test TESTS=top_basic` only runs the test. `make ci-times` lists the largest parts of the last
+run by CPU seconds.
 
 | Target | What it runs |
 | --- | --- |
