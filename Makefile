@@ -193,19 +193,20 @@ build_jobs = $(if $(filter $1,$(LARGE_TOPS)),$(LARGE_BUILD_JOBS),$(TEST_BUILD_JO
 # -----------
 # Every testbench other than the top-level one is built once, and that build
 # serves its tests, the coverage figures and the runs with the bound
-# properties of make formal. It compiles at -O0, because a unit build's
-# compile is most of its cost and its runs are short, and it carries line
-# coverage unless the test reads no RTL. Coverage counters form loops that
-# Verilator reports as circular, which are harmless in simulation.
+# properties of make formal. It carries line coverage unless the test reads
+# no RTL or is full size, and a build with coverage compiles at -O0, because
+# its compile is most of its cost and its runs are short. Coverage counters
+# form loops that Verilator reports as circular, which are harmless in
+# simulation.
 UNIT_OPT_FAST        ?= -O0
 UNIT_OPT_VFLAGS      := $(call test_opt_vflags,$(UNIT_OPT_FAST))
 UNIT_COVERAGE_VFLAGS := --coverage-line -Wno-UNOPTFLAT
 COVERAGE_SKIP        := datapath_model top_bfm_loopback formal_bypass_fifo
-# In these testbenches the loops let the immediate assertions of kin_ffs_from
-# see unsettled values (tb_kin_bank stopped at 27 ns), so their tests are built
-# without coverage and the coverage figures come from a second build without
-# assertions (Coverage below).
-COVERAGE_APART_TOPS  := tb_kin_bank
+# In the store testbenches the loops let the immediate assertions of
+# kin_ffs_from see unsettled values (at 0 ns and 27 ns), so their tests are
+# built without coverage at -O1 and the coverage figures come from a second
+# build without assertions (Coverage below).
+COVERAGE_APART_TOPS  := tb_kin_bank tb_kin_store
 is_top_level          = $(filter tb_kin_top,$($1_TOP))
 has_coverage          = $(if $(filter $($1_TOP),$(LARGE_TOPS) $(COVERAGE_APART_TOPS)),,$(if $(filter $1,$(COVERAGE_SKIP)),,1))
 
@@ -258,7 +259,7 @@ test-summary:
 	@REGISTERED_TESTS='$(TEST_NAMES)' scripts/test_summary.sh $(BUILD)/test $(KNOWN_FAILURES) $(RUN_TESTS)
 
 # Top module and Verilator arguments of a test's build
-build_args = $($1_TOP) $(TEST_VFLAGS) $(if $(call is_top_level,$1),$(TEST_OPT_VFLAGS),$(UNIT_OPT_VFLAGS)) \
+build_args = $($1_TOP) $(TEST_VFLAGS) $(if $(call has_coverage,$1),$(UNIT_OPT_VFLAGS),$(TEST_OPT_VFLAGS)) \
              --build-jobs $(call build_jobs,$($1_TOP)) $($1_VFLAGS) $(addprefix -f ,$($1_FILELISTS)) $($1_SOURCES) \
              $(if $(call has_coverage,$1),$(UNIT_COVERAGE_VFLAGS)) $(call build_binds,$1)
 build_env  = VERILATOR=$(VERILATOR) KIN_LARGE=$(if $(filter $($1_TOP),$(LARGE_TOPS)),1,0) \

@@ -575,10 +575,11 @@ A failure in any part fails the target, and every part runs to its end (``make -
 reported. Each stream is timed in a shell of its own, because a shell's timer counts every child it has
 reaped, and the figure of the other stream had held the CPU seconds of the top-level stream as well.
 
-The top-level build is compiled at -O1 from generated C++ split into bounded files and functions and joined into
-24 compile units. Every other build, the full-size unit builds included, is compiled at -O0 (``UNIT_OPT_FAST``),
-because its compile is most of its cost and its runs are short. The level of the C++ optimization does not
-change the simulated logic. Each build runs its own compilers outside the jobserver of the calling make, two for
+Test builds are compiled at -O1 from generated C++ split into bounded files and functions and joined into 24
+compile units. A unit build with coverage counters is compiled at -O0 instead (``UNIT_OPT_FAST``), as the
+coverage builds were, because its compile is most of its cost. The level of the C++ optimization does not
+change the simulated logic. The store tests show the cost of the runs at -O0: ``store_traffic`` took 159 CPU
+seconds at -O0 against 14 at -O1, which is why the builds without counters stay at -O1. Each build runs its own compilers outside the jobserver of the calling make, two for
 a unit testbench and three for a full-size one (``TEST_BUILD_JOBS``, ``LARGE_BUILD_JOBS``), and at most three
 full-size builds run at once on the machine (``LARGE_BUILD_SLOTS``), mutant copies included. Every build and
 run writes its wall-clock and CPU seconds beside its status. A build is kept while its inputs are unchanged
@@ -685,9 +686,10 @@ parameters are elaborated), the lane operator checker, the top-level wiring and 
 datapath's unpack and pack, each with its reason. Those four are chains of returns whose later arms Verilator
 5.052 never counts, although they run. The unit builds carry the coverage counters, so each unit test gives
 its pass or fail and its counts in one run. The counters form loops that let immediate assertions see
-unsettled values, and in the bank testbench (``COVERAGE_APART_TOPS``) the assertions of ``kin_ffs_from``
-failed on them. Those tests are therefore built twice, once with assertions and without counters for the
-test, and once with counters and without assertions for the figures, as every coverage build was before.
+unsettled values, and in the bank and store testbenches (``COVERAGE_APART_TOPS``) the assertions of
+``kin_ffs_from`` failed on them at 0 ns and 27 ns. The tests of those two testbenches are therefore built
+twice, once with assertions and without counters for the pass or fail, and once with counters and without
+assertions for the figures.
 
 The full-size tests of the reduction block carry no counters and are replaced by two reduced builds without
 assertions, so that no coverage build needs a build slot. ``cov_reduce_control`` is ``reduce_control`` with an INT32 stand-in for the lane operator
@@ -712,37 +714,52 @@ times with their CPU seconds, the largest process and the simulation rate in cyc
 testbench clock, each with the load average of the machine at the time. A failing run still gives its rate,
 and the line says that the test failed.
 
-The parts of CI were measured one at a time, as given in the following table. The machine was shared, and the
-load average during each part is given, because it lengthens the wall-clock times several-fold.
+A clean-clone run of ``.ci/run`` on commit 3fc7634, before the cuts below, took 2,148 s for ``make ci``: 1,455 s
+in the top-level stream and 2,142 s in the other, with about 13,800 CPU seconds in all. The other stream printed
+13,805 CPU seconds, but that figure held the 5,422 of the top-level stream, so its own share was about 8,400.
+Its largest parts are given in the following table, read from the logs and file times of that run's build
+folder. Builds are timed from Verilator's report, so a wait for a build slot is left out. That run recorded
+CPU seconds only for the coverage builds and runs and for the Verilation.
 
-========================================  ================================================  =========  =======  ========
-Part                                      Command                                           Wall (s)   CPU (s)  Load
-========================================  ================================================  =========  =======  ========
-Full-size build of ``tb_kin_top``         ``make test TESTS=top_basic LARGE_BUILD_JOBS=6``  1,051      3,731    idle
-Its Verilation alone                      (the same build)                                  413        406      idle
-86 top-level runs after the build         ``make test`` of the top-level tests              287                 near 8
-Lint of 10 builds and the format check    ``make lint JOBS=3``                              320        166      13 to 23
-Verilator ``-Wall`` on ``kin_top`` alone  ``make lint-kin_top``                             194        176      13 to 23
-Elaboration of the engine                 ``make elab-kin_top``                             210                 loaded
-69 unit tests without full-size builds    ``make test TESTS="..." JOBS=3``                  2,174      2,539    15 to 28
-Their runs alone                          (the same make)                                   351                 15 to 28
-Full-size datapath build                  ``bash .ci/run``, from Verilator's report         368                 loaded
-Full-size combiner build                  ``bash .ci/run``, from Verilator's report         88                  loaded
-Full-size reduction block build           ``bash .ci/run``, from Verilator's report         460                 loaded
-Formal proofs and bound-property runs     ``make formal JOBS=2``                            444                 near 33
-The 26 SymbiYosys tasks alone             (the same make)                                   214                 near 33
-The 30 coverage builds                    ``make coverage-runs JOBS=3``                     1,751      2,172    12 to 25
-One mutant row at -O1, three at a time    ``scripts/mutants_run.sh`` of 11 rows             40 to 262           loaded
-One mutant row at -O0 (m01)               ``make mutants MUTANT_SAMPLE=1``                  70                  near 20
-========================================  ================================================  =========  =======  ========
+===============================================  ========  ===========================================
+Part (commit 3fc7634)                            Wall (s)  CPU (s)
+===============================================  ========  ===========================================
+Full-size build of ``tb_kin_top``                880       396 in the Verilation, compile not recorded
+Build of ``tb_kin_store`` for ``store_traffic``  523       not recorded
+Run of ``top_skew_lag_drain_ci``                 517       not recorded (a failing run)
+Full-size build of ``tb_kin_reduce``             497       107 in the Verilation, compile not recorded
+Run of ``top_skew_lag_ci``                       470       not recorded (a failing run)
+Build of ``tb_chunk_control``                    403       not recorded
+Build of ``tb_kin_store`` with two columns       379       not recorded
+Build of ``tb_kin_bank``                         345       not recorded
+Elaboration of the engine                        344       not recorded
+Coverage build of ``cov_reduce_control``         269       455
+===============================================  ========  ===========================================
 
-The top-level stream takes about 22 minutes on an idle machine: a minute for the packages, the Verilation of
-7 minutes, 55 CPU minutes of compile on six compilers and the top-level runs seven at a time. The other stream
-needs about 155 CPU minutes by the figures above, with estimates for the parts given without CPU seconds, and
-the chain leaves about 85 of them free while it runs. ``make ci`` is therefore expected to take 27 to 31
-minutes on an idle 8-core machine, the lower figure if the loaded machine inflated the CPU seconds by a fifth.
-That is an estimate from the parts, not a measurement of ``make ci``. The coverage runs and the report are
-not in the table, because the runs of the measurement had not all finished.
+By kind, the other stream held 34 unit builds (3,660 s of wall-clock between them, slot waits included), 30
+coverage builds (1,518 s, 2,239 CPU seconds), 71 coverage runs (933 s, 894 CPU seconds), 14 builds for the
+runs with the bound properties (657 s), 26 proofs (670 s), 75 unit test runs (126 s, 123 CPU seconds) and six
+mutant rows (320 s). Every unit testbench was thus compiled up to three times, once for its tests at -O1, once
+for coverage and once for the bound properties, and run twice.
+
+The work was cut as listed in the following table, and each cut keeps every check that ran before.
+
+==========================================================  ==========================================================
+Cut                                                         What it keeps
+==========================================================  ==========================================================
+One build per unit testbench, with coverage counters and    Each test passes or fails on its own checks and
+the bound properties, replacing 28 coverage builds, the     assertions. The coverage figures, exclusions and gates
+14 builds of the bound-property runs and 69 coverage runs   are those of before, from the same runs. Each run of
+                                                            ``FORMAL_SIMS`` still checks its properties, and the other
+                                                            tests of its build now check them too.
+Unit builds with coverage counters at -O0, as the coverage  The simulated logic, which the C++ optimization level
+builds were                                                 does not change.
+Longest parts first in both streams and six jobs in the     Every part and its order of dependence. Only the start
+other stream                                                order and the number of parts at once change.
+Each stream timed in its own shell                          Nothing is cut. The figures of each stream are its own.
+==========================================================  ==========================================================
+
+@@AFTER@@
 
 Two ways to shorten the full-size build were tried and dropped. Hierarchical Verilation (``--hierarchical``)
 was tried with one wrapper without parameters for each of the six kinds of lane operator, each marked as a
