@@ -819,7 +819,8 @@ so a lost acknowledgement would be repaired only by the release of its entry.
 Each window prints, for first transmissions and for both kinds of retransmission, the number that left the
 host queues with their mean and largest wait, and the largest queue on any port. With
 ``+perf_trace_group=G`` it also prints every contribution of group ``G`` as it becomes ready, with the number
-of contributions ahead of it, as it reaches the driver, and as its header leaves with the model's outcome.
+of contributions ahead of it, as it reaches the driver, and as its header leaves with the outcome that the
+model predicted on its arrival.
 
 9. Measurements
 ===============
@@ -935,6 +936,37 @@ the chunk timeout at 0. ``top_throughput_timeout_ci`` and ``top_skew_timeout_ci`
 acknowledgements with a chunk timeout of 8 units, ``top_throughput_one_port_ci`` puts every child of group
 ``g`` on port ``g mod 8``, and ``top_throughput_release`` is the throughput window without acknowledgements
 and without the drain-only option.
+
+9.4 Refusals in the skew windows
+--------------------------------
+
+The skew targets allow no refusal for space, but the pool cannot hold every charge that the workload offers
+at the start of a window. Every group offers its first four chunks at once, and each chunk of an eight-child
+group charges ``B`` slots in every bank, so the 64 groups ask for about 64 x 4 x 16.5 = 1,056 slots per bank
+against 1,024. Each group's reservation of 8 slots per bank holds 512 of them, and the part of every charge
+above the reservation competes for the other 512 shared slots. A charge is therefore refused whenever the
+shared slots still free (``POOL_AVAIL`` less ``POOL_UNFILLED``) fall below its shared part, even while 165 to
+306 slots per bank sit in reservations that their groups do not fill.
+
+The table below gives the pool samples of the skew windows with the hosts of section 8.2, taken from the
+20,000-cycle windows that stopped at the reference model's unexpected result (``make test TESTS="top_skew_ci
+top_skew_lag_ci"``). No sample after the stop was taken, so the refusals of the rest of the window are not
+known.
+
+================  ======  ============================  =============================  ==============================
+Test              Cycle   Refusals for space, 8 ports   Charged slots per bank         Unfilled reservation per bank
+================  ======  ============================  =============================  ==============================
+top_skew_ci       2,000   673                           713 to 721                     301 to 306
+top_skew_lag_ci   2,000   420                           793 to 825                     165 to 190
+top_skew_lag_ci   4,000   795                           775 to 776                     221
+================  ======  ============================  =============================  ==============================
+
+Because ``POOL_AVAIL`` is 1,024 less the charged slots, the samples leave about 5 shared slots free per bank
+in ``top_skew_ci`` and 30 to 45 in ``top_skew_lag_ci`` (the charged and unfilled samples are up to 200 cycles
+apart). A chunk of more than that many beats is refused unless its group's reservation covers it, so the
+refusals are those of the shared pool and not of the bank. With child 7 late by 800 cycles, every charged
+chunk is held for at least 800 cycles, and 375 more refusals came between the two samples of that window.
+
 10. Stress test
 ===============
 

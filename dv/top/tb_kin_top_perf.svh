@@ -117,6 +117,10 @@ localparam int CAUSES       = 3;
 
 string cause_names[CAUSES] = '{"first", "notice", "loss"};
 
+// Verilator pads a string chosen by ?: to the longer operand, so the copy
+// kind of a trace line is taken from a table
+string copy_names[2] = '{"first", "retransmission"};
+
 string       perf_name;
 int          perf_groups;
 int          perf_children;
@@ -297,7 +301,7 @@ function automatic void perf_feed(input int mode, input bit stop);
     if (int'(packet.hdr.group) == perf_trace_group && packet.hdr.kind == KIND_CONTRIB) begin
       $display("%s host: %0d group %0d child %0d %s chunk %0d header left at %0d, %s", perf_name,
                cycle - perf_start, packet.hdr.group, packet.hdr.child,
-               packet.retransmission ? "retransmission" : "first", packet.hdr.seq, packet.first_cycle - perf_start,
+               copy_names[packet.retransmission], packet.hdr.seq, packet.first_cycle - perf_start,
                outcome.name());
     end
     if (packet.hdr.kind == KIND_CONTRIB && !packet.retransmission && packet.first_cycle >= perf_start &&
