@@ -46,7 +46,7 @@ engine=$(awk '/^\[/ { inside = ($0 == "[engines]") } inside && NF && !/^\[/ { pr
 start=$SECONDS
 began=$(date +%s.%N)
 TIMEFORMAT='%U %S'
-{ time (cd "$folder" && timeout "$limit" sby -f -d "$work" "$file" "$task") > "$log" 2>&1; } 2> "$work.cpu"
+{ time { (cd "$folder" && timeout "$limit" sby -f -d "$work" "$file" "$task") > "$log" 2>&1; }; } 2> "$work.cpu"
 rc=$?
 seconds=$((SECONDS - start))
 awk -v began="$began" -v now="$(date +%s.%N)" -v label="$(basename "$work")" '{
