@@ -117,8 +117,8 @@ localparam int CAUSES       = 3;
 
 string cause_names[CAUSES] = '{"first", "notice", "loss"};
 
-// Verilator pads a string chosen by ?: to the longer operand, so the copy
-// kind of a trace line is taken from a table
+// A string chosen by ?: is padded to the longer operand in simulation, so the
+// copy kind of a trace line is taken from a table
 string copy_names[2] = '{"first", "retransmission"};
 
 string       perf_name;
