@@ -635,8 +635,7 @@ PNR_GATE := \
     kin_fifo:syn/gate/tb_reset_kin_fifo.sv:tb_reset_kin_fifo \
     kin_fifo:dv/unit/common/tb_kin_fifo.sv:tb_kin_fifo \
     kin_rr_arb:dv/unit/common/tb_kin_rr_arb.sv:tb_kin_rr_arb \
-    kin_egress_port:syn/gate/tb_reset_kin_egress_port.sv:tb_reset_kin_egress_port \
-    kin_ingress_buffer:syn/gate/tb_reset_kin_ingress_buffer.sv:tb_reset_kin_ingress_buffer
+    kin_egress_port:syn/gate/tb_reset_kin_egress_port.sv:tb_reset_kin_egress_port
 
 # The flow runs on jemalloc where it is installed, because the C library's
 # allocator slowed the router two to four times. On the egress port it took

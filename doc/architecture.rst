@@ -1334,12 +1334,36 @@ stopped there, 54 minutes after it started, because the results had to be writte
 after routing and the slack after routing are not known. An earlier run with the C library's allocator passed
 6,306 MB 70 percent into the first pass.
 
-The flow's hold estimate after global routing is 7 ps negative at the fast corner, on the path from a data
-input (``i_data``) to the write data of a register-file macro. The macro's single timing view asks for 50 ps
-of hold at both corners, and its clock pin is 56 ps later in the tree than the register whose clock the
-input delays are taken from, so the input's 50 ps minimum delay and two hold buffers leave it short. After
-clock tree synthesis the worst hold slack was 0.06 ps. A hold margin for the repair steps was not tried, so the
-buffer's hold is not shown to be met either.
+The flow's hold estimate after global routing in that run was 7 ps negative at the fast corner, on the path
+from a data input (``i_data``) to the write data of a register-file macro. The macro's single timing view
+asks for 50 ps of hold at both corners, and its clock pin is later in the tree than the register whose clock
+the input delays are taken from, so the input's 50 ps minimum delay and the hold buffers leave it short. The
+repair had left 0.009 ps, and detailed placement then moved the hold buffers.
+
+On this design the hold margin of the repair steps was raised, with the SDC unchanged. Synthesis was repeated
+and gave the same netlist and database byte for byte, so each attempt resumed at clock tree synthesis from
+the placed database. The repair after clock tree synthesis at each margin is listed below, with the
+estimate after global routing at the fast corner where the run got that far.
+
+===========  ===============  ========  ===============  ===========================
+Margin (ps)  Buffers at CTS   Unplaced  Buffers at GRT   Hold after GRT (ps)
+===========  ===============  ========  ===============  ===========================
+0            547              0         266              -6.7 (earlier run)
+20           1,412            32        n/a              n/a, placement failed
+10           900              15        n/a              n/a, placement failed
+5            710              0         366              -9.0 at 6 endpoints
+===========  ===============  ========  ===============  ===========================
+
+The buffers that could not be placed had been put by the repair in the 2 um between the core edge and the
+column of macros along it, whose pins face that edge, and detailed placement found no free site for them
+within its search window. It moves such buffers away from the pins, so the repaired delay is partly lost in
+the wire back to the pin. On
+the worst path after global routing (``i_data[769]`` to ``wdata_in[33]`` of column 16) the last hold buffer
+drives the pin with a 36 ps slew, and the macro's clock pin is 77 ps later than the reference register, 104 ps
+of it in the wire of its leaf net. A larger margin adds buffers that do not fit, so the margin alone does not
+close hold on this floorplan. A floorplan that keeps the macros off the core edge, or a clock tree that brings
+the macro clock pins level with the registers, was not tried for want of time. The flow keeps the 5 ps margin,
+which is the largest that placed.
 
 The other blocks were not placed and routed. They are listed below with the reason.
 
