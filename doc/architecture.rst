@@ -1229,12 +1229,12 @@ layout run (section 11.6), and the check was not run on the other blocks.
 ``make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<options>`` takes one block through the whole OpenROAD
 flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
 11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
-CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The
-flow repairs setup and hold at both corners after clock tree synthesis and again after global routing.
-Hold is repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because
-detailed placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast
-corner that way (see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or multicycle path is
-set for layout.
+CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The flow
+repairs setup and hold at both corners after clock tree synthesis and again after global routing. Hold is
+repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because detailed
+placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast corner that way
+(see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or
+multicycle path is set for layout.
 
 ``syn/pnr_report.tcl`` reads the final database with the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C)
 libraries and the parasitics extracted by OpenRCX. It reports the cells, area and utilization, the routed
@@ -1247,13 +1247,12 @@ negative at either corner. The RAM macros have a single timing view, which is re
 
 Each run waits for the machine's place and route lock (``/tmp/kin_pnr.lock``), runs with ``PNR_CORES`` (2)
 threads, and is stopped when the processes of the flow together pass ``PNR_MEMORY`` (9,000 MB). The limit
-leaves room on the 24 GB machine for two full-size test builds and a synthesis run. The guard cannot protect
-a run from the rest of the machine, because the kernel stops the largest process when memory runs out, so a
-run should be started only with 11 GB available. The flow runs with jemalloc preloaded
-(``PNR_MALLOC``) where the library is installed. With the C library's allocator the detailed router of the
-egress port took 40 minutes for pin access and 27 minutes for the first fifth of its first pass, with a third
-of its processor time in the kernel. With jemalloc the same steps took 16 to 19 and 7 minutes, with two
-threads instead of three.
+leaves room on the 24 GB machine for two full-size test builds and a synthesis run. The guard cannot protect a
+run from the rest of the machine, because the kernel stops the largest process when memory runs out, so a run
+should be started only with 11 GB available. The flow runs with jemalloc preloaded (``PNR_MALLOC``) where the
+library is installed. With the C library's allocator the detailed router of the egress port took 40 minutes for
+pin access and 27 minutes for the first fifth of its first pass, with a third of its processor time in the
+kernel. With jemalloc the same steps took 16 to 19 and 7 minutes, with two threads instead of three.
 
 The detailed router's memory rises through each quarter of its first pass and falls back at the end of it.
 On the egress port it rose from 0.9 GB to 7.3 GB in the first quarter and dropped to 1.3 GB after it, which
@@ -1283,27 +1282,28 @@ gate step below reuses, and the lane operator in its kinds of section 11.4.
 
 Two blocks of ``PNR_BLOCKS`` have not been routed, so ``make pnr`` fails. The figures of the flow before
 detailed routing are listed below, with its own estimate of the worst slack in ps over both corners after
-global routing. The cells here are the flow's count of standard cells at that step.
+global routing. The cells here are the flow's count of standard cells at that step. The egress port's row
+is from the earlier run and the ingress buffer's from the run with the 5 ps hold margin on this design.
 
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 Block                    Size                        Cells   Macros  Area (um2)  Util. (%)  Setup     Hold
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 ``kin_egress_port``      Full                        32,135  0       4,559       43         385       52
-``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,514  26      4,903       43         498       -7
+``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,777  26      4,922       43         498       -9
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 
 The egress port was run three times on the current design by ``make pnr PNR_TOP=kin_egress_port
 PNR_NAME=kin_egress_port PNR_CORES=2``, with the ``PNR_MEMORY`` limits listed below. For the first two runs,
-synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of
-the earlier run whose figures are in the table above, so the global routing result of that run (37 minutes,
-29 of them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing.
-Before the third run, synthesis of the current design was repeated and gave the same netlist and database
-byte for byte, and clock tree synthesis was repeated with a 20 ps hold margin and gave the same database
-byte for byte, since no endpoint was within 20 ps of a hold violation. The flow's 5 ps margin therefore gives
-that database too. The repair after global routing had
-found no hold violation either, with 52 ps of hold slack at worst, so the third run also started at detailed
-routing. All three were killed by the kernel when the shared machine ran out of memory, below their own
-limits. Their progress is listed below. The peak is that of the router step by ``/usr/bin/time -v``.
+synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of the
+earlier run whose figures are in the table above, so the global routing result of that run (37 minutes, 29 of
+them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing. Before
+the third run, synthesis of the current design was repeated and gave the same netlist and database byte for
+byte, and clock tree synthesis was repeated with a 20 ps hold margin and gave the same database byte for byte,
+since no endpoint was within 20 ps of a hold violation. The flow's 5 ps margin therefore gives that database
+too. The repair after global routing had found no hold violation either, with 52 ps of hold slack at worst, so
+the third run also started at detailed routing. All three were killed by the kernel when the shared machine ran
+out of memory, below their own limits. Their progress is listed below. The peak is that of the router step by
+``/usr/bin/time -v``.
 
 ===  ==========  ================  ==========  ==========  =========  ===========================================
 Run  Limit (MB)  Pin access (min)  First pass  Violations  Peak (MB)  End
