@@ -1365,6 +1365,14 @@ close hold on this floorplan. A floorplan that keeps the macros off the core edg
 the macro clock pins level with the registers, was not tried for want of time. The flow keeps the 5 ps margin,
 which is the largest that placed.
 
+The run with the 5 ps margin went on into detailed routing by ``make pnr PNR_TOP=kin_ingress_buffer
+PNR_NAME=kin_ingress_buffer PNR_FLAGS="-GWIDTH=1155 -GDEPTH=32 -GRAM_DEPTH=32" PNR_CORES=2 PNR_MEMORY=9000``.
+Clock tree synthesis took 2 minutes and global routing 13. Pin access took 7 minutes, and the first pass
+reached 20 percent after 8 minutes without a violation, 30 percent after 12 with 1,739 violations and 40
+percent after 28, at a load average near 28 on the eight cores. It was stopped there, 37 minutes into
+detailed routing at a session peak of 4,578 MB, because it could not end before the results had to be
+written up. The violations left after routing and the hold slack after routing are therefore not known.
+
 The other blocks were not placed and routed. They are listed below with the reason.
 
 ===================================  ============================================================================
