@@ -1260,10 +1260,10 @@ fits a router that keeps the routing windows of one batch until the batch ends. 
 memory of its largest quarter for the whole of the pass.
 
 The routed blocks are listed below. Each row was measured by ``make pnr PNR_TOP=<block> PNR_NAME=<name>
-PNR_FLAGS=<flags>`` with the block's entry of ``PNR_BLOCKS``, with four threads on the shared machine at a
-load average between 8 and 20, on earlier designs. Slack is in ps at the slow (SS) and fast (FF) corners,
-violations are those the detailed router leaves, and the time is the sum of the flow's steps. The peak memory
-of these runs was not kept.
+PNR_FLAGS=<flags>`` with the block's entry of ``PNR_BLOCKS``, with four threads on the shared machine at a load
+average between 8 and 20, on earlier designs. Slack is in ps at the slow (SS) and fast (FF) corners, violations
+are those the detailed router leaves, and the time is the sum of the flow's steps. The peak memory of these
+runs was not kept. They repaired hold to zero, before the 5 ps margin was set, and were not run again with it.
 
 ===============  ===============  =====  ======  ==========  =========  ========  =======  ========  =======  ==========  ========
 Block            Size             Cells  Macros  Area (um2)  Util. (%)  Setup SS  Hold SS  Setup FF  Hold FF  Violations  Time (s)
@@ -1355,23 +1355,23 @@ Margin (ps)  Buffers at CTS   Unplaced  Buffers at GRT   Hold after GRT (ps)
 ===========  ===============  ========  ===============  ===========================
 
 The buffers that could not be placed had been put by the repair in the 2 um between the core edge and the
-column of macros along it, whose pins face that edge, and detailed placement found no free site for them
-within its search window. It moves such buffers away from the pins, so the repaired delay is partly lost in
-the wire back to the pin. On
-the worst path after global routing (``i_data[769]`` to ``wdata_in[33]`` of column 16) the last hold buffer
-drives the pin with a 36 ps slew, and the macro's clock pin is 77 ps later than the reference register, 104 ps
-of it in the wire of its leaf net. A larger margin adds buffers that do not fit, so the margin alone does not
-close hold on this floorplan. A floorplan that keeps the macros off the core edge, or a clock tree that brings
-the macro clock pins level with the registers, was not tried for want of time. The flow keeps the 5 ps margin,
-which is the largest that placed.
+column of macros along it, whose pins face that edge, and detailed placement found no free site for them within
+its search window. It moves such buffers away from the pins, so the repaired delay is partly lost in the wire
+back to the pin. On the worst path after global routing (``i_data[769]`` to ``wdata_in[33]`` of column 16) the
+last hold buffer drives the pin with a 36 ps slew, and the macro's clock pin is 77 ps later than the reference
+register, 104 ps of it in the wire of its leaf net. A larger margin adds buffers that do not fit, so the margin
+alone does not close hold on this floorplan. A floorplan that keeps the macros off the core edge, or a clock
+tree that brings the macro clock pins level with the registers, was not tried for want of time. The flow keeps
+the 5 ps margin, which is the largest that placed.
 
-The run with the 5 ps margin went on into detailed routing by ``make pnr PNR_TOP=kin_ingress_buffer
-PNR_NAME=kin_ingress_buffer PNR_FLAGS="-GWIDTH=1155 -GDEPTH=32 -GRAM_DEPTH=32" PNR_CORES=2 PNR_MEMORY=9000``.
-Clock tree synthesis took 2 minutes and global routing 13. Pin access took 7 minutes, and the first pass
-reached 20 percent after 8 minutes without a violation, 30 percent after 12 with 1,739 violations and 40
-percent after 28, at a load average near 28 on the eight cores. It was stopped there, 37 minutes into
-detailed routing at a session peak of 4,578 MB, because it could not end before the results had to be
-written up. The violations left after routing and the hold slack after routing are therefore not known.
+With the 5 ps margin, clock tree synthesis (2 minutes) and global routing (13 minutes) were run as the flow's
+own steps under the place and route lock and the memory guard, and detailed routing followed by ``make pnr
+PNR_TOP=kin_ingress_buffer PNR_NAME=kin_ingress_buffer PNR_FLAGS="-GWIDTH=1155 -GDEPTH=32 -GRAM_DEPTH=32"
+PNR_CORES=2 PNR_MEMORY=9000``. Pin access took 7 minutes, and the first pass reached 20 percent after 8 minutes
+without a violation, 30 percent after 12 with 1,739 violations and 40 percent after 28, at a load average near
+28 on the eight cores. It was stopped there, 37 minutes into detailed routing at a session peak of 4,578 MB,
+because it could not end before the results had to be written up. The violations left after routing and the
+hold slack after routing are therefore not known.
 
 The other blocks were not placed and routed. They are listed below with the reason.
 
