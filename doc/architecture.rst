@@ -1285,12 +1285,12 @@ layout run (section 11.6), and the check was not run on the other blocks.
 ``make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<options>`` takes one block through the whole OpenROAD
 flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
 11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
-CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The
-flow repairs setup and hold at both corners after clock tree synthesis and again after global routing.
-Hold is repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because
-detailed placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast
-corner that way (see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or multicycle path is
-set for layout.
+CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The flow
+repairs setup and hold at both corners after clock tree synthesis and again after global routing. Hold is
+repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because detailed
+placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast corner that way
+(see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or
+multicycle path is set for layout.
 
 ``syn/pnr_report.tcl`` reads the final database with the slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V, 25 C)
 libraries and the parasitics extracted by OpenRCX. It reports the cells, area and utilization, the routed
@@ -1303,13 +1303,12 @@ negative at either corner. The RAM macros have a single timing view, which is re
 
 Each run waits for the machine's place and route lock (``/tmp/kin_pnr.lock``), runs with ``PNR_CORES`` (2)
 threads, and is stopped when the processes of the flow together pass ``PNR_MEMORY`` (9,000 MB). The limit
-leaves room on the 24 GB machine for two full-size test builds and a synthesis run. The guard cannot protect
-a run from the rest of the machine, because the kernel stops the largest process when memory runs out, so a
-run should be started only with 11 GB available. The flow runs with jemalloc preloaded
-(``PNR_MALLOC``) where the library is installed. With the C library's allocator the detailed router of the
-egress port took 40 minutes for pin access and 27 minutes for the first fifth of its first pass, with a third
-of its processor time in the kernel. With jemalloc the same steps took 16 to 19 and 7 minutes, with two
-threads instead of three.
+leaves room on the 24 GB machine for two full-size test builds and a synthesis run. The guard cannot protect a
+run from the rest of the machine, because the kernel stops the largest process when memory runs out, so a run
+should be started only with 11 GB available. The flow runs with jemalloc preloaded (``PNR_MALLOC``) where the
+library is installed. With the C library's allocator the detailed router of the egress port took 40 minutes for
+pin access and 27 minutes for the first fifth of its first pass, with a third of its processor time in the
+kernel. With jemalloc the same steps took 16 to 19 and 7 minutes, with two threads instead of three.
 
 The detailed router's memory rises through each quarter of its first pass and falls back at the end of it.
 On the egress port it rose from 0.9 GB to 7.3 GB in the first quarter and dropped to 1.3 GB after it, which
@@ -1317,10 +1316,10 @@ fits a router that keeps the routing windows of one batch until the batch ends. 
 memory of its largest quarter for the whole of the pass.
 
 The routed blocks are listed below. Each row was measured by ``make pnr PNR_TOP=<block> PNR_NAME=<name>
-PNR_FLAGS=<flags>`` with the block's entry of ``PNR_BLOCKS``, with four threads on the shared machine at a
-load average between 8 and 20, on earlier designs. Slack is in ps at the slow (SS) and fast (FF) corners,
-violations are those the detailed router leaves, and the time is the sum of the flow's steps. The peak memory
-of these runs was not kept.
+PNR_FLAGS=<flags>`` with the block's entry of ``PNR_BLOCKS``, with four threads on the shared machine at a load
+average between 8 and 20, on earlier designs. Slack is in ps at the slow (SS) and fast (FF) corners, violations
+are those the detailed router leaves, and the time is the sum of the flow's steps. The peak memory of these
+runs was not kept. They repaired hold to zero, before the 5 ps margin was set, and were not run again with it.
 
 ===============  ===============  =====  ======  ==========  =========  ========  =======  ========  =======  ==========  ========
 Block            Size             Cells  Macros  Area (um2)  Util. (%)  Setup SS  Hold SS  Setup FF  Hold FF  Violations  Time (s)
@@ -1339,27 +1338,28 @@ gate step below reuses, and the lane operator in its kinds of section 11.4.
 
 Two blocks of ``PNR_BLOCKS`` have not been routed, so ``make pnr`` fails. The figures of the flow before
 detailed routing are listed below, with its own estimate of the worst slack in ps over both corners after
-global routing. The cells here are the flow's count of standard cells at that step.
+global routing. The cells here are the flow's count of standard cells at that step. The egress port's row
+is from the earlier run and the ingress buffer's from the run with the 5 ps hold margin on this design.
 
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 Block                    Size                        Cells   Macros  Area (um2)  Util. (%)  Setup     Hold
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 ``kin_egress_port``      Full                        32,135  0       4,559       43         385       52
-``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,514  26      4,903       43         498       -7
+``kin_ingress_buffer``   1,155 bits x 32 (one VC)    18,777  26      4,922       43         498       -9
 =======================  ==========================  ======  ======  ==========  =========  ========  =======
 
 The egress port was run three times on the current design by ``make pnr PNR_TOP=kin_egress_port
 PNR_NAME=kin_egress_port PNR_CORES=2``, with the ``PNR_MEMORY`` limits listed below. For the first two runs,
-synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of
-the earlier run whose figures are in the table above, so the global routing result of that run (37 minutes,
-29 of them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing.
-Before the third run, synthesis of the current design was repeated and gave the same netlist and database
-byte for byte, and clock tree synthesis was repeated with a 20 ps hold margin and gave the same database
-byte for byte, since no endpoint was within 20 ps of a hold violation. The flow's 5 ps margin therefore gives
-that database too. The repair after global routing had
-found no hold violation either, with 52 ps of hold slack at worst, so the third run also started at detailed
-routing. All three were killed by the kernel when the shared machine ran out of memory, below their own
-limits. Their progress is listed below. The peak is that of the router step by ``/usr/bin/time -v``.
+synthesis, floorplan, placement and clock tree synthesis gave databases identical byte for byte to those of the
+earlier run whose figures are in the table above, so the global routing result of that run (37 minutes, 29 of
+them in pin access, no overflow on any layer) was copied in, and both runs started at detailed routing. Before
+the third run, synthesis of the current design was repeated and gave the same netlist and database byte for
+byte, and clock tree synthesis was repeated with a 20 ps hold margin and gave the same database byte for byte,
+since no endpoint was within 20 ps of a hold violation. The flow's 5 ps margin therefore gives that database
+too. The repair after global routing had found no hold violation either, with 52 ps of hold slack at worst, so
+the third run also started at detailed routing. All three were killed by the kernel when the shared machine ran
+out of memory, below their own limits. Their progress is listed below. The peak is that of the router step by
+``/usr/bin/time -v``.
 
 ===  ==========  ================  ==========  ==========  =========  ===========================================
 Run  Limit (MB)  Pin access (min)  First pass  Violations  Peak (MB)  End
@@ -1390,12 +1390,44 @@ stopped there, 54 minutes after it started, because the results had to be writte
 after routing and the slack after routing are not known. An earlier run with the C library's allocator passed
 6,306 MB 70 percent into the first pass.
 
-The flow's hold estimate after global routing is 7 ps negative at the fast corner, on the path from a data
-input (``i_data``) to the write data of a register-file macro. The macro's single timing view asks for 50 ps
-of hold at both corners, and its clock pin is 56 ps later in the tree than the register whose clock the
-input delays are taken from, so the input's 50 ps minimum delay and two hold buffers leave it short. After
-clock tree synthesis the worst hold slack was 0.06 ps. A hold margin for the repair steps was not tried, so the
-buffer's hold is not shown to be met either.
+The flow's hold estimate after global routing in that run was 7 ps negative at the fast corner, on the path
+from a data input (``i_data``) to the write data of a register-file macro. The macro's single timing view
+asks for 50 ps of hold at both corners, and its clock pin is later in the tree than the register whose clock
+the input delays are taken from, so the input's 50 ps minimum delay and the hold buffers leave it short. The
+repair had left 0.009 ps, and detailed placement then moved the hold buffers.
+
+On this design the hold margin of the repair steps was raised, with the SDC unchanged. Synthesis was repeated
+and gave the same netlist and database byte for byte, so each attempt resumed at clock tree synthesis from
+the placed database. The repair after clock tree synthesis at each margin is listed below, with the
+estimate after global routing at the fast corner where the run got that far.
+
+===========  ===============  ========  ===============  ===========================
+Margin (ps)  Buffers at CTS   Unplaced  Buffers at GRT   Hold after GRT (ps)
+===========  ===============  ========  ===============  ===========================
+0            547              0         266              -6.7 (earlier run)
+20           1,412            32        n/a              n/a, placement failed
+10           900              15        n/a              n/a, placement failed
+5            710              0         366              -9.0 at 6 endpoints
+===========  ===============  ========  ===============  ===========================
+
+The buffers that could not be placed had been put by the repair in the 2 um between the core edge and the
+column of macros along it, whose pins face that edge, and detailed placement found no free site for them within
+its search window. It moves such buffers away from the pins, so the repaired delay is partly lost in the wire
+back to the pin. On the worst path after global routing (``i_data[769]`` to ``wdata_in[33]`` of column 16) the
+last hold buffer drives the pin with a 36 ps slew, and the macro's clock pin is 77 ps later than the reference
+register, 104 ps of it in the wire of its leaf net. A larger margin adds buffers that do not fit, so the margin
+alone does not close hold on this floorplan. A floorplan that keeps the macros off the core edge, or a clock
+tree that brings the macro clock pins level with the registers, was not tried for want of time. The flow keeps
+the 5 ps margin, which is the largest that placed.
+
+With the 5 ps margin, clock tree synthesis (2 minutes) and global routing (13 minutes) were run as the flow's
+own steps under the place and route lock and the memory guard, and detailed routing followed by ``make pnr
+PNR_TOP=kin_ingress_buffer PNR_NAME=kin_ingress_buffer PNR_FLAGS="-GWIDTH=1155 -GDEPTH=32 -GRAM_DEPTH=32"
+PNR_CORES=2 PNR_MEMORY=9000``. Pin access took 7 minutes, and the first pass reached 20 percent after 8 minutes
+without a violation, 30 percent after 12 with 1,739 violations and 40 percent after 28, at a load average near
+28 on the eight cores. It was stopped there, 37 minutes into detailed routing at a session peak of 4,578 MB,
+because it could not end before the results had to be written up. The violations left after routing and the
+hold slack after routing are therefore not known.
 
 The other blocks were not placed and routed. They are listed below with the reason.
 
