@@ -1180,9 +1180,8 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 The blocks below have not been synthesized on this revision. Runs are made one at a time behind the
 synthesis lock. On this revision the synthesis time went first to the slot allocator, whose three runs took 34
 to 40 minutes each, and to chunk control, and then to the wrappers of section 11.7 in the order
-``kin_bound_alloc_track``, ``kin_bound_ingress_xbar``, ``kin_bound_bank``. No run was started after the last
-start time of the revision, and the allocator wrapper's flow was slowed to 79 minutes by a machine out of
-memory.
+``kin_bound_alloc_track``, ``kin_bound_ingress_xbar``, ``kin_bound_bank``. The allocator wrapper's flow was
+slowed to 79 minutes by a machine out of memory.
 
 ==========================  ==========================================================================
 Block                       Reason
@@ -1192,9 +1191,11 @@ Block                       Reason
                             at least 90 minutes. An earlier run was stopped after 16 minutes (about
                             1.2 million gates), and a run of the crossbar split into one module per
                             bank after 28 minutes, while ABC mapped its bank blocks one by one
-``kin_bound_bank``          Not run for want of time (one bank with its crossbar block, section 11.7)
+``kin_bound_bank``          Not started (one bank with its crossbar block, section 11.7). The machine
+                            had no memory left while the crossbar wrapper was timed, and the run
+                            could not finish before the revision closed
 ``kin_store``               Not run, because the crossbar alone has not been run
-``kin_combiner``            Not run for want of time. The sequencer's run of section 11.2 contains the
+``kin_combiner``            Not started, for the reason of ``kin_bound_bank``. The sequencer's run of section 11.2 contains the
                             partial combiner and its 192 operators
 ``kin_datapath`` (full)     Stopped unfinished on an earlier revision, see below, and not run again
                             for want of time
@@ -1441,7 +1442,11 @@ SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="charge_ok*
 charge_valid*,charge[*,return_valid*,return_item*,acct_valid*,acct_group*"``. Its flow took 4,743 s, 2,329 s
 of them in ABC, because full-size test builds used up the machine's memory for about half an hour of it, so
 the time is not comparable with the other rows. The timing step took 538 s, 377 s of them in the buffering.
-The crossbar row is of the RTL of commit 2de77fd.
+The crossbar row is of the RTL of commit 2de77fd. The crossbar wrapper was run again on the RTL of commit
+3fc7634 by ``make synth SYN_TOP=kin_bound_ingress_xbar SYN_NAME=ingress_xbar SYN_FILELIST=syn/bound/bound.f
+SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="grant*,land_grant* wr_valid*"``. Its flow finished in 2,292 s at a peak
+of 2,659 MB with 637,907 Yosys cells and 134,002 um2, macros included, but its timing step had not finished
+when the revision closed, because the machine had no memory left, so it has no slack figure.
 
 ==========================  =========  =================  =======  =======  =======
 Wrapper                     Total (s)  Flow               SS (ps)  FF (ps)  Failing
