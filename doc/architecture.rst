@@ -1195,8 +1195,8 @@ Block                       Reason
                             had no memory left while the crossbar wrapper was timed, and the run
                             could not finish before the revision closed
 ``kin_store``               Not run, because the crossbar alone has not been run
-``kin_combiner``            Not started, for the reason of ``kin_bound_bank``. The sequencer's run of section 11.2 contains the
-                            partial combiner and its 192 operators
+``kin_combiner``            Not started, for the reason of ``kin_bound_bank``. The sequencer's run
+                            of section 11.2 contains the partial combiner and its 192 operators
 ``kin_datapath`` (full)     Stopped unfinished on an earlier revision, see below, and not run again
                             for want of time
 ``kin_top``                 Not run for want of time, so the hierarchical run under an 8,000 MB guard
