@@ -899,8 +899,9 @@ and the area includes the macros. Slack is the worst setup slack at the slow (SS
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc`` and
 ``kin_chunk_control`` were measured on this revision, with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of
-``kin_xbar_bank`` with its ranks counted in thermometer codes. The row of ``kin_bound_alloc_track`` was
-measured on the RTL of this revision as merged (commit 3fc7634) with the same options. The other rows are of
+``kin_xbar_bank`` with its ranks counted in thermometer codes. The rows of ``kin_bound_alloc_track`` and
+``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
+options. The other rows are of
 earlier revisions of their blocks and were not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
@@ -923,7 +924,7 @@ kin_datapath            598,573    0       72,679      +607     n/m      0      
 kin_gct                 40,706     160     49,928      +807     n/m      0
 kin_csr                 51,830     0       6,816       +877     n/m      0
 kin_egress              330,630    0       46,584      +374     n/m      0        ``SYN_STAGES`` in the text
-kin_bound_ingress_xbar  733,333    512     152,643     +254     n/m      0        Eight ports and one bank's block
+kin_bound_ingress_xbar  731,630    512     153,271     +279     +993     0        Eight ports and one bank's block
 kin_bound_alloc_track   483,837    512     204,841     -430     +804     1,684    Chunk charges, see 11.7
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 
@@ -1442,16 +1443,19 @@ SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="charge_ok*
 charge_valid*,charge[*,return_valid*,return_item*,acct_valid*,acct_group*"``. Its flow took 4,743 s, 2,329 s
 of them in ABC, because full-size test builds used up the machine's memory for about half an hour of it, so
 the time is not comparable with the other rows. The timing step took 538 s, 377 s of them in the buffering.
-The crossbar row is of the RTL of commit 2de77fd. The crossbar wrapper was run again on the RTL of commit
-3fc7634 by ``make synth SYN_TOP=kin_bound_ingress_xbar SYN_NAME=ingress_xbar SYN_FILELIST=syn/bound/bound.f
-SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="grant*,land_grant* wr_valid*"``. Its flow finished in 2,292 s at a peak
-of 2,659 MB with 637,907 Yosys cells and 134,002 um2, macros included, but its timing step had not finished
-when the revision closed, because the machine had no memory left, so it has no slack figure.
+The crossbar wrapper was run on the same RTL by ``make synth SYN_TOP=kin_bound_ingress_xbar
+SYN_NAME=ingress_xbar SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="grant*,land_grant*
+wr_valid*"``. Its timing step took 1,340 s to the slack at both corners, 1,244 s of them in the buffering
+while the machine had no memory left. The target then failed, because the second group's pattern
+(``wr_valid*``) matched no net of the netlist, whose nets there carry the port names of the ingress block
+(``u_ingress.o_wr_valid``). The run therefore has the summary, both corners and the grant group,
+but neither the port beat group nor the lists of the ten worst paths. The figures of the earlier run, on the
+RTL of commit 2de77fd, were 733,333 cells, 152,643 um2 and 254 ps of slack.
 
 ==========================  =========  =================  =======  =======  =======
 Wrapper                     Total (s)  Flow               SS (ps)  FF (ps)  Failing
 ==========================  =========  =================  =======  =======  =======
-``kin_bound_ingress_xbar``  2,730      2,144 s, 2,635 MB  +254     n/m      0
+``kin_bound_ingress_xbar``  3,662      2,292 s, 2,659 MB  +279     +993     0
 ``kin_bound_alloc_track``   5,283      4,743 s, 1,728 MB  -430     +804     1,684
 ==========================  =========  =================  =======  =======  =======
 
@@ -1463,20 +1467,19 @@ the worst path through a group of nets bounds every path through the group.
 =====================================  ==========================================  ==============================================  =======  =======
 Boundary                               Start                                       End                                             SS (ps)  Levels
 =====================================  ==========================================  ==============================================  =======  =======
-Crossbar grant to port write ready     Port 1, VC 1 ``o_wr_beat`` register         Port 6, VC 1 buffer ``next_r``                  +254     45 (23)
-Port beats to the crossbar             Same path                                   Same path                                       +254     45 (23)
+Crossbar grant to port write ready     Bank block's staging ``wr_pos_r``           Port 1, VC 0 buffer ``next_r``                  +279     45 (20)
 Answers to chunk control               ``u_slot_alloc/o_charge_ok[0]`` register    ``u_slot_alloc/u_totals/charged_r``             +889     28 (16)
 Requests to the allocator              ``u_tracker`` lane 0 ``hit_last_r``         Account RAM read enable (bank 5 counter copy)   +673     35 (18)
 =====================================  ==========================================  ==============================================  =======  =======
 
-The crossbar run meets 480 MHz with 254 ps to spare, and its worst path is a boundary path. It starts at port
-1's beat register, runs through bank 0's compare, prefix counts and room limit and leaves the bank's block at
-1,006 ps, then runs through port 6's write ready into its buffer's ``next_r`` register at 1,760 ps. One bank's
-block alone failed by 61 ps before its ranks were counted in thermometer codes (section 11.2), because it is
-given both 30 percent budgets on this path. The crossbar run was made with ``SYN_CROSS`` unset, and a second
-timing of its netlist with the boundary nets and the fast corner was stopped after 30 minutes to free the
-synthesis lock. The worst path through the boundary is therefore the run's worst path, and the fast corner was
-not measured.
+The crossbar run meets 480 MHz with 279 ps to spare, and by 993 ps at the fast corner. Its worst path through
+the grants has the run's worst slack, so it is a worst path of the run. It starts at the staging's write
+position register in the bank's block, runs through the room limit to the grant and leaves the block near 900
+ps, then runs through port 1's write ready into its buffer's ``next_r`` register at 1,735 ps. The port beats
+into the crossbar were not timed as a group on this revision (see above). On the earlier RTL the worst path
+started at port 1's beat register and ran through bank 0's compare, prefix counts and room limit to port 6's
+write ready (254 ps). One bank's block alone failed by 61 ps before its ranks were counted in thermometer
+codes (section 11.2), because it is given both 30 percent budgets on this path.
 
 Both boundaries between the slot allocator and chunk control meet. The worst path through the charge answer,
 the account result and the return ready runs from the answer register into the allocator's own totals, so
