@@ -1125,7 +1125,9 @@ the decision into the claims (422 ps). Its failing endpoints were not read by cl
 attempts of this revision, so the allocator does not meet 480 MHz. The share register loads every share
 product of stage 2 through about 400 ps of buffers. Forming the share products a stage earlier, beside the
 accounts of stage 1, and giving each bank its own copy of the share register are the next steps, and were not
-tried.
+tried. No further restructuring was made, because a change could not be synthesized in the time left once
+the wrappers of section 11.7 had the synthesis lock. The wrapper with chunk control fails on the same two paths,
+by 430 ps.
 
 11.4 Lane operators and datapath
 --------------------------------
