@@ -9,12 +9,13 @@
 # between two blocks, each as comma-separated patterns, and the worst path
 # through each group is listed with its ends and logic levels.
 
-# The fast corner is timed as well where KIN_BC_LIBS is given
+# Step times in the log
 set time_start [clock seconds]
 proc progress {step} {
   puts "time.tcl: $step after [expr {[clock seconds] - $::time_start}] s"
 }
 
+# The fast corner is timed as well where KIN_BC_LIBS is given
 set corners {WC}
 if { [info exists ::env(KIN_BC_LIBS)] && [llength $::env(KIN_BC_LIBS)] > 0 } {
   set corners {WC BC}
