@@ -346,10 +346,40 @@ the engine does.
   last 1,000 cycles taken away and with its charges of headers in the last 8 cycles given back,
   because the engine frees later and charges earlier than the model. A test can widen both by
   ``pool_margin``. Where the readings differ the charge is uncertain. The model admits the
-  contribution and marks the chunk uncertain, and a retry notice for it from the engine turns it into
-  a refusal. The results and replays of an uncertain chunk are optional.
+  contribution, marks the chunk uncertain and admits every later copy of the chunk on trust.
+  Replays and resends of an uncertain chunk are optional.
 * A contribution whose header arrives within 3 cycles of a refused charge of its entry follows it, and
   a copy of the refused child's contribution is a duplicate.
+* The engine decides at the header and the model at the last beat, so where the specification lets
+  the engine choose between outcomes the model keeps the copy under its child as open and takes the
+  engine's choice from the packets the engine sends. The open copies of a child are a copy admitted on
+  trust, the copy admitted as the chunk's charge or within 64 cycles of that copy's header, a copy
+  refused for space, and a copy counted as a duplicate or a retransmission while its chunk's charge
+  was open. Once the engine has refused one copy of a chunk that the model admitted, every admitted
+  copy of that chunk is open.
+* A retry notice that the model does not expect is matched to one open copy of its child: first a
+  copy admitted on trust, then the copy admitted with or near the charge, then a duplicate or a
+  retransmission. That copy becomes a refusal. A notice that finds no open copy, or that comes after
+  the engine has sent the chunk's result, fails the test.
+* A result or partial that the model does not expect, for a chunk that it holds as collecting, shows
+  that the engine admitted a copy of every child that the model has not stored. Each such child must
+  have an open copy refused for space or counted as a duplicate, and its first is admitted, with its
+  notice no longer expected. A result for a final chunk that the model does not expect is taken as the
+  replay of an open copy of that child sent before it. Any other unexpected packet fails the test.
+* When the engine refuses the copy that completed a chunk in the model, the child's later copies are
+  admitted on trust until the engine sends the chunk's result, and a copy behind another such copy
+  may be answered with an optional replay.
+* A copy refused for space whose older refused copy of the same child had not left its credit FIFO
+  more than 3 cycles before it arrived may have been decided as a duplicate of it, so its notice is
+  optional and the counters of its port are compared loosely.
+* The model does not run the timeout sweep. A notice that matches no open copy, for a chunk of a group
+  with a timeout whose copy of that child was decided more than the timeout after the chunk's charging
+  copy arrived, is taken as a discard by timeout. The model discards the chunk, refuses that copy, and
+  treats the copies of other children stored after it as open. The counters of a test in which
+  ``TIMEOUTS`` is not zero are not compared with the model.
+* Every outcome taken from the engine moves the model's predicted counters and the error log entries
+  the test expects. Each test prints how many refusals were admitted, admissions refused,
+  duplicates or retransmissions refused or replayed, and discards by timeout taken.
 * The engine decides a contribution at its header, so a retry notice or a replay can leave the engine
   before the contribution's last beat has been sent. A packet from the engine that the model does not
   expect while a contribution of its chunk is still being sent is checked once that contribution has been

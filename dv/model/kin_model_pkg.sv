@@ -293,6 +293,7 @@ package kin_model_pkg;
     kin_packet    doubtful[MAX_CHILDREN][$];
     kin_packet    admitted[MAX_CHILDREN];
     bit           reopen[MAX_CHILDREN];
+    bit           informed[MAX_CHILDREN];
     bit           overturned;
     bit           engine_done;
     bit           refused_child[MAX_CHILDREN];
@@ -354,6 +355,7 @@ package kin_model_pkg;
         doubtful[c].delete();
         admitted[c]      = null;
         reopen[c]        = 1'b0;
+        informed[c]      = 1'b0;
         refused_child[c] = 1'b0;
       end
       overturned    = 1'b0;
@@ -458,6 +460,7 @@ package kin_model_pkg;
     longint         refusals_overturned;
     longint         admissions_overturned;
     longint         duplicates_overturned;
+    longint         timeouts_followed;
     string          note;
 
     function new();
@@ -514,6 +517,7 @@ package kin_model_pkg;
       refusals_overturned   = 0;
       admissions_overturned = 0;
       duplicates_overturned = 0;
+      timeouts_followed     = 0;
       note                  = "";
     endfunction
 
@@ -974,6 +978,11 @@ package kin_model_pkg;
           foreach (entry.reopen[c]) entry.reopen[c] = 1'b0;
         end
       end
+      if (packet.hdr.kind == KIND_RESULT) begin
+        kin_entry entry;
+        entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+        if (entry.seq == int'(packet.hdr.seq)) entry.informed[packet.hdr.child] = 1'b1;
+      end
       if (packet.hdr.kind == KIND_RETRY) begin
         kin_entry entry;
         refusals_seen++;
@@ -1040,7 +1049,7 @@ package kin_model_pkg;
       if (entry.tentative[child].size() != 0) begin
         copy = entry.tentative[child].pop_front();
         refused(copy.port, copy);
-      end else if (entry.admitted[child] != null && !entry.engine_done &&
+      end else if (entry.admitted[child] != null && !entry.informed[child] &&
                    (entry.admitted[child].charge_open || entry.overturned)) begin
         copy = entry.admitted[child];
         refused(copy.port, copy);
@@ -1050,11 +1059,48 @@ package kin_model_pkg;
         relabel(copy, kin_drop_e'(copy.outcome), DROP_NO_SPACE);
         copy.outcome = int'(DROP_NO_SPACE);
         duplicates_overturned++;
+      end else if (may_have_timed_out(g, entry, child)) begin
+        copy = timed_out(g, entry, child);
       end
       if (copy == null) kin_fail($sformatf("unexpected retry notice: %s", packet.describe()));
       if (verbose) $display("model: cycle %0d notice answers the copy %s first %0d", now, copy.describe(), copy.first_cycle);
       refusals_seen++;
       matched++;
+    endfunction
+
+    // A stored copy decided more than the group's timeout after the chunk was
+    // charged may have found the chunk discarded by the timeout sweep, which
+    // the ports do not show
+    function automatic bit may_have_timed_out(input int g, kin_entry entry, input int child);
+      kin_packet copy;
+      longint    decided;
+      if (group[g].ctx.timeout == 0 || entry.state != ENTRY_COLLECT || entry.count == 0 || !entry.stored[child]) begin
+        return 1'b0;
+      end
+      copy    = entry.operand[child];
+      decided = (copy.header_exit >= 0) ? copy.header_exit : copy.last_cycle;
+      return entry.charge_first >= 0 && decided - entry.charge_first > 1024 * longint'(group[g].ctx.timeout);
+    endfunction
+
+    // The notice shows the discard. The child's copy was refused by a new
+    // charge, and copies of other children stored after it were decided after
+    // the discard as well, so their outcomes are open.
+    function automatic kin_packet timed_out(input int g, kin_entry entry, input int child);
+      kin_packet copy;
+      kin_packet later[$];
+      copy = entry.operand[child];
+      for (int c = 0; c < group[g].ctx.children; c++) begin
+        if (c != child && entry.stored[c] && entry.operand[c].first_cycle >= copy.first_cycle) begin
+          later.push_back(entry.operand[c]);
+        end
+      end
+      if (verbose) $display("model: cycle %0d chunk %0d of group %0d taken as discarded by timeout", now, entry.seq, g);
+      discard(g, entry.seq);
+      relabel(copy, DROP_NONE, DROP_NO_SPACE);
+      copy.outcome = int'(DROP_NO_SPACE);
+      foreach (later[i]) entry.doubtful[later[i].hdr.child].push_back(later[i]);
+      timeouts_followed++;
+      return copy;
     endfunction
 
     // A result or partial that the model did not predict. For a chunk that

@@ -953,8 +953,9 @@ module tb_kin_top;
     if (early_out.size() != 0) kin_fail($sformatf("%0d packets from the engine never checked, first %s", early_out.size(),
                                                   early_out[0].describe()));
     $display("results checked %0d, packets in %0d", model.matched, outcome_count.sum());
-    $display("outcomes taken from the engine: %0d refusals admitted, %0d admissions refused, %0d duplicates or replays refused or replayed",
-             model.refusals_overturned, model.admissions_overturned, model.duplicates_overturned);
+    $display("outcomes taken from the engine: %0d refusals admitted, %0d admissions refused, %0d duplicates or replays refused or replayed, %0d discards by timeout",
+             model.refusals_overturned, model.admissions_overturned, model.duplicates_overturned,
+             model.timeouts_followed);
     $display("TEST PASSED");
     $finish;
   end
