@@ -964,7 +964,9 @@ function automatic kin_drop_e st_decide(kin_packet packet);
   end
 
   // A parent's result meeting a send-up or resend, or a second result while
-  // the first lands
+  // the first lands. A result that finds the partial idle cannot be the
+  // duplicate, so a logged duplicate of the same key then belongs to a later
+  // result of the chunk, whose payload may differ.
   if (packet.hdr.kind == KIND_RESULT && index >= 0 && model.group[g].valid && !st_root[index] &&
       model.group_check(packet.port, packet) == DROP_NONE) begin
     entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
@@ -972,7 +974,8 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     if (entry.seq == int'(packet.hdr.seq) &&
         ((entry.count == int'(packet.hdr.count) && (entry.state == ENTRY_PARTIAL || entry.state == ENTRY_FINAL)) ||
          st_result_failed[index][slot] >= 0)) begin
-      if (st_claim_log(packet, DROP_DUPLICATE)) begin
+      if ((entry.state != ENTRY_PARTIAL || st_result_failed[index][slot] >= 0 ||
+           model.partial_busy(entry, packet.first_cycle)) && st_claim_log(packet, DROP_DUPLICATE)) begin
         st_result_choices++;
         return st_force(packet, DROP_DUPLICATE, 1'b0);
       end
