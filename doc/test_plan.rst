@@ -1002,6 +1002,8 @@ discards its chunk (6.4, 7)                  not stored. ``PORT_COUNT`` may coun
 Contribution decided after the discard       Admitted and stored as a new first contribution
 Parent's result while a send-up or resend    ``DUPLICATE`` in the log: dropped. Otherwise it lands,
 may read the partial (6.4, 10.4.5)           even where the model still counts the job as reading
+Parent's result that finds the partial idle  Lands. A logged ``DUPLICATE`` of the same key belongs to
+                                             a later result of the chunk
 Second parent's result while the first       ``DUPLICATE`` in the log, else ``UNEXPECTED``
 lands
 Repeat at a non-root engine while the        ``DUPLICATE`` in the log, else a replay that queued no

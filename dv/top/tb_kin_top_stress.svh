@@ -36,6 +36,7 @@ localparam int     STRESS_RTO_MIN      = 2000;
 localparam int     STRESS_RTO_MAX      = 40000;
 localparam int     STRESS_RESEND_FLIGHT = 8;
 localparam int     STRESS_LATE_COMPANIONS = 4;
+localparam int     STRESS_POLL_WAIT    = 5000;
 localparam int     STRESS_CAUSE_WAIT   = 40;
 localparam longint STRESS_NEVER        = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -147,6 +148,8 @@ longint         st_log_cycle;
 longint         st_log_read[NUM_PORTS][NUM_DROP_REASONS];
 bit             st_polling;
 bit             st_poll_busy;
+longint         st_poll_at;
+string          st_poll_step;
 stress_notice_t st_notice_want[$];
 longint         st_recent_refusals[$];
 kin_packet      st_notice_got[$];
@@ -625,7 +628,9 @@ task automatic stress_poll_round();
   longint      at;
   longint      read_at;
   int          held;
-  at = cycle;
+  at           = cycle;
+  st_poll_at   = cycle;
+  st_poll_step = "ERRLOG_STATUS read";
   host.read(host.REG_ERRLOG_STATUS, status);
   read_at = cycle;
   if (status[8]) begin
@@ -635,6 +640,7 @@ task automatic stress_poll_round();
 
   // The log's own overflow bit clears at the next pop, so the sticky
   // interrupt status is read as well
+  st_poll_step = "IRQ_STATUS read";
   host.read(host.REG_IRQ_STATUS, interrupts);
   if (interrupts[2]) begin
     kin_fail($sformatf("stress: IRQ_STATUS shows an error lost to a full log (status %h after %0d passes and %0d entries), so the engine's choices can no longer be followed",
@@ -650,6 +656,7 @@ task automatic stress_poll_round();
       addresses.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i));
       addresses.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4));
     end
+    st_poll_step = "ERRLOG_ENTRY reads";
     host.read_burst(addresses, values, responses);
     foreach (responses[i]) if (responses[i] != host.RESP_OKAY) kin_fail("stress: error log read refused");
     for (int i = 0; i < held; i++) begin
@@ -675,6 +682,7 @@ task automatic stress_poll_round();
     addresses.delete();
     values.delete();
     strobes.delete();
+    st_poll_step = "ERRLOG_POP writes";
     if (st_pop_single) begin
       for (int i = 0; i < held; i++) host.write(host.REG_ERRLOG_POP, 32'd1);
     end else begin
@@ -694,6 +702,7 @@ task automatic stress_poll_round();
     end
   end
   st_log_cycle = at;
+  st_poll_step = "";
 endtask
 
 task automatic stress_poll_log();
@@ -1468,6 +1477,43 @@ task automatic stress_check_pools();
   end
 endtask
 
+// Host and pool state when the traffic stops making progress
+task automatic stress_report_stall();
+  logic [31:0] value[4];
+  int          shown;
+  st_polling = 1'b0;
+  repeat (2000) if (st_poll_busy) @(negedge clk);
+  $display("stress: stalled at cycle %0d, log pressure %0d, %0d retransmissions unread, open budget %0d of %0d",
+           cycle, st_log_pressure, st_resend_flight.size(), st_open_slots, st_budget);
+  $display("stress: last pass over the error log started at cycle %0d, log read to cycle %0d%s", st_poll_at,
+           st_log_cycle, st_poll_busy ? {", still waiting on its ", st_poll_step} : "");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    $display("stress: port %0d: %0d first and %0d retransmissions ready, %0d and %0d packets queued at the driver",
+             p, st_ready_q[p].size(), st_resend_q[p].size(), drv[p].pending[0].size(), drv[p].pending[1].size());
+  end
+  for (int k = 0; k < NUM_BANKS && !st_poll_busy; k++) begin
+    for (int w = 0; w < 4; w++) st_read_pool(k, w, value[w]);
+    $display("stress: bank %0d available %0d unfilled %0d free %0d charged %0d", k, value[0], value[1], value[2],
+             value[3]);
+  end
+  shown = 0;
+  for (int i = 0; i < st_groups && shown < 16; i++) begin
+    for (int e = 0; e < ENTRIES_PER_GROUP && shown < 16; e++) begin
+      string waiting;
+      if (!st_open[i][e]) continue;
+      waiting = "";
+      for (int c = 0; c < st_children[i]; c++) begin
+        if (st_holds(i, c, st_chunk[i][e])) continue;
+        waiting = {waiting, $sformatf(" %0d(next %0d queued %0d timeout %0d)", c, st_next[i][c], st_queued[i][c][e],
+                                      st_timeout[i][c][e])};
+      end
+      $display("stress: group %0d chunk %0d open, children without its result:%s", st_gid[i], st_chunk[i][e],
+               waiting);
+      shown++;
+    end
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Test
 // -----------------------------------------------------------------------------
@@ -1673,6 +1719,8 @@ task automatic test_stress();
     if (drv[p].done.size() != 0 || mon[p].received.size() != 0) kin_fail("stress: packets before the traffic");
   end
   st_log_cycle = cycle;
+  st_poll_at   = cycle;
+  st_poll_step = "";
   st_polling   = 1'b1;
   fork
     stress_poll_log();
@@ -1692,10 +1740,16 @@ task automatic test_stress();
     stress_feed(1'b0);
     @(negedge clk);
     if (st_results_total == want_total) break;
+    if (st_poll_busy && st_poll_step != "" && cycle - st_poll_at > STRESS_POLL_WAIT) begin
+      stress_report_stall();
+      kin_fail($sformatf("stress: the pass over the error log begun at cycle %0d has waited %0d cycles on its %s",
+                         st_poll_at, cycle - st_poll_at, st_poll_step));
+    end
     if (st_results_total != last_results) begin
       last_results  = st_results_total;
       last_progress = cycle;
     end else if (cycle - last_progress > limit) begin
+      stress_report_stall();
       kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, %0d packets expected:%s", limit,
                          st_results_total, want_total, model.expected_required, model.missing()));
     end
