@@ -37,6 +37,7 @@ localparam int     STRESS_RTO_MAX      = 40000;
 localparam int     STRESS_RESEND_FLIGHT = 8;
 localparam int     STRESS_LATE_COMPANIONS = 4;
 localparam int     STRESS_POLL_WAIT    = 5000;
+localparam int     STRESS_FLIGHT_AGE   = 2000;
 localparam int     STRESS_CAUSE_WAIT   = 40;
 localparam longint STRESS_NEVER        = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -134,6 +135,7 @@ int             st_resend_wake[WAKE_SLOTS][$];
 int             st_resend_q[NUM_PORTS][$];
 bit             st_resend_turn[NUM_PORTS];
 kin_packet      st_resend_flight[$];
+longint         st_resend_sent_at[$];
 stress_retry_t  st_retry[longint][$];
 kin_packet      st_copy_wait[$];
 kin_packet      st_faulty_wait[$];
@@ -178,6 +180,7 @@ longint         st_backoffs;
 longint         st_rtt_samples;
 longint         st_paced_cycles;
 longint         st_late_skipped;
+longint         st_flight_aged;
 int             st_resend_peak;
 int             st_timeout_peak;
 longint         st_parent_count;
@@ -345,20 +348,29 @@ function automatic bit st_retransmit(input int index, input int child, input int
   again.retransmission = 1'b1;
   st_resent[index][child][slot] = 1'b1;
   st_retransmit_count++;
-  if (st_transmit(again, index, child, chunk)) st_resend_flight.push_back(again);
+  if (st_transmit(again, index, child, chunk)) begin
+    st_resend_flight.push_back(again);
+    st_resend_sent_at.push_back(cycle);
+  end
   return 1'b1;
 endfunction
 
 // Retransmissions are paced by what the error log can take. Each one can
 // be logged (a copy of a stored child is a duplicate), and the test reads
 // about one entry every nine cycles, so no more than a few leave before the
-// log has been read past their decisions.
+// log has been read past their decisions. A copy whose header was never seen
+// to leave its FIFO (a header beat dropped for want of credit) stops counting
+// after a while, so that it cannot hold the others back for good.
 function automatic bit st_resend_open();
   for (int i = 0; i < st_resend_flight.size(); i++) begin
     kin_packet copy;
+    bit        aged;
     copy = st_resend_flight[i];
-    if (copy.header_exit >= 0 && copy.header_exit + STRESS_DECIDE <= st_log_cycle) begin
+    aged = copy.header_exit < 0 && cycle - st_resend_sent_at[i] > STRESS_FLIGHT_AGE;
+    if (aged || (copy.header_exit >= 0 && copy.header_exit + STRESS_DECIDE <= st_log_cycle)) begin
+      if (aged) st_flight_aged++;
       st_resend_flight.delete(i);
+      st_resend_sent_at.delete(i);
       i--;
     end
   end
@@ -1487,6 +1499,10 @@ task automatic stress_report_stall();
            cycle, st_log_pressure, st_resend_flight.size(), st_open_slots, st_budget);
   $display("stress: last pass over the error log started at cycle %0d, log read to cycle %0d%s", st_poll_at,
            st_log_cycle, st_poll_busy ? {", still waiting on its ", st_poll_step} : "");
+  foreach (st_resend_flight[i]) begin
+    $display("stress: unread retransmission sent at cycle %0d, header out %0d: %s", st_resend_sent_at[i],
+             st_resend_flight[i].header_exit, st_resend_flight[i].describe());
+  end
   for (int p = 0; p < NUM_PORTS; p++) begin
     $display("stress: port %0d: %0d first and %0d retransmissions ready, %0d and %0d packets queued at the driver",
              p, st_ready_q[p].size(), st_resend_q[p].size(), drv[p].pending[0].size(), drv[p].pending[1].size());
@@ -1661,6 +1677,8 @@ task automatic test_stress();
   foreach (st_resend_q[p]) st_resend_q[p].delete();
   foreach (st_resend_turn[p]) st_resend_turn[p] = 1'b0;
   st_resend_flight.delete();
+  st_resend_sent_at.delete();
+  st_flight_aged      = 0;
   foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   st_retry.delete();
   st_copy_wait.delete();
@@ -1790,6 +1808,8 @@ task automatic test_stress();
            st_paced_cycles, st_resend_peak);
   $display("stress: %0d late errors left out while more than %0d packets of the chunk were on their way",
            st_late_skipped, STRESS_LATE_COMPANIONS);
+  $display("stress: %0d retransmissions stopped counting against the pace with no header seen to leave its FIFO",
+           st_flight_aged);
   $display("stress: %0d refusals for space, %0d notices owed, %0d notices seen", st_refusals, st_notices_owed,
            st_notices_seen);
   $display("stress: %0d duplicates of a refused copy, %0d contributions caught by a discard", st_pair_duplicates,
