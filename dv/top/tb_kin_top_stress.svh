@@ -1506,6 +1506,10 @@ task automatic stress_report_stall();
   for (int p = 0; p < NUM_PORTS; p++) begin
     $display("stress: port %0d: %0d first and %0d retransmissions ready, %0d and %0d packets queued at the driver",
              p, st_ready_q[p].size(), st_resend_q[p].size(), drv[p].pending[0].size(), drv[p].pending[1].size());
+    $display("stress: port %0d: credits %0d and %0d, beats in the credit FIFO %0d and %0d, last beat at cycle %0d%s",
+             p, drv[p].credits[0], drv[p].credits[1], drv[p].fifo_in[0] - drv[p].fifo_out[0],
+             drv[p].fifo_in[1] - drv[p].fifo_out[1], drv[p].last_beat_cycle,
+             (drv[p].active[0] == null) ? "" : {", sending ", drv[p].active[0].describe()});
   end
   for (int k = 0; k < NUM_BANKS && !st_poll_busy; k++) begin
     for (int w = 0; w < 4; w++) st_read_pool(k, w, value[w]);
