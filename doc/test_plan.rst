@@ -933,7 +933,7 @@ paced by the error log, which the test reads at about one entry every nine cycle
 
 * no host sends while the log held 4 or more entries at the test's last pass over it;
 * a retransmission leaves only while fewer than 8 others are sent whose decisions the log has not yet been
-  read past;
+  read past, where a copy whose header is not seen to leave its FIFO within 2,000 cycles stops counting;
 * a late error is left out when more than 4 packets of its chunk are still waiting for their decisions,
   because every one of them would be logged as ``DISCARD``.
 
@@ -1022,6 +1022,10 @@ port, kind, channel, sideband, epoch, child and zero count.
 
 10.3 Checks at the end
 ----------------------
+
+When no child receives a new result for the progress limit, or a pass over the log waits 5,000 cycles on a
+register access, the test prints the hosts' queues, the driver credits of every port, the pool registers
+and the children that lack the result of each open chunk before it fails.
 
 Once the traffic has drained and the transmit ports have been quiet for 1,000 cycles, the test reads the log
 a last time and checks the following.
