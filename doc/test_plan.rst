@@ -1059,7 +1059,7 @@ paced by the error log, which the test reads at about one entry every nine cycle
 
 * no host sends while the log held 4 or more entries at the test's last pass over it;
 * a retransmission leaves only while fewer than 8 others are sent whose decisions the log has not yet been
-  read past;
+  read past, where a copy whose header is not seen to leave its FIFO within 2,000 cycles stops counting;
 * a late error is left out when more than 4 packets of its chunk are still waiting for their decisions,
   because every one of them would be logged as ``DISCARD``.
 
@@ -1128,6 +1128,8 @@ discards its chunk (6.4, 7)                  not stored. ``PORT_COUNT`` may coun
 Contribution decided after the discard       Admitted and stored as a new first contribution
 Parent's result while a send-up or resend    ``DUPLICATE`` in the log: dropped. Otherwise it lands,
 may read the partial (6.4, 10.4.5)           even where the model still counts the job as reading
+Parent's result that finds the partial idle  Lands. A logged ``DUPLICATE`` of the same key belongs to
+                                             a later result of the chunk
 Second parent's result while the first       ``DUPLICATE`` in the log, else ``UNEXPECTED``
 lands
 Repeat at a non-root engine while the        ``DUPLICATE`` in the log, else a replay that queued no
@@ -1146,6 +1148,10 @@ port, kind, channel, sideband, epoch, child and zero count.
 
 10.3 Checks at the end
 ----------------------
+
+When no child receives a new result for the progress limit, or a pass over the log waits 5,000 cycles on a
+register access, the test prints the hosts' queues, the driver credits of every port, the pool registers
+and the children that lack the result of each open chunk before it fails.
 
 Once the traffic has drained and the transmit ports have been quiet for 1,000 cycles, the test reads the log
 a last time and checks the following.

@@ -36,6 +36,8 @@ localparam int     STRESS_RTO_MIN      = 2000;
 localparam int     STRESS_RTO_MAX      = 40000;
 localparam int     STRESS_RESEND_FLIGHT = 8;
 localparam int     STRESS_LATE_COMPANIONS = 4;
+localparam int     STRESS_POLL_WAIT    = 5000;
+localparam int     STRESS_FLIGHT_AGE   = 2000;
 localparam int     STRESS_CAUSE_WAIT   = 40;
 localparam longint STRESS_NEVER        = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -133,6 +135,7 @@ int             st_resend_wake[WAKE_SLOTS][$];
 int             st_resend_q[NUM_PORTS][$];
 bit             st_resend_turn[NUM_PORTS];
 kin_packet      st_resend_flight[$];
+longint         st_resend_sent_at[$];
 stress_retry_t  st_retry[longint][$];
 kin_packet      st_copy_wait[$];
 kin_packet      st_faulty_wait[$];
@@ -147,6 +150,8 @@ longint         st_log_cycle;
 longint         st_log_read[NUM_PORTS][NUM_DROP_REASONS];
 bit             st_polling;
 bit             st_poll_busy;
+longint         st_poll_at;
+string          st_poll_step;
 stress_notice_t st_notice_want[$];
 longint         st_recent_refusals[$];
 kin_packet      st_notice_got[$];
@@ -175,6 +180,7 @@ longint         st_backoffs;
 longint         st_rtt_samples;
 longint         st_paced_cycles;
 longint         st_late_skipped;
+longint         st_flight_aged;
 int             st_resend_peak;
 int             st_timeout_peak;
 longint         st_parent_count;
@@ -342,20 +348,29 @@ function automatic bit st_retransmit(input int index, input int child, input int
   again.retransmission = 1'b1;
   st_resent[index][child][slot] = 1'b1;
   st_retransmit_count++;
-  if (st_transmit(again, index, child, chunk)) st_resend_flight.push_back(again);
+  if (st_transmit(again, index, child, chunk)) begin
+    st_resend_flight.push_back(again);
+    st_resend_sent_at.push_back(cycle);
+  end
   return 1'b1;
 endfunction
 
 // Retransmissions are paced by what the error log can take. Each one can
 // be logged (a copy of a stored child is a duplicate), and the test reads
 // about one entry every nine cycles, so no more than a few leave before the
-// log has been read past their decisions.
+// log has been read past their decisions. A copy whose header was never seen
+// to leave its FIFO (a header beat dropped for want of credit) stops counting
+// after a while, so that it cannot hold the others back for good.
 function automatic bit st_resend_open();
   for (int i = 0; i < st_resend_flight.size(); i++) begin
     kin_packet copy;
+    bit        aged;
     copy = st_resend_flight[i];
-    if (copy.header_exit >= 0 && copy.header_exit + STRESS_DECIDE <= st_log_cycle) begin
+    aged = copy.header_exit < 0 && cycle - st_resend_sent_at[i] > STRESS_FLIGHT_AGE;
+    if (aged || (copy.header_exit >= 0 && copy.header_exit + STRESS_DECIDE <= st_log_cycle)) begin
+      if (aged) st_flight_aged++;
       st_resend_flight.delete(i);
+      st_resend_sent_at.delete(i);
       i--;
     end
   end
@@ -625,7 +640,9 @@ task automatic stress_poll_round();
   longint      at;
   longint      read_at;
   int          held;
-  at = cycle;
+  at           = cycle;
+  st_poll_at   = cycle;
+  st_poll_step = "ERRLOG_STATUS read";
   host.read(host.REG_ERRLOG_STATUS, status);
   read_at = cycle;
   if (status[8]) begin
@@ -635,6 +652,7 @@ task automatic stress_poll_round();
 
   // The log's own overflow bit clears at the next pop, so the sticky
   // interrupt status is read as well
+  st_poll_step = "IRQ_STATUS read";
   host.read(host.REG_IRQ_STATUS, interrupts);
   if (interrupts[2]) begin
     kin_fail($sformatf("stress: IRQ_STATUS shows an error lost to a full log (status %h after %0d passes and %0d entries), so the engine's choices can no longer be followed",
@@ -650,6 +668,7 @@ task automatic stress_poll_round();
       addresses.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i));
       addresses.push_back(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4));
     end
+    st_poll_step = "ERRLOG_ENTRY reads";
     host.read_burst(addresses, values, responses);
     foreach (responses[i]) if (responses[i] != host.RESP_OKAY) kin_fail("stress: error log read refused");
     for (int i = 0; i < held; i++) begin
@@ -675,6 +694,7 @@ task automatic stress_poll_round();
     addresses.delete();
     values.delete();
     strobes.delete();
+    st_poll_step = "ERRLOG_POP writes";
     if (st_pop_single) begin
       for (int i = 0; i < held; i++) host.write(host.REG_ERRLOG_POP, 32'd1);
     end else begin
@@ -694,6 +714,7 @@ task automatic stress_poll_round();
     end
   end
   st_log_cycle = at;
+  st_poll_step = "";
 endtask
 
 task automatic stress_poll_log();
@@ -964,7 +985,9 @@ function automatic kin_drop_e st_decide(kin_packet packet);
   end
 
   // A parent's result meeting a send-up or resend, or a second result while
-  // the first lands
+  // the first lands. A result that finds the partial idle cannot be the
+  // duplicate, so a logged duplicate of the same key then belongs to a later
+  // result of the chunk, whose payload may differ.
   if (packet.hdr.kind == KIND_RESULT && index >= 0 && model.group[g].valid && !st_root[index] &&
       model.group_check(packet.port, packet) == DROP_NONE) begin
     entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
@@ -972,7 +995,8 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     if (entry.seq == int'(packet.hdr.seq) &&
         ((entry.count == int'(packet.hdr.count) && (entry.state == ENTRY_PARTIAL || entry.state == ENTRY_FINAL)) ||
          st_result_failed[index][slot] >= 0)) begin
-      if (st_claim_log(packet, DROP_DUPLICATE)) begin
+      if ((entry.state != ENTRY_PARTIAL || st_result_failed[index][slot] >= 0 ||
+           model.partial_busy(entry, packet.first_cycle)) && st_claim_log(packet, DROP_DUPLICATE)) begin
         st_result_choices++;
         return st_force(packet, DROP_DUPLICATE, 1'b0);
       end
@@ -1465,6 +1489,51 @@ task automatic stress_check_pools();
   end
 endtask
 
+// Host and pool state when the traffic stops making progress
+task automatic stress_report_stall();
+  logic [31:0] value[4];
+  int          shown;
+  st_polling = 1'b0;
+  repeat (2000) if (st_poll_busy) @(negedge clk);
+  $display("stress: stalled at cycle %0d, log pressure %0d, %0d retransmissions unread, open budget %0d of %0d",
+           cycle, st_log_pressure, st_resend_flight.size(), st_open_slots, st_budget);
+  $display("stress: last pass over the error log started at cycle %0d, log read to cycle %0d%s", st_poll_at,
+           st_log_cycle, st_poll_busy ? {", still waiting on its ", st_poll_step} : "");
+  foreach (st_resend_flight[i]) begin
+    $display("stress: unread retransmission sent at cycle %0d, header out %0d: %s", st_resend_sent_at[i],
+             st_resend_flight[i].header_exit, st_resend_flight[i].describe());
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    $display("stress: port %0d: %0d first and %0d retransmissions ready, %0d and %0d packets queued at the driver",
+             p, st_ready_q[p].size(), st_resend_q[p].size(), drv[p].pending[0].size(), drv[p].pending[1].size());
+    $display("stress: port %0d: credits %0d and %0d, beats in the credit FIFO %0d and %0d, last beat at cycle %0d%s",
+             p, drv[p].credits[0], drv[p].credits[1], drv[p].fifo_in[0] - drv[p].fifo_out[0],
+             drv[p].fifo_in[1] - drv[p].fifo_out[1], drv[p].last_beat_cycle,
+             (drv[p].active[0] == null) ? "" : {", sending ", drv[p].active[0].describe()});
+  end
+  for (int k = 0; k < NUM_BANKS && !st_poll_busy; k++) begin
+    for (int w = 0; w < 4; w++) st_read_pool(k, w, value[w]);
+    $display("stress: bank %0d available %0d unfilled %0d free %0d charged %0d", k, value[0], value[1], value[2],
+             value[3]);
+  end
+  shown = 0;
+  for (int i = 0; i < st_groups && shown < 16; i++) begin
+    for (int e = 0; e < ENTRIES_PER_GROUP && shown < 16; e++) begin
+      string waiting;
+      if (!st_open[i][e]) continue;
+      waiting = "";
+      for (int c = 0; c < st_children[i]; c++) begin
+        if (st_holds(i, c, st_chunk[i][e])) continue;
+        waiting = {waiting, $sformatf(" %0d(next %0d queued %0d timeout %0d)", c, st_next[i][c], st_queued[i][c][e],
+                                      st_timeout[i][c][e])};
+      end
+      $display("stress: group %0d chunk %0d open, children without its result:%s", st_gid[i], st_chunk[i][e],
+               waiting);
+      shown++;
+    end
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Test
 // -----------------------------------------------------------------------------
@@ -1612,6 +1681,8 @@ task automatic test_stress();
   foreach (st_resend_q[p]) st_resend_q[p].delete();
   foreach (st_resend_turn[p]) st_resend_turn[p] = 1'b0;
   st_resend_flight.delete();
+  st_resend_sent_at.delete();
+  st_flight_aged      = 0;
   foreach (st_parent_wake[w]) st_parent_wake[w].delete();
   st_retry.delete();
   st_copy_wait.delete();
@@ -1670,6 +1741,8 @@ task automatic test_stress();
     if (drv[p].done.size() != 0 || mon[p].received.size() != 0) kin_fail("stress: packets before the traffic");
   end
   st_log_cycle = cycle;
+  st_poll_at   = cycle;
+  st_poll_step = "";
   st_polling   = 1'b1;
   fork
     stress_poll_log();
@@ -1689,10 +1762,16 @@ task automatic test_stress();
     stress_feed(1'b0);
     @(negedge clk);
     if (st_results_total == want_total) break;
+    if (st_poll_busy && st_poll_step != "" && cycle - st_poll_at > STRESS_POLL_WAIT) begin
+      stress_report_stall();
+      kin_fail($sformatf("stress: the pass over the error log begun at cycle %0d has waited %0d cycles on its %s",
+                         st_poll_at, cycle - st_poll_at, st_poll_step));
+    end
     if (st_results_total != last_results) begin
       last_results  = st_results_total;
       last_progress = cycle;
     end else if (cycle - last_progress > limit) begin
+      stress_report_stall();
       kin_fail($sformatf("stress: no result for %0d cycles, %0d of %0d held, %0d packets expected:%s", limit,
                          st_results_total, want_total, model.expected_required, model.missing()));
     end
@@ -1733,6 +1812,8 @@ task automatic test_stress();
            st_paced_cycles, st_resend_peak);
   $display("stress: %0d late errors left out while more than %0d packets of the chunk were on their way",
            st_late_skipped, STRESS_LATE_COMPANIONS);
+  $display("stress: %0d retransmissions stopped counting against the pace with no header seen to leave its FIFO",
+           st_flight_aged);
   $display("stress: %0d refusals for space, %0d notices owed, %0d notices seen", st_refusals, st_notices_owed,
            st_notices_seen);
   $display("stress: %0d duplicates of a refused copy, %0d contributions caught by a discard", st_pair_duplicates,
