@@ -102,10 +102,11 @@ Exported place (channel, index)  Landing register
 1, 2 and 3                       Result channel, tags 0 and 1
 ===============================  ====================================
 
-A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat, 50 cycles
-on average in the eight-child window of ``top_throughput_ci`` on port 3. With four tags per channel, requests of
-the contribution channel waited for a tag in about 6% of the cycles of that window, which delayed their
-decisions past the header's arrival at the FIFO head. The result channel carries a parent's result only at a non-root engine, where its FIFO of
+A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With four
+tags per channel, a tag was held for 50 cycles on average on port 3 of ``top_throughput_ci`` (traced with
+``+acct_trace_port=3``), and requests of the contribution channel waited for a tag in about 6% of the cycles of
+that window, which delayed their decisions past the header's arrival at the FIFO head. The six tags have not
+yet been measured at the top level. The result channel carries a parent's result only at a non-root engine, where its FIFO of
 16 beats rarely holds more than one packet behind the one landing. The landing tags and the landed events
 carry three bits.
 
@@ -191,6 +192,12 @@ oldest waiting header of the stream, so a stream's headers reach their lanes in 
 unchanged until it is selected. With a single place the ready fell for a cycle after every header that
 selection did not pick at once, so a stream that lost one arbitration moved at most one header every two
 cycles.
+
+A lane takes the entries of one sequence parity, so streams whose headers share a parity all wait on one lane
+while the other idles. Hosts that send one chunk for every group before the next, as the measurement hosts
+do, produce such runs. In ``top_one_beat_rate_ci`` on the design with one place per stream (run with
+``+admission_stats=20000``), each lane had no header in 61% of the cycles while a header waited 7.4 cycles for
+selection on average, and contributions reached 0.93 per cycle, about the rate of one lane.
 
 The lane pipeline has nine stages, listed below. A header selected in cycle t is answered in t+8, with no
 stall, so decisions leave in request order.
