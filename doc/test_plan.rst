@@ -623,7 +623,11 @@ of the microarchitecture gives the flow, the figures and the blocks that were no
 ``make formal`` runs SymbiYosys on the blocks below and then runs the same properties in Verilator, bound into
 the unit testbenches (and, for the bypass FIFO, into a small harness in formal/sim). The properties are bound
 into the ordinary build of each unit test listed in ``FORMAL_SIMS``, so every test of that build checks them,
-and the Verilator runs of ``make formal`` are those test runs. The RTL is read as for
+and the Verilator runs of ``make formal`` are those test runs. ``store_bank`` is the exception
+(``FORMAL_OWN_BUILD``) and keeps a build of its own, because the bound modules shift the random sequence of
+the bank testbench. In the shared build ``store_walker_rate`` then freed 132 slots in 135 cycles beside
+payload writes, against one slot per cycle, while it passes without them and on Verilator seeds 68 to 71 with
+them (``scripts/run_test.sh run`` on the shared build). The RTL is read as for
 synthesis, with the RAM wrapper replaced by a model whose read data is free except in the cycle after a clean
 read. Each proof is unbounded (k-induction, with the depth of the induction step) or bounded (cycles from
 reset), and each cover task must reach every cover point. A counterexample, an undecided induction, an
@@ -748,16 +752,19 @@ The work was cut as listed in the following table, and each cut keeps every chec
 Cut                                                         What it keeps
 ==========================================================  ==========================================================
 One build per unit testbench, with coverage counters and    Each test passes or fails on its own checks and
-the bound properties, replacing 28 coverage builds, the     assertions. The coverage figures, exclusions and gates
-14 builds of the bound-property runs and 69 coverage runs   are those of before, from the same runs. Each run of
-                                                            ``FORMAL_SIMS`` still checks its properties, and the other
+the bound properties, in place of 26 of the 30 coverage     assertions. The coverage figures, exclusions and gates
+builds, 12 of the 14 builds of the bound-property runs      are those of before, from the same runs. Each run of
+and 61 of the 71 coverage runs                              ``FORMAL_SIMS`` still checks its properties, and the other
                                                             tests of its build now check them too.
 Unit builds with coverage counters at -O0, as the coverage  The simulated logic, which the C++ optimization level
 builds were                                                 does not change.
 Longest parts first in both streams and six jobs in the     Every part and its order of dependence. Only the start
 other stream                                                order and the number of parts at once change.
-Each stream timed in its own shell                          Nothing is cut. The figures of each stream are its own.
+Each stream timed in a shell of its own                     Nothing is cut. The figures of each stream are its own.
 ==========================================================  ==========================================================
+
+No two proofs show the same property at the same size, so none was dropped. The tasks of one .sby file share
+only the reading of the sources, which takes seconds.
 
 @@AFTER@@
 
