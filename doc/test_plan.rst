@@ -766,32 +766,33 @@ Each stream timed in a shell of its own                     Nothing is cut. The 
 No two proofs show the same property at the same size, so none was dropped. The tasks of one .sby file share
 only the reading of the sources, which takes seconds.
 
-After the cuts the unit tests were run on this branch with ``make test`` of every unit test at two jobs, on
-the shared machine at a load average of 15 to 30, and their builds and runs give the figures of the following
-table. The bound-property runs were checked with ``make formal`` and the coverage table with ``make
+After the cuts every unit test was run with ``make test`` at two jobs, on the shared machine at a load
+average of 15 to 30, and its builds and runs give the figures of the following table. The bound-property runs were checked with ``make formal`` and the coverage table with ``make
 coverage-report`` on the same runs. The coverage build of ``store_traffic_two_columns`` is new, because the
 tests of the store testbenches keep builds of their own.
 
-===================================================  ============================================  ==========================================
+===================================================  ============================================  ==================
 Part                                                 Before (CPU s)                                After (CPU s)
-===================================================  ============================================  ==========================================
-Unit builds with coverage (25, then 26 testbenches)  1,034 at -O0, and again at -O1 for the tests  1,539 at -O0
-Largest of them, ``tb_chunk_control``                156 at -O0, and again at -O1 for the tests    675 at -O0, at load 28 with no memory free
+===================================================  ============================================  ==================
+Unit builds with coverage (25, then 26 testbenches)  1,034 at -O0, and again at -O1 for the tests  1,013 at -O0
+Largest of them, ``tb_chunk_control``                156 at -O0, and again at -O1 for the tests    149 at -O0
 Builds of the bound-property runs                    14 builds, 657 s of wall-clock                2 builds
 Unit runs with coverage (61, then 62)                about 405, and again at -O1 for the tests     447
 Coverage builds of the store testbenches             361 (two builds)                              580 (three builds)
 Coverage runs of the store tests                     489 (8 runs)                                  656 (9 runs)
-===================================================  ============================================  ==========================================
+===================================================  ============================================  ==================
+
+The chunk control build first took 675 CPU seconds at a load average of 28 with no memory free, and 149 when
+it was built again alone (``make test TESTS=track_basic``), which is the figure given.
 
 ``make ci`` as a whole was not measured after the cuts. A clean-clone run takes the whole machine for about
 half an hour and needs 14 GB free, and during the session the machine had 0 to 11 GB free at a load average
 of 15 to 31. The removed work was not timed in CPU seconds either: the 25 unit builds at -O1 come to about
 1,500 CPU seconds if they cost 1.45 times their -O0 builds, as the chunk control build did, and the 12
-bound-property builds to about 500. Less the 930 CPU seconds added above, the cuts take about 1,100 to 1,600
-of the 13,800 CPU seconds of the last measured run, the larger figure if the chunk control build's 675 s was
-inflated by the memory shortage. On eight cores that gives about 1,600 to 1,800 s at 90% use and 1,900 to
-2,000 s at the 6.4 cores the last run kept busy. That is an estimate from the parts and not a measurement,
-and it is above the 25 minutes aimed at, so a loaded CI machine may not meet the 30 minutes.
+bound-property builds to about 500, and the 61 unit runs at -O1 took about 100. Less the 430 CPU seconds
+added above, the cuts take about 1,700 of the 13,800 CPU seconds of the last measured run. On eight cores that gives about 1,680 s at 90% use and 1,890 s
+at the 6.4 cores the last run kept busy. That is an estimate from the parts and not a measurement, and it is
+above the 25 minutes aimed at, so a loaded CI machine may not meet the 30 minutes.
 
 Two ways to shorten the full-size build were tried and dropped. Hierarchical Verilation (``--hierarchical``)
 was tried with one wrapper without parameters for each of the six kinds of lane operator, each marked as a
