@@ -38,6 +38,7 @@ done | awk -F'\t' -v count="$count" '
     line[NR] = sprintf("%-7s %-44s %8.0f %8.0f", $3, $4, $1, $2); key[NR] = $2
   }
   END {
+    if (NR == 0) { print "ci times: no timed parts found"; exit 1 }
     printf "%-7s %6s %10s %10s\n", "kind", "parts", "wall (s)", "CPU (s)"
     for (kind in parts) { printf "%-7s %6d %10.0f %10.0f\n", kind, parts[kind], wall[kind], cpu[kind]; total += cpu[kind] }
     printf "%-7s %6s %10s %10.0f\n", "all", "", "", total
