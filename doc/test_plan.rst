@@ -718,7 +718,7 @@ times with their CPU seconds, the largest process and the simulation rate in cyc
 testbench clock, each with the load average of the machine at the time. A failing run still gives its rate,
 and the line says that the test failed.
 
-A clean-clone run of ``.ci/run`` on commit 3fc7634, before the cuts below, took 2,148 s for ``make ci``: 1,455 s
+A clean-clone run of ``.ci/run`` on commit 3f9bcf7, before the cuts below, took 2,148 s for ``make ci``: 1,455 s
 in the top-level stream and 2,142 s in the other, with about 13,800 CPU seconds in all. The other stream printed
 13,805 CPU seconds, but that figure held the 5,422 of the top-level stream, so its own share was about 8,400.
 Its largest parts are given in the following table, read from the logs and file times of that run's build
@@ -726,7 +726,7 @@ folder. Builds are timed from Verilator's report, so a wait for a build slot is 
 CPU seconds only for the coverage builds and runs and for the Verilation.
 
 ===============================================  ========  ===========================================
-Part (commit 3fc7634)                            Wall (s)  CPU (s)
+Part (commit 3f9bcf7)                            Wall (s)  CPU (s)
 ===============================================  ========  ===========================================
 Full-size build of ``tb_kin_top``                880       396 in the Verilation, compile not recorded
 Build of ``tb_kin_store`` for ``store_traffic``  523       not recorded
