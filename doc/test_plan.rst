@@ -559,41 +559,40 @@ the mutants and coverage. This section gives what each target does and the optio
 
 ``.ci/run`` installs the Debian and Python packages it needs and then runs ``make ci``. It needs the tools of the
 rtl-flow image: Verilator 5.052, slang, Yosys with read_slang and SymbiYosys. The longest chain of CI is the
-full-size build of the top-level testbench followed by the 86 top-level tests, so ``make ci`` starts it at once
-in a make of its own, with six compilers for the build (``CI_TOP_BUILD_JOBS``) and then seven tests at a time
-(``CI_TOP_JOBS``), the longest tests first (``CI_TOP_LONG``). Beside it a second make runs ``lint elab test
-formal coverage-runs mutants`` over the unit tests with six jobs (``CI_JOBS``, ``CI_CHECKS``) at nice level 10,
-so that it takes the cores the chain leaves idle, above all during the single-threaded Verilation, without
-slowing the chain. That make starts its longest parts first (``CI_FIRST``): the elaboration and lint of the
-engine, the full-size unit builds, the two reduced coverage builds, the unit builds named in
-``CI_FIRST_BUILDS`` and the formal proofs, each list in order of CPU seconds measured in CI. make then starts
-the shorter parts in the order of ``CI_CHECKS``. It starts a test's run only once every build of the stream
-has started, because it looks for runnable targets again only after a full pass over its goals, so the runs
-come last, the longest first (``CI_UNIT_LONG``). When both makes are done the coverage report, the summary of every test and the
-largest parts of the run (``make ci-times``) are printed, with the wall-clock and CPU seconds of each stream.
-A failure in any part fails the target, and every part runs to its end (``make -k``) so that all failures are
-reported. Each stream is timed in a shell of its own, because a shell's timer counts every child it has
-reaped, and the figure of the other stream had held the CPU seconds of the top-level stream as well.
+full-size build of the top-level testbench followed by the 86 top-level tests, so ``make ci`` starts it at once in
+a make of its own, with six compilers for the build (``CI_TOP_BUILD_JOBS``) and then seven tests at a time
+(``CI_TOP_JOBS``), the longest tests first (``CI_TOP_LONG``). Beside it a second make runs ``lint elab test formal
+coverage-runs mutants`` over the unit tests with six jobs (``CI_JOBS``, ``CI_CHECKS``) at nice level 10, so that
+it takes the cores the chain leaves idle, above all during the single-threaded Verilation, without slowing the
+chain. That make starts its longest parts first (``CI_FIRST``): the elaboration and lint of the engine, the
+full-size unit builds, the two reduced coverage builds, the unit builds named in ``CI_FIRST_BUILDS`` and the
+formal proofs, each list in order of CPU seconds measured in CI. make then starts the shorter parts in the order
+of ``CI_CHECKS``. It starts a test's run only once every build of the stream has started, because it looks for
+runnable targets again only after a full pass over its goals, so the runs come last, the longest first
+(``CI_UNIT_LONG``). When both makes are done the coverage report, the summary of every test and the largest parts
+of the run (``make ci-times``) are printed, with the wall-clock and CPU seconds of each stream. A failure in any
+part fails the target, and every part runs to its end (``make -k``) so that all failures are reported. Each stream
+is timed in a shell of its own, because a shell's timer counts every child it has reaped, and the figure of the
+other stream had held the CPU seconds of the top-level stream as well.
 
 Test builds are compiled at -O1 from generated C++ split into bounded files and functions and joined into 24
-compile units. A unit build with coverage counters is compiled at -O0 instead (``UNIT_OPT_FAST``), as the
-coverage builds were, because its compile is most of its cost. The level of the C++ optimization does not
-change the simulated logic. The store tests show the cost of the runs at -O0: ``store_traffic`` took 159 CPU
-seconds at -O0 against 14 at -O1, which is why the builds without counters stay at -O1. Each build runs its own compilers outside the jobserver of the calling make, two for
-a unit testbench and three for a full-size one (``TEST_BUILD_JOBS``, ``LARGE_BUILD_JOBS``), and at most three
-full-size builds run at once on the machine (``LARGE_BUILD_SLOTS``), mutant copies included. Every build and
-run writes its wall-clock and CPU seconds beside its status. A build is kept while its inputs are unchanged
-since it last passed. The inputs are the Verilator and compiler versions, the arguments, and the
-content of every file that the last Verilation read (Verilator's own list, which holds the sources, the
-included files, the file lists, the configuration files and Verilator itself) and of every file named in the
-arguments, such as the C sources. Any difference rebuilds, and a failed or interrupted build is never kept.
-A second ``make test TESTS=common_fifo`` took 4.5 s against 27.9 s for the first, most of it make reading the
-test registrations, and a change of one line in the FIFO's source rebuilt it. For the top-level build the check
-reads 112 files, which took 3.5 s at load 25. A second ``make test TESTS=top_basic`` was not timed, because
-the full-size build made for it did not finish on the loaded machine.
-``make test TESTS="name ..."`` runs a subset. ``make test`` runs the eight-child and 32-child throughput,
-one-beat rate and skew workloads over 20,000 cycles, and ``make measure`` runs them over 200,000 cycles,
-outside CI.
+compile units. A unit build with coverage counters is compiled at -O0 instead (``UNIT_OPT_FAST``), because its
+compile is most of its cost. The level of the C++ optimization does not change the simulated logic. The store
+tests show the cost of the runs at -O0: ``store_traffic`` took 159 CPU seconds at -O0 against 14 at -O1 (``make
+test TESTS=store_traffic``), which is why the builds without counters stay at -O1. Each build runs its own
+compilers outside the jobserver of the calling make, two for a unit testbench and three for a full-size one
+(``TEST_BUILD_JOBS``, ``LARGE_BUILD_JOBS``), and at most three full-size builds run at once on the machine
+(``LARGE_BUILD_SLOTS``), mutant copies included. Every build and run writes its wall-clock and CPU seconds beside
+its status. A build is kept while its inputs are unchanged since it last passed. The inputs are the Verilator and
+compiler versions, the arguments, and the content of every file that the last Verilation read (Verilator's own
+list, which holds the sources, the included files, the file lists, the configuration files and Verilator itself)
+and of every file named in the arguments, such as the C sources. Any difference rebuilds, and a failed or
+interrupted build is never kept. A second ``make test TESTS=common_fifo`` took 4.5 s against 27.9 s for the first,
+most of it make reading the test registrations, and a change of one line in the FIFO's source rebuilt it. For the
+top-level build the check reads 112 files, which took 3.5 s at load 25. A second ``make test TESTS=top_basic`` was
+not timed, because the full-size build made for it did not finish on the loaded machine. ``make test TESTS="name
+..."`` runs a subset. ``make test`` runs the eight-child and 32-child throughput, one-beat rate and skew workloads
+over 20,000 cycles, and ``make measure`` runs them over 200,000 cycles, outside CI.
 
 ``make elab`` reads each of the six kinds of lane operator once and the rest of the engine flattened, which took
 3.5 minutes and 5.7 GB on a loaded 8-core machine (``make elab-kin_top``), against 11 minutes and 9 GB fully
@@ -607,7 +606,8 @@ units (``CI_MUTANT_SAMPLE``, ``CI_MUTANT_UNITS``), and ``make mutants`` alone ru
 copies compile their C++ at -O0 (``MUTANT_OPT_FAST``) for the top-level testbench as well, because a mutant's
 build is most of its cost, and their unit builds have the options of the unmutated builds. For the chunk
 control testbench -O0 took the build from 205 to 141 CPU seconds and the run of ``track_random`` from 0.5 to
-7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine). ``make model`` runs the rumur models and
+7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine).
+``make model`` runs the rumur models and
 ``make synth SYN_TOP=<block> SYN_NAME=<block>`` synthesizes and times one block, both outside CI.
 
 ``make pnr`` places and routes blocks at 480 MHz with the stock OpenROAD flow for ASAP7, from the one
@@ -627,7 +627,8 @@ and the Verilator runs of ``make formal`` are those test runs. ``store_bank`` is
 (``FORMAL_OWN_BUILD``) and keeps a build of its own, because the bound modules shift the random sequence of
 the bank testbench. In the shared build ``store_walker_rate`` then freed 132 slots in 135 cycles beside
 payload writes, against one slot per cycle, while it passes without them and on Verilator seeds 68 to 71 with
-them (``scripts/run_test.sh run`` on the shared build). The RTL is read as for
+them (``scripts/run_test.sh run`` on the shared build).
+The RTL is read as for
 synthesis, with the RAM wrapper replaced by a model whose read data is free except in the cycle after a clean
 read. Each proof is unbounded (k-induction, with the depth of the induction step) or bounded (cycles from
 reset), and each cover task must reach every cover point. A counterexample, an undecided induction, an
@@ -696,7 +697,8 @@ twice, once with assertions and without counters for the pass or fail, and once 
 assertions for the figures.
 
 The full-size tests of the reduction block carry no counters and are replaced by two reduced builds without
-assertions, so that no coverage build needs a build slot. ``cov_reduce_control`` is ``reduce_control`` with an INT32 stand-in for the lane operator
+assertions, so that no coverage build needs a build slot.
+``cov_reduce_control`` is ``reduce_control`` with an INT32 stand-in for the lane operator
 (formal/coverage), so its scheduler, sequencer, write-back queue, unpack, tree, pack and combiner are the RTL.
 ``cov_datapath_quarter`` runs the datapath and the combiner at BEAT_W = 256 on the low quarter of the softfloat
 and ml-dtypes vectors and checks the low quarter of each result, which gives the lane operator's points. The
@@ -756,8 +758,8 @@ the bound properties, in place of 26 of the 30 coverage     assertions. The cove
 builds, 12 of the 14 builds of the bound-property runs      are those of before, from the same runs. Each run of
 and 61 of the 71 coverage runs                              ``FORMAL_SIMS`` still checks its properties, and the other
                                                             tests of its build now check them too.
-Unit builds with coverage counters at -O0, as the coverage  The simulated logic, which the C++ optimization level
-builds were                                                 does not change.
+Unit builds with coverage counters at -O0                   The simulated logic, which the C++ optimization level
+                                                            does not change.
 Longest parts first in both streams and six jobs in the     Every part and its order of dependence. Only the start
 other stream                                                order and the number of parts at once change.
 Each stream timed in a shell of its own                     Nothing is cut. The figures of each stream are its own.
@@ -766,10 +768,10 @@ Each stream timed in a shell of its own                     Nothing is cut. The 
 No two proofs show the same property at the same size, so none was dropped. The tasks of one .sby file share
 only the reading of the sources, which takes seconds.
 
-After the cuts every unit test was run with ``make test`` at two jobs, on the shared machine at a load
-average of 15 to 30, and its builds and runs give the figures of the following table. The bound-property runs were checked with ``make formal`` and the coverage table with ``make
-coverage-report`` on the same runs. The coverage build of ``store_traffic_two_columns`` is new, because the
-tests of the store testbenches keep builds of their own.
+After the cuts every unit test was run with ``make test`` at two jobs, on the shared machine at a load average of
+15 to 30, and its builds and runs give the figures of the following table. The bound-property runs were checked
+with ``make formal`` and the coverage table with ``make coverage-report`` on the same runs. The coverage build of
+``store_traffic_two_columns`` is new, because the tests of the store testbenches keep builds of their own.
 
 ===================================================  ============================================  ==================
 Part                                                 Before (CPU s)                                After (CPU s)
@@ -785,14 +787,14 @@ Coverage runs of the store tests                     489 (8 runs)               
 The chunk control build first took 675 CPU seconds at a load average of 28 with no memory free, and 149 when
 it was built again alone (``make test TESTS=track_basic``), which is the figure given.
 
-``make ci`` as a whole was not measured after the cuts. A clean-clone run takes the whole machine for about
-half an hour and needs 14 GB free, and during the session the machine had 0 to 11 GB free at a load average
-of 15 to 31. The removed work was not timed in CPU seconds either: the 25 unit builds at -O1 come to about
-1,500 CPU seconds if they cost 1.45 times their -O0 builds, as the chunk control build did, and the 12
-bound-property builds to about 500, and the 61 unit runs at -O1 took about 100. Less the 430 CPU seconds
-added above, the cuts take about 1,700 of the 13,800 CPU seconds of the last measured run. On eight cores that gives about 1,680 s at 90% use and 1,890 s
-at the 6.4 cores the last run kept busy. That is an estimate from the parts and not a measurement, and it is
-above the 25 minutes aimed at, so a loaded CI machine may not meet the 30 minutes.
+``make ci`` as a whole was not measured after the cuts. A clean-clone run takes the whole machine for about half
+an hour and needs 14 GB free, and during the session the machine had 0 to 11 GB free at a load average of 15 to
+31. The removed work was not timed in CPU seconds either: the 25 unit builds at -O1 come to about 1,500 CPU
+seconds if they cost 1.45 times their -O0 builds, as the chunk control build did, and the 12 bound-property builds
+to about 500, and the 61 unit runs at -O1 took about 100. Less the 430 CPU seconds added above, the cuts take
+about 1,700 of the 13,800 CPU seconds of the last measured run. On eight cores that gives about 1,680 s at 90% use
+and 1,890 s at the 6.4 cores the last run kept busy. That is an estimate from the parts and not a measurement, and
+it is above the 25 minutes aimed at, so a loaded CI machine may not meet the 30 minutes.
 
 Two ways to shorten the full-size build were tried and dropped. Hierarchical Verilation (``--hierarchical``)
 was tried with one wrapper without parameters for each of the six kinds of lane operator, each marked as a
