@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# timed.sh : run a command and record its wall-clock and CPU seconds
+# timed.sh : time one command in wall-clock and CPU seconds
 # =============================================================================
 #
 # Usage: timed.sh FILE LABEL COMMAND...
