@@ -169,8 +169,9 @@ module tb_kin_bank;
   // ---------------------------------------------------------------------------
   packet_c    stream_q              [STREAMS] [         $];
   int         stream_pos            [STREAMS];
-  bit         tag_busy              [STREAMS] [LAND_SLOTS];
-  packet_c    tag_owner             [STREAMS] [LAND_SLOTS];
+  // Indexed by the whole landing tag, of which the bench uses the first LAND_SLOTS
+  bit         tag_busy              [STREAMS] [2**LAND_TAG_W];
+  packet_c    tag_owner             [STREAMS] [2**LAND_TAG_W];
   kin_wbeat_t stage_q               [      $];
   kin_wbeat_t land_q                [      $];
   int         land_pops;
