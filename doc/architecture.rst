@@ -84,31 +84,11 @@ less one per beat received, plus one per pulse returned. A beat that arrives whi
 written and is counted as ``NO_CREDIT``. Link-ready rises when enable is set and both channels are idle, which
 after reset is the first cycle after reset ends when enable is already set.
 
-Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
-tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle
-after the bank reports the packet's last beat or stop beat written. A parent's result keeps it one cycle
-longer, for its final event, which leaves the port from a register. A header leaves the FIFO head only when its
-decision has arrived.
-
-A port has eight landing registers, six for the contribution channel and two for the result channel. They are
-exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
-register with an entry and never take the channel from its place in the array.
-
-===============================  ====================================
-Exported place (channel, index)  Landing register
-===============================  ====================================
-0, 0 to 3                        Contribution channel, tags 0 to 3
-1, 0 and 1                       Contribution channel, tags 4 and 5
-1, 2 and 3                       Result channel, tags 0 and 1
-===============================  ====================================
-
-A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With four
-tags per channel, a tag was held for 50 cycles on average on port 3 of ``top_throughput_ci`` (traced with
-``+acct_trace_port=3``), and requests of the contribution channel waited for a tag in about 6% of the cycles of
-that window, which delayed their decisions past the header's arrival at the FIFO head. The six tags have not
-yet been measured at the top level. The result channel carries a parent's result only at a non-root engine, where its FIFO of
-16 beats rarely holds more than one packet behind the one landing. The landing tags and the landed events
-carry three bits.
+Every request of a packet with payload takes a landing tag, one of four per virtual channel, in rotation, and
+waits until that tag is free. The tag's landing register
+is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
+beat or stop beat written. A parent's result keeps it one cycle longer, for its final event, which leaves the
+port from a register. A header leaves the FIFO head only when its decision has arrived.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2
 only on the contribution channel and kind 3 only on the result channel, each with ``tlast`` on the header beat,
@@ -182,22 +162,13 @@ coarse start time and the mark of a partial waiting for a delayed resend. Intern
 release, parent's result final, discard, sweep, expire, install, abort scan, resend) run through the same lane pipeline
 as headers, so there is one read-modify-write path per entry.
 
-Each stream (port and virtual channel) has two header places in front of selection. The ready to the stream is
-high while one of them is empty and is formed from the place count register alone, so no ready depends on
-selection in the same cycle. A header taken under that ready goes to its lane at once when selection picks it
-in the same cycle with both places empty, and waits in a place otherwise. Selection is always offered the
-oldest waiting header of the stream, so a stream's headers reach their lanes in order. Two places per stream,
-32 in all, hold every header that the ready lets through. ``a_place_taken``, ``a_place_queued``,
-``a_place_kept`` and ``a_place_moves_up`` check that a header taken and not selected waits in order and
-unchanged until it is selected. With a single place the ready fell for a cycle after every header that
-selection did not pick at once, so a stream that lost one arbitration moved at most one header every two
-cycles.
-
-A lane takes the entries of one sequence parity, so streams whose headers share a parity all wait on one lane
-while the other idles. Hosts that send one chunk for every group before the next, as the measurement hosts
-do, produce such runs. In ``top_one_beat_rate_ci`` on the design with one place per stream (run with
-``+admission_stats=20000``), each lane had no header in 61% of the cycles while a header waited 7.4 cycles for
-selection on average, and contributions reached 0.93 per cycle, about the rate of one lane.
+Each stream (port and virtual channel) has one header place in front of selection, and the ready to the stream
+is the register that marks its place empty, so no ready depends on selection in the same cycle. A header taken
+under that ready goes to its lane at once when selection picks it in the same cycle, and waits in the place
+otherwise. One place per stream, 16 in all, therefore holds every header that a registered ready lets through,
+and ``a_place_taken`` and ``a_place_kept`` check that a header taken and not selected waits there unchanged
+until it is selected. A stream whose header waits is not ready, so a stream moves one header per cycle only
+while selection picks each header as it arrives.
 
 The lane pipeline has nine stages, listed below. A header selected in cycle t is answered in t+8, with no
 stall, so decisions leave in request order.
@@ -367,8 +338,8 @@ hold rises and checks this promise at the block's input.
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
-more on its way. After that only the packets holding the port's landing registers can add an event: 2 on the
-result channel, within the final bound of 2 + 4, and 8 on both channels. A stop can also free the landing register of a late
+more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
+result channel (final bound 2 + 4) and 8 on both channels. A stop can also free the landing register of a late
 packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
 port's output register. New headers can take those registers, so up to three more late events can follow
 (late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing
@@ -516,15 +487,14 @@ the order of the beats of each result (``a_result_order``).
 
 The staging figures below were measured by ``make test TESTS=store_traffic`` and
 ``make test TESTS=store_traffic_port_banks``, with eight ports at full rate and chunk sizes uniform from 1 to 32
-beats, over 20,000 cycles after a warm-up of 2,000. Each port has six packets in flight at most, as the
-contribution channel has six landing tags. Each test fails below 95% of offered beats accepted. The staging
-mean is the range over the eight banks.
+beats, over 20,000 cycles after a warm-up of 2,000. Each test fails below 95% of offered beats accepted. The
+staging mean is the range over the eight banks.
 
 ===================================  ===============  ============  =============  ============================
 Bank choice                          Beats accepted   Staging peak  Staging mean   Quarter accesses per bank
 ===================================  ===============  ============  =============  ============================
 Bank equal to port                   100.0%           1             0.94           1.89 per cycle
-Random bank per packet               98.4%            128           8.03 to 13.74  1.86 per cycle
+Random bank per packet               98.6%            128           7.95 to 13.28  1.85 per cycle
 ===================================  ===============  ============  =============  ============================
 
 The staging figures leave out the four beats a bank holds. The occupancy per quarter is the mean number of
@@ -536,7 +506,7 @@ banks for the same two runs.
 Bank choice                          Quarter 0     Quarter 1     Quarter 2     Quarter 3
 ===================================  ============  ============  ============  ============
 Bank equal to port                   0.49          0.49 to 0.50  0.49          0.49
-Random bank per packet               2.35 to 3.85  2.36 to 3.84  2.35 to 3.87  2.34 to 3.86
+Random bank per packet               2.35 to 3.73  2.32 to 3.73  2.35 to 3.74  2.35 to 3.73
 ===================================  ============  ============  ============  ============
 
 With a random bank per packet, the second payload lane stands idle on a quarter conflict in about a fifth of
@@ -622,13 +592,13 @@ bank workload of section 7.5 (seed 63). The first is the staging as built.
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 Staging of one bank       Grants  Macro              Macro size (um)  Macros  Area (um2)  Accepted  Measured by
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
-Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       98.4%     ``make test TESTS=store_traffic``
-Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.3%     ``make test TESTS=store_traffic_two_columns``
+Four columns of 32 beats  3       fakeregfile_32x46  6.08 x 16.80     96      9,806       98.6%     ``make test TESTS=store_traffic``
+Two columns of 64 beats   2       fakeregfile_64x64  8.36 x 28.00     34      7,959       88.7%     ``make test TESTS=store_traffic_two_columns``
 ========================  ======  =================  ===============  ======  ==========  ========  ==============================================
 
 The eight banks hold 768 staging macros with an area of 78,447 um2. A staged beat is 1,065 bits wide, which
 takes 24 macros of 46 bits or 17 of 64 bits in each column. The deeper and narrower staging saves 19% of the
-area, but it accepts 88.3% of beats, below the 95% floor, and its staging never held more than 73 beats. The
+area, but it accepts 88.7% of beats, below the 95% floor, and its staging never held more than 91 beats. The
 grants per cycle set the limit, not the capacity. Three grants need three columns written in one cycle, the
 column count is a power of two, and 32 beats is the shallowest register-file macro, so the staging keeps four
 columns of 32 beats. No area budget holds the staging yet.

@@ -11,8 +11,7 @@ module kin_ingress_vc
 #(
     parameter int PORT  = 0,
     parameter int VC    = 0,
-    parameter int DEPTH = CONTRIB_FIFO_DEPTH,
-    parameter int SLOTS = CONTRIB_LAND_SLOTS
+    parameter int DEPTH = CONTRIB_FIFO_DEPTH
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -36,7 +35,7 @@ module kin_ingress_vc
     output kin_wbeat_t                    o_wr_beat,
     input  logic                          i_landed_valid,
     input  logic         [LAND_TAG_W-1:0] i_landed_tag,
-    output kin_landing_t [     SLOTS-1:0] o_landing,
+    output kin_landing_t [LAND_SLOTS-1:0] o_landing,
     input  logic                          i_stop_valid,
     input  logic                          i_stop_group,
     input  logic         [   ENTRY_W-1:0] i_stop_entry,
@@ -57,7 +56,7 @@ module kin_ingress_vc
   (* anyseq *) kin_adm_req_t                  adm_req_free;
   (* anyseq *) logic                          wr_valid_free;
   (* anyseq *) kin_wbeat_t                    wr_beat_free;
-  (* anyseq *) kin_landing_t [     SLOTS-1:0] landing_free;
+  (* anyseq *) kin_landing_t [LAND_SLOTS-1:0] landing_free;
   (* anyseq *) logic                          event_valid_free;
   (* anyseq *) kin_drop_e                     event_reason_free;
   (* anyseq *) logic                          event_late_free;

@@ -174,39 +174,11 @@ module kin_ingress_port
   logic      [NUM_VCS-1:0][ENTRY_W-1:0] final_entry;
   // verilator lint_on UNUSEDSIGNAL
 
-  // The contribution VC's landing registers fill the contribution half of the
-  // exported array and the first places of the result half, and the result
-  // VC's take the rest.
-  localparam int EXPORTED = NUM_VCS * LAND_SLOTS;
-
-  kin_landing_t [EXPORTED-1:0] landing_flat;
-  kin_landing_t [CONTRIB_LAND_SLOTS-1:0] contrib_landing;
-  kin_landing_t [RESULT_LAND_SLOTS-1:0] result_landing;
-
-  assign landing_flat = {result_landing, contrib_landing};
-
-  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_export
-    for (genvar slot = 0; slot < LAND_SLOTS; slot++) begin : g_slot
-      assign o_landing[vc][slot] = landing_flat[vc*LAND_SLOTS+slot];
-    end
-  end
-
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
-    localparam int SLOTS = (vc == int'(VC_CONTRIB)) ? CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
-
-    kin_landing_t [SLOTS-1:0] landing;
-
-    if (vc == int'(VC_CONTRIB)) begin : g_contrib
-      assign contrib_landing = landing;
-    end else begin : g_result
-      assign result_landing = landing;
-    end
-
     kin_ingress_vc #(
         .PORT (PORT),
         .VC   (vc),
-        .DEPTH((vc == int'(VC_CONTRIB)) ? CONTRIB_FIFO_DEPTH : RESULT_FIFO_DEPTH),
-        .SLOTS(SLOTS)
+        .DEPTH((vc == int'(VC_CONTRIB)) ? CONTRIB_FIFO_DEPTH : RESULT_FIFO_DEPTH)
     ) u_vc (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -230,7 +202,7 @@ module kin_ingress_port
         .o_wr_beat      (o_wr_beat[vc]),
         .i_landed_valid (i_landed_valid[vc]),
         .i_landed_tag   (i_landed_tag[vc]),
-        .o_landing      (landing),
+        .o_landing      (o_landing[vc]),
         .i_stop_valid   (i_stop_valid),
         .i_stop_group   (i_stop_group),
         .i_stop_entry   (i_stop_entry),
@@ -316,10 +288,5 @@ module kin_ingress_port
   a_no_final_on_contrib :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !final_valid[VC_CONTRIB]);
 `endif
-
-  // The final event bound counts at most LAND_SLOTS result landing registers
-  if (RESULT_LAND_SLOTS < 1 || RESULT_LAND_SLOTS > LAND_SLOTS) begin : g_split_check
-    $error("kin_ingress_port: the result VC needs 1 to LAND_SLOTS landing registers");
-  end
 
 endmodule

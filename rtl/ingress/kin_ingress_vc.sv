@@ -7,8 +7,7 @@ module kin_ingress_vc
 #(
     parameter int PORT  = 0,
     parameter int VC    = 0,
-    parameter int DEPTH = CONTRIB_FIFO_DEPTH,
-    parameter int SLOTS = CONTRIB_LAND_SLOTS
+    parameter int DEPTH = CONTRIB_FIFO_DEPTH
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -35,7 +34,7 @@ module kin_ingress_vc
     output kin_wbeat_t                    o_wr_beat,
     input  logic                          i_landed_valid,
     input  logic         [LAND_TAG_W-1:0] i_landed_tag,
-    output kin_landing_t [     SLOTS-1:0] o_landing,
+    output kin_landing_t [LAND_SLOTS-1:0] o_landing,
     // stop broadcast
     input  logic                          i_stop_valid,
     input  logic                          i_stop_group,
@@ -89,13 +88,6 @@ module kin_ingress_vc
     logic [6:0] tail;
     tail = 7'(count << elem_size_log2(dtype));
     return (tail == '0) ? BYTES_W'(KEEP_W) : BYTES_W'(tail);
-  endfunction
-
-  // Landing tags rotate through the channel's own registers
-  localparam int TAG_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-
-  function automatic logic [TAG_W-1:0] next_tag(input logic [TAG_W-1:0] tag);
-    return (tag == TAG_W'(SLOTS - 1)) ? '0 : tag + TAG_W'(1);
   endfunction
 
   function automatic logic [KEEP_W-1:0] keep_mask(input logic [BYTES_W-1:0] bytes);
@@ -193,42 +185,42 @@ module kin_ingress_vc
   localparam logic [1:0] SLOT_DROP = 2'd2;
   localparam logic [1:0] SLOT_LAND = 2'd3;
 
-  logic                       queue_ready;
-  logic                       queue_valid;
-  logic         [ FILL_W-1:0] queue_count;
-  kin_adm_req_t               queue_req;
-  logic                       request_take;
-  logic                       request_direct;
-  logic                       request_ready;
-  kin_adm_req_t               request;
-  logic                       request_only;
-  logic                       tag_free;
-  logic                       order_ready;
-  logic                       order_valid;
-  logic         [ FILL_W-1:0] order_count;
-  logic                       rsp_only;
-  logic                       rsp_land;
-  logic         [ FILL_W-1:0] only_decided_r;
+  logic                          queue_ready;
+  logic                          queue_valid;
+  logic         [    FILL_W-1:0] queue_count;
+  kin_adm_req_t                  queue_req;
+  logic                          request_take;
+  logic                          request_direct;
+  logic                          request_ready;
+  kin_adm_req_t                  request;
+  logic                          request_only;
+  logic                          tag_free;
+  logic                          order_ready;
+  logic                          order_valid;
+  logic         [    FILL_W-1:0] order_count;
+  logic                          rsp_only;
+  logic                          rsp_land;
+  logic         [    FILL_W-1:0] only_decided_r;
 
-  logic         [  TAG_W-1:0] request_tag_r;
-  logic         [  TAG_W-1:0] decide_tag_r;
-  logic         [  TAG_W-1:0] head_tag_r;
+  logic         [LAND_TAG_W-1:0] request_tag_r;
+  logic         [LAND_TAG_W-1:0] decide_tag_r;
+  logic         [LAND_TAG_W-1:0] head_tag_r;
 
-  logic         [        1:0] slot_state_r   [SLOTS];
-  logic         [        1:0] slot_state_nxt [SLOTS];
-  logic         [ENTRY_W-1:0] slot_entry_r   [SLOTS];
-  logic         [ BANK_W-1:0] slot_bank_r    [SLOTS];
-  logic                       slot_over_r    [SLOTS];
-  logic                       slot_stop_r    [SLOTS];
-  logic                       slot_stop_nxt  [SLOTS];
-  logic                       slot_late_r    [SLOTS];
-  logic                       slot_late_nxt  [SLOTS];
-  logic                       slot_cut_r     [SLOTS];
-  logic                       slot_cut_nxt   [SLOTS];
-  logic                       slot_landed_r  [SLOTS];
-  logic                       slot_landed_nxt[SLOTS];
-  logic                       slot_fresh_r   [SLOTS];
-  logic                       slot_fresh_nxt [SLOTS];
+  logic         [           1:0] slot_state_r   [LAND_SLOTS];
+  logic         [           1:0] slot_state_nxt [LAND_SLOTS];
+  logic         [   ENTRY_W-1:0] slot_entry_r   [LAND_SLOTS];
+  logic         [    BANK_W-1:0] slot_bank_r    [LAND_SLOTS];
+  logic                          slot_over_r    [LAND_SLOTS];
+  logic                          slot_stop_r    [LAND_SLOTS];
+  logic                          slot_stop_nxt  [LAND_SLOTS];
+  logic                          slot_late_r    [LAND_SLOTS];
+  logic                          slot_late_nxt  [LAND_SLOTS];
+  logic                          slot_cut_r     [LAND_SLOTS];
+  logic                          slot_cut_nxt   [LAND_SLOTS];
+  logic                          slot_landed_r  [LAND_SLOTS];
+  logic                          slot_landed_nxt[LAND_SLOTS];
+  logic                          slot_fresh_r   [LAND_SLOTS];
+  logic                          slot_fresh_nxt [LAND_SLOTS];
 
   // A parsed header that finds the queue empty is offered at once and queued
   // only if admission does not take it.
@@ -276,9 +268,8 @@ module kin_ingress_vc
   assign rsp_land = i_rsp_valid && !rsp_only;
 
   always_comb begin
-    o_adm_req                = request;
-    o_adm_req.tag            = '0;
-    o_adm_req.tag[TAG_W-1:0] = request_tag_r;
+    o_adm_req     = request;
+    o_adm_req.tag = request_tag_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -300,7 +291,7 @@ module kin_ingress_vc
   logic        [    KEEP_W-1:0] last_keep_nxt;
   logic        [   CHILD_W-1:0] child_r;
   logic        [   CHILD_W-1:0] child_nxt;
-  logic        [     TAG_W-1:0] head_tag_nxt;
+  logic        [LAND_TAG_W-1:0] head_tag_nxt;
 
   logic                         head_bad;
   logic                         head_only;
@@ -361,36 +352,35 @@ module kin_ingress_vc
   assign poison_error = head_last && head_poison;
 
   always_comb begin
-    head_state_nxt             = head_state_r;
-    beat_nxt                   = beat_r;
-    beats_nxt                  = beats_r;
-    last_keep_nxt              = last_keep_r;
-    child_nxt                  = child_r;
-    head_tag_nxt               = head_tag_r;
-    head_pop                   = 1'b0;
-    wr_load                    = 1'b0;
-    wr_beat_nxt                = '0;
-    event_load                 = 1'b0;
-    event_reason_nxt           = DROP_NONE;
-    event_late_nxt             = 1'b0;
-    event_entry_nxt            = slot_entry_r[head_tag_r];
-    head_free_slot             = 1'b0;
-    head_take_slot             = 1'b0;
-    head_late_slot             = 1'b0;
-    head_cut_slot              = 1'b0;
-    head_only_pop              = 1'b0;
+    head_state_nxt        = head_state_r;
+    beat_nxt              = beat_r;
+    beats_nxt             = beats_r;
+    last_keep_nxt         = last_keep_r;
+    child_nxt             = child_r;
+    head_tag_nxt          = head_tag_r;
+    head_pop              = 1'b0;
+    wr_load               = 1'b0;
+    wr_beat_nxt           = '0;
+    event_load            = 1'b0;
+    event_reason_nxt      = DROP_NONE;
+    event_late_nxt        = 1'b0;
+    event_entry_nxt       = slot_entry_r[head_tag_r];
+    head_free_slot        = 1'b0;
+    head_take_slot        = 1'b0;
+    head_late_slot        = 1'b0;
+    head_cut_slot         = 1'b0;
+    head_only_pop         = 1'b0;
 
-    wr_beat_nxt.port           = PORT_W'(PORT);
-    wr_beat_nxt.vc             = 1'(VC);
-    wr_beat_nxt.tag            = '0;
-    wr_beat_nxt.tag[TAG_W-1:0] = head_tag_r;
-    wr_beat_nxt.bank           = slot_bank_r[head_tag_r];
-    wr_beat_nxt.overwrite      = slot_over_r[head_tag_r];
-    wr_beat_nxt.entry          = slot_entry_r[head_tag_r];
-    wr_beat_nxt.child          = child_r;
-    wr_beat_nxt.beats          = beats_r;
-    wr_beat_nxt.beat           = beat_r;
-    wr_beat_nxt.data           = head_data;
+    wr_beat_nxt.port      = PORT_W'(PORT);
+    wr_beat_nxt.vc        = 1'(VC);
+    wr_beat_nxt.tag       = head_tag_r;
+    wr_beat_nxt.bank      = slot_bank_r[head_tag_r];
+    wr_beat_nxt.overwrite = slot_over_r[head_tag_r];
+    wr_beat_nxt.entry     = slot_entry_r[head_tag_r];
+    wr_beat_nxt.child     = child_r;
+    wr_beat_nxt.beats     = beats_r;
+    wr_beat_nxt.beat      = beat_r;
+    wr_beat_nxt.data      = head_data;
 
     case (head_state_r)
       HEAD_IDLE: begin
@@ -415,7 +405,7 @@ module kin_ingress_vc
         end else if (head_valid && slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_DROP) begin
           head_pop       = 1'b1;
           head_free_slot = 1'b1;
-          head_tag_nxt   = next_tag(head_tag_r);
+          head_tag_nxt   = head_tag_r + LAND_TAG_W'(1);
           if (!head_last) begin
             head_state_nxt = HEAD_DISCARD;
           end
@@ -443,7 +433,7 @@ module kin_ingress_vc
             event_late_nxt   = 1'b1;
             head_late_slot   = 1'b1;
             head_cut_slot    = 1'b1;
-            head_tag_nxt     = next_tag(head_tag_r);
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
             head_state_nxt   = HEAD_IDLE;
           end else if (head_valid && (slot_stop_r[head_tag_r] || live_stop)) begin
             wr_load          = 1'b1;
@@ -454,7 +444,7 @@ module kin_ingress_vc
             event_reason_nxt = DROP_DISCARD;
             head_cut_slot    = 1'b1;
             head_pop         = 1'b1;
-            head_tag_nxt     = next_tag(head_tag_r);
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
             head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
           end else if (head_valid && (length_error || poison_error)) begin
             wr_load          = 1'b1;
@@ -467,7 +457,7 @@ module kin_ingress_vc
             head_late_slot   = 1'b1;
             head_cut_slot    = 1'b1;
             head_pop         = 1'b1;
-            head_tag_nxt     = next_tag(head_tag_r);
+            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
             head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
           end else if (head_valid) begin
             wr_load          = 1'b1;
@@ -478,7 +468,7 @@ module kin_ingress_vc
             if (expect_last) begin
               event_load       = 1'b1;
               event_reason_nxt = DROP_NONE;
-              head_tag_nxt     = next_tag(head_tag_r);
+              head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
               head_state_nxt   = HEAD_IDLE;
             end
           end
@@ -562,13 +552,10 @@ module kin_ingress_vc
   // ---------------------------------------------------------------------------
   // Landing slots
   // ---------------------------------------------------------------------------
-  logic             stop_hit    [SLOTS];
-  logic [TAG_W-1:0] landed_slot;
-
-  assign landed_slot = i_landed_tag[TAG_W-1:0];
+  logic stop_hit[LAND_SLOTS];
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
       stop_hit[slot] = i_stop_valid && (slot_state_r[slot] == SLOT_LAND) && (i_stop_group ?
           (i_stop_entry[ENTRY_W-1:3] == slot_entry_r[slot][ENTRY_W-1:3]) :
           (i_stop_entry == slot_entry_r[slot]));
@@ -576,7 +563,7 @@ module kin_ingress_vc
   end
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
       slot_state_nxt[slot]  = slot_state_r[slot];
       slot_stop_nxt[slot]   = slot_stop_r[slot] || stop_hit[slot];
       slot_late_nxt[slot]   = slot_late_r[slot] && !stop_hit[slot];
@@ -623,12 +610,12 @@ module kin_ingress_vc
     end
 
     if (i_landed_valid) begin
-      slot_landed_nxt[landed_slot] = 1'b1;
+      slot_landed_nxt[i_landed_tag] = 1'b1;
     end
 
     // A parent's result keeps its landing register one cycle more, until its
     // registered final event is raised, which the event queue bounds rely on.
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_LAND && slot_landed_nxt[slot] && !slot_late_nxt[slot] &&
           !(slot_over_r[slot] && !slot_landed_r[slot])) begin
         slot_state_nxt[slot] = SLOT_FREE;
@@ -640,7 +627,7 @@ module kin_ingress_vc
     if (!i_rst_n) begin
       request_tag_r <= '0;
       decide_tag_r  <= '0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
         slot_state_r[slot]  <= SLOT_FREE;
         slot_stop_r[slot]   <= 1'b0;
         slot_late_r[slot]   <= 1'b0;
@@ -649,13 +636,9 @@ module kin_ingress_vc
         slot_fresh_r[slot]  <= 1'b0;
       end
     end else begin
-      if (request_take && !request_only) begin
-        request_tag_r <= next_tag(request_tag_r);
-      end
-      if (rsp_land) begin
-        decide_tag_r <= next_tag(decide_tag_r);
-      end
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      request_tag_r <= request_tag_r + LAND_TAG_W'(request_take && !request_only);
+      decide_tag_r  <= decide_tag_r + LAND_TAG_W'(rsp_land);
+      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
         slot_state_r[slot]  <= slot_state_nxt[slot];
         slot_stop_r[slot]   <= slot_stop_nxt[slot];
         slot_late_r[slot]   <= slot_late_nxt[slot];
@@ -684,7 +667,7 @@ module kin_ingress_vc
   end
 
   always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
+    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
       o_landing[slot].valid = (slot_state_r[slot] == SLOT_LAND);
       o_landing[slot].entry = slot_entry_r[slot];
     end
@@ -698,12 +681,12 @@ module kin_ingress_vc
     if (!i_rst_n) begin
       final_valid_r <= 1'b0;
     end else begin
-      final_valid_r <= i_landed_valid && slot_over_r[landed_slot] && !slot_cut_r[landed_slot];
+      final_valid_r <= i_landed_valid && slot_over_r[i_landed_tag] && !slot_cut_r[i_landed_tag];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    final_entry_r <= slot_entry_r[landed_slot];
+    final_entry_r <= slot_entry_r[i_landed_tag];
   end
 
   assign o_final_valid = final_valid_r;
@@ -745,23 +728,15 @@ module kin_ingress_vc
   a_only_below_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) only_decided_r <= buffer_count);
 
-  a_tags_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(request_tag_r) < SLOTS && int'(decide_tag_r) < SLOTS && int'(head_tag_r) < SLOTS);
-
-  a_landed_tag_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_landed_valid |-> int'(i_landed_tag) < SLOTS);
-
   a_landed_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_landed_valid |-> slot_state_r[landed_slot] == SLOT_LAND && !slot_landed_r[landed_slot]);
+      i_landed_valid |-> slot_state_r[i_landed_tag] == SLOT_LAND && !slot_landed_r[i_landed_tag]);
 
   a_final_holds_landing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_landed_valid && slot_over_r[landed_slot] && !slot_late_r[landed_slot] |=>
+      i_landed_valid && slot_over_r[i_landed_tag] && !slot_late_r[i_landed_tag] |=>
       slot_state_r[$past(
-      landed_slot
+      i_landed_tag
   )] == SLOT_LAND);
 
   a_adm_stable :

@@ -300,74 +300,41 @@ module kin_admission
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Header places, two per stream
+  // Header places, one per stream
   // ---------------------------------------------------------------------------
-  // The ready to a stream is high while one of its two places is empty, and it
-  // is formed from the place count alone, whatever selection does in that
-  // cycle. A header taken under it goes straight to its lane when selection
-  // picks it at once and the places are empty, and waits in a place otherwise.
-  // With one header waiting the stream stays ready, so a header that missed
-  // its first cycle does not cost the stream a cycle of ready.
-  localparam int PLACES = 2;
-  localparam int PLACE_W = $clog2(PLACES + 1);
-
-  logic         [S-1:0][PLACE_W-1:0] place_count_r;
-  logic         [S-1:0][PLACE_W-1:0] place_count_nxt;
-  kin_adm_req_t [S-1:0]              place_req_r;
-  kin_adm_req_t [S-1:0]              place_next_r;
-  logic         [S-1:0]              place_valid;
-  logic         [S-1:0]              stream_in;
-  logic         [S-1:0]              stream_valid;
-  logic         [S-1:0]              stream_taken;
+  // The ready to a stream is registered: it is high while the stream's place
+  // is empty, whatever selection does in that cycle. A header taken under it
+  // goes straight to its lane when selected at once and waits in the place
+  // otherwise, so one place per stream absorbs it.
+  logic         [S-1:0] place_valid_r;
+  kin_adm_req_t [S-1:0] place_req_r;
+  logic         [S-1:0] stream_valid;
+  logic         [S-1:0] stream_taken;
 
   always_comb begin
     for (int port = 0; port < P; port++) begin
       for (int vc = 0; vc < V; vc++) begin
-        place_valid[port*V+vc] = (place_count_r[port*V+vc] != '0);
-        o_adm_ready[port][vc] = (place_count_r[port*V+vc] != PLACE_W'(PLACES));
-        stream_in[port*V+vc] = i_adm_valid[port][vc] && o_adm_ready[port][vc];
-        stream_valid[port*V+vc] = place_valid[port*V+vc] || i_adm_valid[port][vc];
-        stream_req[port*V+vc] = place_valid[port*V+vc] ? place_req_r[port*V+vc] :
-                                                         i_adm_req[port][vc];
+        stream_valid[port*V+vc] = place_valid_r[port*V+vc] || i_adm_valid[port][vc];
+        stream_req[port*V+vc]   = place_valid_r[port*V+vc] ? place_req_r[port*V+vc] :
+                                                             i_adm_req[port][vc];
+        o_adm_ready[port][vc] = !place_valid_r[port*V+vc];
       end
-    end
-  end
-
-  // Count and contents after selection
-  always_comb begin
-    for (int stream = 0; stream < S; stream++) begin
-      place_count_nxt[stream] = place_count_r[stream] +
-          PLACE_W'(stream_in[stream] && (place_valid[stream] || !stream_taken[stream])) -
-          PLACE_W'(place_valid[stream] && stream_taken[stream]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      place_count_r <= '0;
+      place_valid_r <= '0;
     end else begin
-      place_count_r <= place_count_nxt;
+      place_valid_r <= stream_valid & ~stream_taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int stream = 0; stream < S; stream++) begin
-      case (place_count_r[stream])
-        PLACE_W'(0): begin
-          place_req_r[stream] <= i_adm_req[stream/V][stream%V];
-        end
-        PLACE_W'(1): begin
-          if (stream_taken[stream]) begin
-            place_req_r[stream] <= i_adm_req[stream/V][stream%V];
-          end
-          place_next_r[stream] <= i_adm_req[stream/V][stream%V];
-        end
-        default: begin
-          if (stream_taken[stream]) begin
-            place_req_r[stream] <= place_next_r[stream];
-          end
-        end
-      endcase
+      if (!place_valid_r[stream]) begin
+        place_req_r[stream] <= i_adm_req[stream/V][stream%V];
+      end
     end
   end
 
@@ -627,7 +594,7 @@ module kin_admission
       end
       for (int stream = 0; stream < S; stream++) begin
         stats_offered[stream] <= stats_offered[stream] + longint'(i_adm_valid[stream/V][stream%V]);
-        stats_place_full[stream] <= stats_place_full[stream] + longint'(place_valid[stream]);
+        stats_place_full[stream] <= stats_place_full[stream] + longint'(place_valid_r[stream]);
         stats_taken[stream] <= stats_taken[stream] + longint'(stream_taken[stream]);
       end
       if (stats_cycles % longint'(stats_every) == 0 && stats_cycles != 0) begin
@@ -710,39 +677,22 @@ module kin_admission
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !avail[res][AVAIL_W-1]);
   end
 
-  // A header taken and not selected at once waits in a place, the oldest
-  // waiting header is offered first, and a waiting header stays unchanged
-  // until it is selected
+  // A header taken and not selected at once waits in its place, and stays
+  // there unchanged until selected
   for (genvar stream = 0; stream < S; stream++) begin : g_place
-    a_place_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(place_count_r[stream]) <= PLACES);
-
     a_place_taken :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        stream_in[stream] && !place_valid[stream] && !stream_taken[stream] |=>
-        place_count_r[stream] == PLACE_W'(1) && place_req_r[stream] == $past(
-        i_adm_req[stream/V][stream%V]
-    ));
-
-    a_place_queued :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        stream_in[stream] && place_count_r[stream] == PLACE_W'(1) && !stream_taken[stream] |=>
-        place_count_r[stream] == PLACE_W'(2) && place_next_r[stream] == $past(
+        i_adm_valid[stream/V][stream%V] && o_adm_ready[stream/V][stream%V] &&
+        !stream_taken[stream] |=>
+        place_valid_r[stream] && place_req_r[stream] == $past(
         i_adm_req[stream/V][stream%V]
     ));
 
     a_place_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        place_valid[stream] && !stream_taken[stream] |=>
-        place_valid[stream] && $stable(
+        place_valid_r[stream] && !stream_taken[stream] |=>
+        place_valid_r[stream] && $stable(
         place_req_r[stream]
-    ));
-
-    a_place_moves_up :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        place_count_r[stream] == PLACE_W'(2) && stream_taken[stream] |=>
-        place_req_r[stream] == $past(
-        place_next_r[stream]
     ));
   end
 

@@ -558,9 +558,6 @@ module tb_kin_ingress_port;
                  ));
           end
           pkt.tag = int'(adm_req[vc].tag);
-          if (pkt.kind < 2 && pkt.tag >= vc_slots(vc)) begin
-            fail($sformatf("request of packet %0d names tag %0d of %0d", pkt.id, pkt.tag, vc_slots(vc)));
-          end
           if (pkt.kind == 3) notice_requests++;
           if (pkt.kind >= 2) begin
             pkt.dec = ($urandom_range(0, 1) == 0) ? DEC_TAKEN : DEC_DROP;
@@ -594,27 +591,13 @@ module tb_kin_ingress_port;
   int land_delay_max;
   int stored_beats;
 
-  // Landing register model, with the contribution VC's registers first in
-  // the exported array and the result VC's after them
-  localparam int MODEL_SLOTS = (CONTRIB_LAND_SLOTS > RESULT_LAND_SLOTS) ?
-      CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
-
-  bit land_valid[2][MODEL_SLOTS];
-  int land_entry[2][MODEL_SLOTS];
-  bit land_late[2][MODEL_SLOTS];
-  bit land_done[2][MODEL_SLOTS];
-  bit land_over[2][MODEL_SLOTS];
-  bit land_hold[2][MODEL_SLOTS];
-
-  function automatic int vc_slots(input int vc);
-    return (vc == 0) ? CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
-  endfunction
-
-  function automatic kin_landing_t exported(input int vc, input int tag);
-    int flat;
-    flat = (vc == 0) ? tag : CONTRIB_LAND_SLOTS + tag;
-    return landing[flat/LAND_SLOTS][flat%LAND_SLOTS];
-  endfunction
+  // Landing register model
+  bit land_valid[2][LAND_SLOTS];
+  int land_entry[2][LAND_SLOTS];
+  bit land_late[2][LAND_SLOTS];
+  bit land_done[2][LAND_SLOTS];
+  bit land_over[2][LAND_SLOTS];
+  bit land_hold[2][LAND_SLOTS];
 
   // Final event registered from the landed cycle
   bit final_due;
@@ -636,7 +619,7 @@ module tb_kin_ingress_port;
           beat = wr_beat[vc];
           if (store_expect[vc].size() == 0) fail("beat for no landing packet");
           pkt = store_expect[vc][0];
-          if (beat.port != PORT_W'(PORT) || beat.vc != 1'(vc) || beat.tag != LAND_TAG_W'(pkt.tag) ||
+          if (beat.port != PORT_W'(PORT) || beat.vc != 1'(vc) || beat.tag != 2'(pkt.tag) ||
               beat.entry != 13'(pkt.entry) || beat.bank != 3'(pkt.bank) ||
               beat.overwrite != pkt.overwrite || beat.child != 5'(pkt.child) ||
               beat.beats != 6'(pkt.beats)) begin
@@ -744,7 +727,7 @@ module tb_kin_ingress_port;
         end
         if (landed_due[vc].size() > 0 && landed_due[vc][0] <= cycle) begin
           landed_valid[vc] = 1'b1;
-          landed_tag[vc]   = LAND_TAG_W'(landed_tags[vc][0]);
+          landed_tag[vc]   = 2'(landed_tags[vc][0]);
         end
       end
       if (stop_due.size() > 0 && stop_due[0] <= cycle) begin
@@ -777,17 +760,17 @@ module tb_kin_ingress_port;
     if (rst_n) begin
       // Landing registers, outputs before this edge against the model
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < vc_slots(vc); tag++) begin
-          if (exported(vc, tag).valid != land_valid[vc][tag]) begin
+        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
+          if (landing[vc][tag].valid != land_valid[vc][tag]) begin
             fail($sformatf(
                  "landing register vc %0d tag %0d is %0b, expected %0b",
                  vc,
                  tag,
-                 exported(vc, tag).valid,
+                 landing[vc][tag].valid,
                  land_valid[vc][tag]
                  ));
           end
-          if (land_valid[vc][tag] && exported(vc, tag).entry != 13'(land_entry[vc][tag])) begin
+          if (land_valid[vc][tag] && landing[vc][tag].entry != 13'(land_entry[vc][tag])) begin
             fail("landing register entry differs");
           end
         end
@@ -817,7 +800,7 @@ module tb_kin_ingress_port;
   task automatic watch_stop();
     if (rst_n && stop_valid) begin
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < vc_slots(vc); tag++) begin
+        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
           if (land_valid[vc][tag] && stop_match(land_entry[vc][tag])) land_late[vc][tag] = 1'b0;
         end
         for (int index = 0; index < store_expect[vc].size(); index++) begin
@@ -872,7 +855,7 @@ module tb_kin_ingress_port;
 
       // A parent's result keeps its landing register for the cycle of its final event
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < vc_slots(vc); tag++) begin
+        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
           if (land_done[vc][tag] && !land_late[vc][tag] && !land_hold[vc][tag]) begin
             land_valid[vc][tag] = 1'b0;
             land_done[vc][tag]  = 1'b0;
@@ -906,7 +889,7 @@ module tb_kin_ingress_port;
       landed_tags[vc].delete();
       land_pkt_ids[vc].delete();
       land_clean[vc].delete();
-      for (int tag = 0; tag < MODEL_SLOTS; tag++) begin
+      for (int tag = 0; tag < LAND_SLOTS; tag++) begin
         land_valid[vc][tag] = 1'b0;
         land_late[vc][tag]  = 1'b0;
         land_done[vc][tag]  = 1'b0;

@@ -1165,7 +1165,7 @@ module tb_chunk_control;
     if (rst_n && u_dut.u_recovery.o_now != TIME_W'(tb_now())) fail("time base");
 
     // Selected operations enter the lane only from a request that was taken,
-    // in order, and at most two taken requests per stream wait, one per place
+    // in order, and at most one taken request per stream waits
     for (int lane = 0; lane < 2; lane++) begin
       if (op_hist[lane][0].valid && op_hist[lane][0].op == 0) begin
         int unsigned stream = op_hist[lane][0].req.port * V + op_hist[lane][0].req.vc;
@@ -1175,7 +1175,7 @@ module tb_chunk_control;
       end
     end
     for (int stream = 0; stream < S; stream++) begin
-      if (taken_q[stream].size() > 2)
+      if (taken_q[stream].size() > 1)
         fail($sformatf("stream %0d: %0d taken requests wait for selection", stream,
                        taken_q[stream].size()));
     end
@@ -2209,8 +2209,7 @@ module tb_chunk_control;
     step(400);
     $display("final queue of port 4 reached %0d of bound %0d", max_final_level, FINAL_BOUND);
     if (max_final_level != FINAL_BOUND) fail("final queue not driven to its bound");
-    // Results taken into the port's header places still wait for selection
-    if (send_q[4*V+1].size() + taken_q[4*V+1].size() == 0) fail("port 4 had every result selected");
+    if (send_q[4*V+1].size() == 0) fail("port 4 took every result");
     job_ready_pct = 100;
     run_until_delivered(40000);
   endtask
