@@ -316,6 +316,11 @@ track_abort_stop          An abort of a group whose eight entries each hold a ch
 track_retire_empty        A retire is refused while a charged chunk collects, and passes once the chunk has
                           timed out and been discarded, and after a refused charge, although both chunks
                           keep their seen bitmap
+track_timeout_wait        Chunks time out while every discard slot is taken, wait in the expire queue and are
+                          discarded within 400 cycles of a slot freeing
+track_timeout_wait_late   As track_timeout_wait with a late error waiting, which takes the freed slot first
+track_charge_places       640 first contributions on lane 0 with eight multicasts held, and twelve replays
+                          asked for, each of which must be queued
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue
@@ -575,8 +580,8 @@ Counterexamples of the protocol models (10.5)             Section 1
 
 The rules below have no top-level test.
 
-* At most four discards run at once, and a chunk that times out while four run is freed at a later sweep visit
-  (6.4). Reaching four discards needs four late errors whose packets keep landing, which the unit tests
+* At most four discards run at once, and a chunk that times out while four run waits in the expire queue for a
+  discard slot (6.4). Reaching four discards needs four late errors whose packets keep landing, which the unit tests
   ``track_timeout_full`` and ``track_timeout_full_odd`` drive and a top-level test was not written for.
 * The bounds of the internal event queues (microarchitecture, section 6) are reached only in the unit tests of
   section 3, because the ports cannot be held at the bound from outside the engine.

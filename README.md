@@ -51,120 +51,99 @@ make ci
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. It needs the tools of
 the rtl-flow image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla.
 `make ci` runs the checks of `make lint elab test formal coverage` and one mutant row of each unit but the
-reduction block. The engine's full-size build and the top-level tests start at once, and the other checks
-run beside them at a lower priority, the longest first. Each unit testbench is built once, with line
-coverage and the bound properties of `make formal`, and its runs give the test results, the coverage figures
-and the formal runs together. A test build is kept while its inputs are unchanged since it last passed, so a
-second `make test TESTS=top_basic` only runs the test. `make ci-times` lists the largest parts of the last
-run by CPU seconds.
+reduction block. The engine's full-size build and the top-level tests start first, and the other checks run
+beside them, the longest first. Each unit testbench is built once, with line coverage and the bound
+properties of `make formal`. A build is kept while its inputs are unchanged since it last passed.
 
 | Target | What it runs |
 | --- | --- |
-| `make ci` | The checks of CI, in the order and at the priorities given in the test plan |
-| `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make elab` | Yosys reads each shipped build and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make ci` | The checks of CI, in the order given in the test plan |
+| `make lint`, `make elab` | Verilator `-Wall`, slang and Verible's format on every shipped build; Yosys elaboration without latches, loops or bad nets |
 | `make test` | Unit and top-level tests on fixed seeds, with the 20,000-cycle measurement windows; `TESTS="name ..."` runs a subset |
 | `make formal` | SymbiYosys proofs of eight blocks, and the same properties in Verilator |
-| `make mutants` | Each row of `dv/mutants/mutants.tsv` applied to a copy and run against its test; `MUTANT_SAMPLE=N` takes N rows per unit |
-| `make coverage` | Line and branch coverage of the unit tests and the cover points of the test plan |
-| `make measure` | The 200,000-cycle measurement windows, outside CI |
-| `make model` | The rumur models of the chunk protocol and of the admission pipeline, outside CI |
-| `make synth SYN_TOP=<block> SYN_NAME=<name>` | Synthesis and timing of one block at the slow and fast corners, outside CI |
-| `make pnr` | Place and route of the blocks of `PNR_BLOCKS` at both corners, with gate-level benches, outside CI |
-| `make speed` | Build time and simulation rate of the engine, outside CI |
+| `make mutants`, `make coverage` | Each row of `dv/mutants/mutants.tsv` against its test; line, branch and cover-point coverage |
+| `make measure`, `make model` | The 200,000-cycle windows, and the rumur protocol models, outside CI |
+| `make synth SYN_TOP=<block> SYN_NAME=<name>`, `make pnr` | Synthesis and timing of one block, and place and route of `PNR_BLOCKS`, outside CI |
 
-The options of each target and what it checks are given in the test plan (Khoper-INA Test Plan, section 7).
+The options of each target are given in the test plan (Khoper-INA Test Plan, section 7).
 
 ## Features
 
-Every unit of the engine is written and connected in `kin_top`:
-
-* eight ingress ports with per-VC credit FIFOs (32 and 16 beats), header checks, headers admitted ahead of
-  the FIFO head, landing registers, stop and late-error handling, and retry notices from a parent;
-* two-lane admission with group lookup and the chunk protocol of the specification, and chunk charges: the
-  first admitted contribution charges the whole chunk in every bank the group uses, followers take an open
-  charge's outcome, a refused child gets a retry notice, never-written slots return at discard and abort,
-  and a non-root engine resends its partial a programmable delay after a notice from its parent;
-* a slot allocator with per-group reservations, a shared pool with a fair share, a per-bank claim for the
-  oldest refused charge, and a bounded wait for its maintenance;
-* a 1,024-group context table with install, read back, retire and abort;
-* an operand store of eight banks of 1,024 slots of 128 bytes built from ASAP7 macros, with a write crossbar,
-  RAM staging, chains, quarter rotation with fallback, result read lanes, a parent's result landing engine
-  and a free walker;
-* a scheduler, a sequencer for groups of 1 to 32 children, a 128-lane reduction datapath with the fixed tree
-  order and one final rounding, and a partial combiner for groups of 9 to 32 children;
-* a replicator with one lane per virtual channel, multicast rounds, retry notices and eight egress ports;
-* AXI4-Lite registers with pool status per bank, counters per port and reason, a 16-entry error log and a
-  level interrupt.
+* Eight ingress ports with per-VC credit FIFOs, header checks, headers admitted ahead of the FIFO head,
+  landing registers, stop and late-error handling.
+* Two-lane admission with the chunk protocol: the first admitted contribution charges the whole chunk in
+  every bank the group uses, followers take an open charge's outcome, a refused child gets a retry notice,
+  never-written slots return at discard and abort, and a non-root engine resends its partial after a notice.
+* A slot allocator with reservations, a shared pool with a fair share, a per-bank claim and pool registers.
+* A 1,024-group context table with install, read back, retire and abort, and a timeout sweep whose timed-out
+  chunks wait in a queue for a discard slot.
+* An operand store of eight banks of 1,024 slots of 128 bytes in ASAP7 macros, with a write crossbar.
+* A scheduler, a sequencer for 1 to 32 children, a 128-lane datapath with one final rounding in a fixed tree
+  order, and a partial combiner for 9 to 32 children.
+* A replicator with one lane per virtual channel, multicast rounds, retry notices and eight egress ports.
+* AXI4-Lite registers, counters per port and reason, a 16-entry error log and a level interrupt.
 
 ## Measured results
 
-Each figure names the make target that measured it. Unit-test figures are marked so. "Final design" is the
-design as it lands, built at full size on an 8-core machine.
+Each figure names the make target that measured it. "Final design" is the design as it lands, built at full
+size on the 8-core machine. Unit-test figures are marked so.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests, self-checking against the reference model | 64 of 66 pass on the final design; the two claim tests stop at a reference model limit | every test passes | `make test` |
-| Stress seeds with refusals, notices and faults on root and non-root groups | 4 seeds fail on the final design (the error log overflows during recovery) | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
-| Unloaded latency, last contribution beat to first result beat, 1 to 8 children | 43 cycles (final design) | at most 48 cycles | `make test TESTS=top_latency` |
-| Datapath and partial combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.08% of beat slots (final design) | at least 95% of offered beats | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, acknowledging hosts, 20,000 cycles | no figure: the window stops at a retry notice the reference model cannot match | at least 75% | `make test TESTS=top_throughput32_ci` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | no figure for the random skew (the window stops at a retry notice the reference model cannot match); with child 7 late, 41,921 refusals for space and no started chunk completes | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
-| Back-to-back one-beat chunks | 0.11 chunks per cycle (final design) | 0.25 chunks per cycle (two contributions per cycle) | `make test TESTS=top_one_beat_rate_ci` |
-| Drain after the windows with chunk timeout 0 | the eight-child window with acknowledging hosts drains in 639 cycles (`top_throughput_ack_ci`); the lagging-child windows do not drain, and the others stop at the reference model | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
-| The same windows over 200,000 cycles | not run on this design | as above | `make measure` |
-| Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
-| Slot allocator against its cycle model of chunk charges, claims and returns | both seeds pass | exact | `make test TESTS="ingress_slot_alloc ingress_slot_alloc_seed2"` (unit) |
-| Chunk control unit tests | 28 of 28 pass, with retire after a discard, decisions after a refused charge and the abort's stop bound | every test passes | `make test TESTS="track_*"` (unit) |
-| Formal proofs | 26 proofs and 14 Verilator runs with the bound properties, 40 of 40 pass (`.ci/run` on the final design) | every proof passes | `make formal` |
-| Mutants of every unit but the reduction block | CI sample of six rows on the final design: five killed, and m76 found its line gone; m91 to m96 replace the rows whose allocator lines moved away (m72 to m76, m78) and all six were killed by `scripts/mutants_run.sh`; every row together not run on the final design | every row killed | `make mutants MUTANT_UNITS="common ingress track store egress csr"` |
-| Line and branch coverage, and the test plan's cover points | 99.3% of lines, 98.1% of branches, 35 of 35 cover points (`.ci/run` on the final design) | 90% of lines and branches, every cover point | `make coverage` |
-| Message model with chunk charges, a pool of one chunk and notices | 1,737,403 states, no error, liveness holds, 209 s of processor time (367 s wall at load 12 to 27) | no error within 5 minutes | the commands of `make model`, one model at a time |
-| Admission pipeline model with chunk charges and followers | 1,732,853 states, no error, 117 s of processor time (311 s wall) | no error within 5 minutes | the commands of `make model`, one model at a time |
-| Non-root model with notices | 273,635 states, no error, liveness holds, 5.3 s | no error within 5 minutes | the commands of `make model`, one model at a time |
-| Synthesis before placement, slow corner | chunk control meets by 93 ps (790 ps fast), one bank's crossbar block by 94 ps (456 ps fast), the slot allocator fails by 426 ps at 1,545 endpoints; the other blocks are in the microarchitecture, section 11 | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name> SYN_FILELIST=rtl/kin_top.f` |
-| Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port reached 60% of the router's first pass and the ingress buffer 70% before they were stopped | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 2,148 s (35.8 minutes) on the idle 8-core machine: engine build and top-level tests 1,455 s, other checks 2,142 s beside them; it failed on the mutant row m76, whose line was gone, and the row has since been replaced | within 30 minutes | `bash .ci/run` |
+| Directed top-level tests against the reference model | {DIRECTED} | every test passes | `make test` |
+| Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 fail on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
+| Unloaded latency, last contribution beat to first result beat | 43 cycles (final design) | at most 48 cycles | `make test TESTS=top_latency` |
+| Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | {TP} | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles | no figure: the window stops at a result the reference model did not predict | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | no figure: both windows stop at a result or notice the reference model did not predict, after 673 and 420 refusals for space in their first 2,000 cycles | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
+| Back-to-back one-beat chunks | 0.11 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts before the merge | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
+| Drain after the windows, chunk timeout 0 | {DRAIN} | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Store acceptance, eight ports at full rate, random bank per packet | {STORE} | at least 95% | `make test TESTS=store_traffic` (unit) |
+| Chunk control and slot allocator unit tests | 31 of 31 and both allocator seeds pass | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
+| Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
+| Mutants | CI runs one row per unit; m38 survives and is waived with its reason; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants` |
+| Protocol models, two verifier threads | message model 1,737,403 states in 150 s, pipeline model 1,732,853 states in 61 s, non-root model 273,635 states in 9 s, no error, liveness holds | no error within 5 minutes each | `make model` |
+| Synthesis before placement, slow corner | chunk control +93 ps, a bank's crossbar block +94 ps, eight ingress ports with a crossbar block +279 ps; the slot allocator -426 ps alone and -430 ps with chunk control, whose boundary paths meet by 673 and 889 ps | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
+| `.ci/run` on a clean clone | {CI} | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
-Each line holds an issue and its reason. Failing tests are also listed in `dv/tests/known_failures.txt`.
+Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
-* With child 7 of every group 800 cycles late, no started chunk completes (71 of 71 without a result 120,000
-  cycles later, banks 0 to 6 held at 72 free slots), so results do not yet always drain. The cause is not traced.
-* The eight-child window reaches 89.08% against 95%, lost to credit stalls after blocked heads and to headers
-  waiting for their admission decision.
-* One-beat chunks reach 0.11 chunks per cycle against 0.25, limited by one admission place per port and VC,
-  four landing tags per VC and two lanes shared with internal operations (about 0.175 at most).
-* The random-skew, 32-child and other drain windows stop at a packet the reference model cannot match, so
-  they have no figure.
-* The claim tests stop at a second retry notice for a refused one-child chunk with two copies in flight, which
-  the reference model cannot match, so no top-level test shows a claim.
-* The stress seeds fail: loss-timeout retransmissions during recovery fill the 16-entry error log faster than
-  the testbench reads it, because the hosts have no backed-off timeout. The long seeds are not run.
-* The slot allocator fails 480 MHz before placement by 426 ps at 1,545 endpoints after two restructurings, on
-  paths from the share register and the event slots into the fairness limit and the claims.
-* The allocator and chunk control were not timed together on this design, and the crossbar, a bank with its
-  crossbar block, the combiner, the full-width datapath, the store and the engine were not synthesized.
-* `make pnr` fails: the egress port's router needs about 7.5 GB and was killed twice when the shared machine
-  ran out of memory, and the ingress buffer was stopped at 70% of its first pass with -7 ps of hold estimated.
-* The scheduler, sequencer with combiner, chunk control and allocator have no reduced size that routes here,
-  and `kin_bank` has no slot-count parameter.
-* `.ci/run` takes 35.8 minutes against 30 on this machine, because the unit tests, coverage builds and
-  mutants of the second stream need about 2,140 s beside the engine's build.
-* CI runs one mutant row of each unit per commit (`MUTANT_SAMPLE=1`), because all 60 rows take about two CPU
-  hours even at -O0. `make mutants` runs every row, and the reduction block's four rows run only there.
-* The message model needs 209 s of processor time, so `make model` can pass its 300 s wall limit on a loaded
-  machine. The abort-with-reinstall and extra-header variants (332 s and 527 s) run only on request.
-* A first contribution, or one that follows an open charge, holds a result job place for up to four cycles,
-  so heavy first-contribution traffic can hold back replays and notices.
-* A chunk that times out while a late error waits for a discard slot is freed only at a later sweep visit,
-  up to 32,768 cycles later.
+* The measurement windows of 32-child groups and of skew, and the drain runs after them, stop at a result or
+  retry notice that the reference model did not predict, so they have no figure and their drain is not shown.
+* The eight-child window reaches 87.49% against 95%, lost to credit stalls behind heads waiting for their
+  admission decision. Two header places per stream with six landing registers raised the short window to
+  87.89% but brought refusals for space into the 20,000-cycle window (81.20%), so they were taken back.
+* One-beat chunks reach 0.11 chunks per cycle against 0.25. The measurement hosts send one sequence for every
+  group in a row, and admission picks the lane by sequence parity, so one lane idles; the two lanes also take
+  result starts, releases and sweeps, which cap the rate near 0.175.
+* Skew windows refuse chunks for space in their first cycles, when every group offers four chunks at once.
+* With claims on, a 128-slot charge was not taken in 27,920 cycles against a stream of small charges
+  (`top_charge_claim`), not traced to the claim rule or the allocator.
+* The stress seeds fail: one stalls on the test's own retransmission pace, and two stop at result data that
+  differs from the model's, not traced. The long seeds are not run.
+* Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
+* A retry notice is not sent when a replay on the same tracker lane takes the lane's job place in the same
+  cycle, so the host's loss timeout covers that refusal.
+* Timed-out chunks that find no discard slot wait in a queue of 16 per tracker lane, and a further one is
+  freed only at a later sweep visit, up to 32,768 cycles later.
+* The slot allocator fails 480 MHz before placement by 426 ps at 1,545 endpoints after two restructurings,
+  on paths from the share register and the event slots into the claims and the fairness limit.
+* The crossbar, a bank with its crossbar block, the combiner, the full-width datapath, the store and the
+  engine were not synthesized, for want of memory and time on the shared machine.
+* `make pnr` fails: the egress port's router needs about 7.5 GB and was killed three times when the machine
+  ran out of memory, and the ingress buffer misses hold by 9 ps at the fast corner after global routing.
+* The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
+  `kin_bank` has no slot-count parameter.
+* CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
+* `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
 * The scheduler's group arbiter grants a group that becomes ready in another block a cycle late.
 * The allocator's slot properties are proven unbounded at 16 and 32 slots only, and at 1,024 slots for 12
-  cycles from reset, because the induction did not finish.
-* The ingress port is proven with each virtual channel replaced by a stand-in, because the whole channel left
-  the induction undecided after 15 minutes.
+  cycles from reset, and the ingress port is proven with each virtual channel replaced by a stand-in.
+* The message model's abort variant and the pipeline model's extra-header variant take about 5 and 10
+  minutes, so `make model` leaves them out.
