@@ -90,41 +90,42 @@ size on the 8-core machine. Unit-test figures are marked so.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | {DIRECTED} | every test passes | `make test` |
+| Directed top-level tests against the reference model | 64 of 66 pass on the final design; the two claim tests fail | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 fail on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
 | Unloaded latency, last contribution beat to first result beat | 43 cycles (final design) | at most 48 cycles | `make test TESTS=top_latency` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | {TP} | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles | no figure: the window stops at a result the reference model did not predict | at least 75% | `make test TESTS=top_throughput32_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 87.49% of beat slots (final design), with 257 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles | no figure with acknowledging hosts: the window stops at a result the reference model did not predict; 42.23% without acknowledgements (`top_throughput32_drain_ci`, final design) | at least 75% | `make test TESTS=top_throughput32_ci` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | no figure: both windows stop at a result or notice the reference model did not predict, after 673 and 420 refusals for space in their first 2,000 cycles | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.11 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts before the merge | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
-| Drain after the windows, chunk timeout 0 | {DRAIN} | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
-| Store acceptance, eight ports at full rate, random bank per packet | {STORE} | at least 95% | `make test TESTS=store_traffic` (unit) |
+| Drain after the windows, chunk timeout 0 | the eight-child window with acknowledging hosts answers all 967 started chunks 30,148 cycles after the window (`top_throughput_ack_ci`), and the 32-child window without acknowledgements all 184 in 119,812 cycles (`top_throughput32_drain_ci`); the skew drains and the others stop at the reference model | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | 31 of 31 and both allocator seeds pass | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 survives and is waived with its reason; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants` |
 | Protocol models, two verifier threads | message model 1,737,403 states in 150 s, pipeline model 1,732,853 states in 61 s, non-root model 273,635 states in 9 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | chunk control +93 ps, a bank's crossbar block +94 ps, eight ingress ports with a crossbar block +279 ps; the slot allocator -426 ps alone and -430 ps with chunk control, whose boundary paths meet by 673 and 889 ps | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | {CI} | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | to be measured | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
 Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 
-* The measurement windows of 32-child groups and of skew, and the drain runs after them, stop at a result or
-  retry notice that the reference model did not predict, so they have no figure and their drain is not shown.
+* The skew windows, the 32-child window with acknowledging hosts and most drain runs stop at a result that the
+  reference model did not predict, not traced to the model or the design, so they have no figure.
 * The eight-child window reaches 87.49% against 95%, lost to credit stalls behind heads waiting for their
-  admission decision. Two header places per stream with six landing registers raised the short window to
-  87.89% but brought refusals for space into the 20,000-cycle window (81.20%), so they were taken back.
+  admission decision, and its 257 refusals for space leave one chunk to the hosts' loss timeout. Two header
+  places per stream with six landing registers raised the 4,000-cycle window to 87.89% but brought 9,144
+  refusals for space into the 20,000-cycle window (81.20%), so they were taken back.
 * One-beat chunks reach 0.11 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles; the two lanes also take
   result starts, releases and sweeps, which cap the rate near 0.175.
 * Skew windows refuse chunks for space in their first cycles, when every group offers four chunks at once.
 * With claims on, a 128-slot charge was not taken in 27,920 cycles against a stream of small charges
   (`top_charge_claim`), not traced to the claim rule or the allocator.
-* The stress seeds fail: one stalls on the test's own retransmission pace, and two stop at result data that
-  differs from the model's, not traced. The long seeds are not run.
+* The stress seeds fail at result data that differs from the model's, not traced to the test or the design.
+  The long seeds are not run.
 * Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
 * A retry notice is not sent when a replay on the same tracker lane takes the lane's job place in the same
   cycle, so the host's loss timeout covers that refusal.
