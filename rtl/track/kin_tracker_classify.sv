@@ -309,8 +309,11 @@ module kin_tracker_classify
       // out, and recovery offers it again as soon as a slot may be free.
       // A collecting word with every child stored belongs to an operation
       // still in flight whose write completes the chunk, so the sweep leaves it.
-      LOP_SWEEP: begin
-        if (i_ctx_active && !i_aborting && i_timeout != '0 && i_entry.state == ES_COLLECT &&
+      // A timed-out chunk offered again for a discard slot takes the second
+      // branch, which it shares with the sweep
+      LOP_SWEEP, LOP_EXPIRE: begin
+        if (i_op.op == LOP_SWEEP && i_ctx_active && !i_aborting && i_timeout != '0 &&
+            i_entry.state == ES_COLLECT &&
             i_entry.stored != '0 && !all_stored_before && elapsed > TIME_W'(i_timeout) &&
             (i_op.resv[RES_DISC] || i_op.due)) begin
           o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
@@ -320,19 +323,6 @@ module kin_tracker_classify
           o_timeout       = 1'b1;
           o_expire_wait   = !i_op.resv[RES_DISC];
         end else if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT) begin
-          o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
-          o_state_write   = i_op.resv[RES_DISC];
-          o_discard_valid = i_op.resv[RES_DISC];
-          o_give          = i_op.resv[RES_DISC];
-          o_expire_wait   = !i_op.resv[RES_DISC];
-        end
-      end
-
-      // -----------------------------------------------------------------------
-      // Timed-out chunk offered again for a discard slot
-      // -----------------------------------------------------------------------
-      LOP_EXPIRE: begin
-        if (i_ctx_active && !i_aborting && i_entry.state == ES_TIMED_OUT) begin
           o_entry.state   = i_op.resv[RES_DISC] ? ES_DISCARD : ES_TIMED_OUT;
           o_state_write   = i_op.resv[RES_DISC];
           o_discard_valid = i_op.resv[RES_DISC];

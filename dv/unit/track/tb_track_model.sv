@@ -291,8 +291,9 @@ package tb_track_model;
         end else out.stop_only = 1;
       end
 
-      MOP_SWEEP: begin
-        if (ctx.state == GS_ACTIVE && !aborting && ctx.timeout != 0 && view.state == M_COLLECT &&
+      // A timed-out chunk offered again takes the sweep's second branch
+      MOP_SWEEP, MOP_EXPIRE: begin
+        if (op == MOP_SWEEP && ctx.state == GS_ACTIVE && !aborting && ctx.timeout != 0 && view.state == M_COLLECT &&
             view.stored != 0 && (view.stored & mask) != mask && ((now - view.start) % 8192) > ctx.timeout &&
             (discard_slot || due)) begin
           view.state      = discard_slot ? M_DISCARD : M_TIMED_OUT;
@@ -301,17 +302,6 @@ package tb_track_model;
           out.timeout     = 1;
           out.expire_wait = !discard_slot;
         end else if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT) begin
-          if (discard_slot) begin
-            view.state  = M_DISCARD;
-            out.discard = 1;
-            out.give    = 1;
-          end else out.expire_wait = 1;
-        end
-      end
-
-      // A timed-out chunk offered again for a discard slot
-      MOP_EXPIRE: begin
-        if (ctx.state == GS_ACTIVE && !aborting && view.state == M_TIMED_OUT) begin
           if (discard_slot) begin
             view.state  = M_DISCARD;
             out.discard = 1;
