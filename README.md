@@ -86,7 +86,9 @@ The options of each target are given in the test plan (Khoper-INA Test Plan, sec
 ## Measured results
 
 Each figure names the make target that measured it. "Final design" is the design as it lands, built at full
-size on the 8-core machine. Unit-test figures are marked so.
+size on the 8-core machine. Its top-level figures were measured before its last change, which merged two
+identical branches of the chunk tracker's classifier and was checked by the chunk control unit tests.
+Unit-test figures are marked so.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
@@ -106,7 +108,7 @@ size on the 8-core machine. Unit-test figures are marked so.
 | Protocol models, two verifier threads | message model 1,737,403 states in 150 s, pipeline model 1,732,853 states in 61 s, non-root model 273,635 states in 9 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | chunk control +93 ps, a bank's crossbar block +94 ps, eight ingress ports with a crossbar block +279 ps; the slot allocator -426 ps alone and -430 ps with chunk control, whose boundary paths meet by 673 and 889 ps | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | to be measured | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 3,160 s on the revision before the last two, with other runs on the machine for its first 37 minutes; it failed only because the disk filled, so that the ingress port and context table benches could not be built | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -124,8 +126,8 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 * Skew windows refuse chunks for space in their first cycles, when every group offers four chunks at once.
 * With claims on, a 128-slot charge was not taken in 27,920 cycles against a stream of small charges
   (`top_charge_claim`), not traced to the claim rule or the allocator.
-* The stress seeds fail at result data that differs from the model's, not traced to the test or the design.
-  The long seeds are not run.
+* Three stress seeds stop at result data that differs from the model's and the fourth fails its end checks,
+  not traced to the test or the design. The long seeds are not run.
 * Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
 * A retry notice is not sent when a replay on the same tracker lane takes the lane's job place in the same
   cycle, so the host's loss timeout covers that refusal.
@@ -140,6 +142,8 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
+* `.ci/run` took 3,160 s against 30 minutes in the last clean-clone run, whose critical path was the engine's
+  build and top-level tests (3,152 s, with `top_charge_claim_off` at its 1,200 s limit).
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
