@@ -2300,22 +2300,30 @@ module tb_chunk_control;
     return 0;
   endfunction
 
-  task automatic test_jobs_held();
+  // Group 210's result retained, then the replicator holding multicasts of
+  // the given number of four-chunk groups until it holds the given count
+  task automatic retain_and_hold(input int unsigned hold_groups, input int unsigned held,
+                                 input string never_held);
     int unsigned waited;
-    int unsigned replays_before;
     ack_pct = 0;
     install(210, 2, 1, 0, 1, 0, 1);
     run_until_delivered(20000);
     if (resolved[210*8].state != M_FINAL) fail("result not retained");
 
     hold_done[1] = 1;
-    for (int index = 0; index < 4; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
+    for (int index = 0; index < hold_groups; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
     waited = 0;
-    while (held_jobs(1) < JOB_SENT_DEPTH) begin
+    while (held_jobs(1) < held) begin
       pump_groups();
       step();
-      if (++waited > 5000) fail("replicator never held a full table of multicasts");
+      if (++waited > 5000) fail(never_held);
     end
+  endtask
+
+  task automatic test_jobs_held();
+    int unsigned waited;
+    int unsigned replays_before;
+    retain_and_hold(4, JOB_SENT_DEPTH, "replicator never held a full table of multicasts");
     if (u_dut.job_places[1] < JOB_SENT_DEPTH) fail("held multicasts without their places");
 
     // No replay while the held jobs take more than half the places
@@ -2367,19 +2375,7 @@ module tb_chunk_control;
     int unsigned replays_before;
     int unsigned charges_before;
     int unsigned asks = 0;
-    ack_pct = 0;
-    install(210, 2, 1, 0, 1, 0, 1);
-    run_until_delivered(20000);
-    if (resolved[210*8].state != M_FINAL) fail("result not retained");
-
-    hold_done[1] = 1;
-    for (int index = 0; index < 2; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
-    waited = 0;
-    while (held_jobs(1) < 8) begin
-      pump_groups();
-      step();
-      if (++waited > 5000) fail("replicator never held eight multicasts");
-    end
+    retain_and_hold(2, 8, "replicator never held eight multicasts");
     step(40);
     if (u_dut.job_places[1] != 8)
       fail($sformatf("%0d multicast places taken, 8 expected", u_dut.job_places[1]));
