@@ -839,8 +839,8 @@ TOP_LEVEL_TESTS := $(foreach name,$(filter-out $(MEASURE_TESTS),$(TEST_NAMES)),\
 UNIT_TESTS      := $(filter-out $(MEASURE_TESTS) $(TOP_LEVEL_TESTS),$(TEST_NAMES))
 
 # The longest runs start first in each stream
-CI_TOP_LONG   := top_skew_lag% top_skew% top_throughput% top_stress_% top_one_beat_rate% top_charge_return \
-                 top_latency top_vectors top_loss_account_ci top_count_timeout
+CI_TOP_LONG   := top_charge_claim% top_skew_lag% top_skew% top_throughput% top_stress_% top_one_beat_rate% \
+                 top_charge_return top_latency top_vectors top_loss_account_ci top_count_timeout
 uniq           = $(if $1,$(firstword $1) $(call uniq,$(filter-out $(firstword $1),$1)))
 long_first     = $(call uniq,$(foreach pattern,$1,$(filter $(pattern),$2)) $2)
 CI_TOP_TESTS  := $(call long_first,$(CI_TOP_LONG),$(TOP_LEVEL_TESTS))
