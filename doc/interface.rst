@@ -473,6 +473,10 @@ Partial sent up, parent's result not yet final   Retransmission: payload dropped
 Complete, every child acknowledged               Dropped as ``DUPLICATE``
 ===============================================  ===========================================================
 
+The comparison of ``s`` with ``e`` in the first two rows comes first for every packet kind that the chunk
+tracker takes, so a result, acknowledgement or retry notice for a chunk older than the entry's is dropped as
+``STALE`` and one 8 or more ahead as ``OVERRUN``. The rules below for those kinds apply when ``s`` equals ``e``.
+
 Every contribution that passes the group checks and has ``s`` equal to ``e`` marks child ``c`` as seen,
 whatever its outcome, so that the release of ``s - 4`` proceeds even when a payload was refused.
 
