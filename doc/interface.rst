@@ -441,6 +441,11 @@ states that ``c`` holds result ``s``. When every child has
 acknowledged, the result's slots are freed and the entry stays complete at the same sequence until it is
 released.
 
+The drain of every started chunk relies on these acknowledgements. Children that do not acknowledge can hold
+their group for good: a refused chunk waits for shared slots that the retained results of the group's later
+chunks occupy, and the fair share of section 6.7 refuses it as long as they stay, while they are freed only by
+releases that wait for the refused chunk.
+
 At a non-root engine the reduced chunk is a partial. It is sent to the parent and retained, and the parent's
 result later lands over it in place. The parent's result becomes final only after its ``tlast`` checks pass.
 The engine then multicasts it to every child and sends an acknowledgement for it to the parent.
