@@ -527,7 +527,7 @@ such chunks of even sequence and 16 of odd sequence wait, each group in the orde
 further one is discarded at a later sweep visit that finds a slot free.
 
 A discard drops the stored contributions too, and a child whose copy was stored sends again only after its
-own loss timeout. A timed-out chunk therefore completes only when the group's timeout is longer than the
+own loss timeout. A timed-out chunk is therefore sure to complete only when the group's timeout is longer than the
 hosts' loss timeout. With a shorter timeout a round can be discarded before the children that had already
 been stored resend, and every later round can end the same way.
 
