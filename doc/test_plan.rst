@@ -629,6 +629,32 @@ not timed, because the full-size build made for it did not finish on the loaded 
 ..."`` runs a subset. ``make test`` runs the eight-child and 32-child throughput, one-beat rate and skew workloads
 over 20,000 cycles, and ``make measure`` runs them over 200,000 cycles, outside CI.
 
+``make test`` ends with one line for each test and a count of the results, and ``make test-summary`` prints the
+same from the results already in the build folder. A failing test is a known failure only when a line of
+``dv/tests/known_failures.txt`` describes its failure. Each line holds the test name, the kind of the failure, an
+extended regular expression in double quotes and the reason, and a test may have one line for each failure it is
+known to show. A wall-clock time-out is matched against the status line of the run and is taken only by a line of
+kind ``time-out``. Any other failure is matched against the first ``TEST FAILED`` line of the run's log, or
+against the status line when the log has none, as after a build error or a crash. The pattern names the packet,
+the result data or the target that the reason gives, so that another failure of the same test is not taken. The
+target fails on any other failure of a listed test, on a listed name that is not a registered test and on a line
+that does not parse, has an unknown kind, an invalid pattern or a pattern that matches an empty line. A listed
+test that passes is reported as such, so that its line can be removed. The kinds are given in the following table.
+
+==========  ======================================================================================
+Kind        Failure
+==========  ======================================================================================
+figure      A measured figure below its target
+packet      A packet that the reference model did not predict, or whose header, sideband or length
+            differs from the model's
+data        Result data that differs from the model's
+drain       Results that did not drain after the traffic
+end-check   Checks at the end of the run, such as counters and error-log entries against the model
+watchdog    The testbench's cycle watchdog
+check       Any other check of the testbench
+time-out    The wall-clock limit of the run (``TEST_TIMEOUT``)
+==========  ======================================================================================
+
 ``make elab`` reads each of the six kinds of lane operator once and the rest of the engine flattened, which took
 3.5 minutes and 5.7 GB on a loaded 8-core machine (``make elab-kin_top``), against 11 minutes and 9 GB fully
 flattened.
