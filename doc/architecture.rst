@@ -30,6 +30,12 @@ kin_csr             control and status                      AXI4-Lite slave, reg
                                                             interrupt
 ==================  ======================================  =========================================================
 
+RAMs are built by two wrappers, ``kin_ram_1rw`` with one port and ``kin_ram_1r1w`` with one read and one write
+port, from ASAP7 macros above 4,096 bits and from flops up to that size.
+``kin_ram_1rw`` and ``kin_ram_1r1w`` return read data in the cycle after the read and undefined data in any other
+cycle. In ``kin_ram_1r1w`` a set bit of ``i_wmask`` writes its bit, and a read and a write of one address in one
+cycle return undefined read data.
+
 2. Identifiers
 ==============
 

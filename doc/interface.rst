@@ -219,6 +219,7 @@ one credit per virtual channel is returned per cycle.
 beat that arrives on a virtual channel for which the switch core holds no credit is dropped and counted as
 ``NO_CREDIT`` on that port. The engine keeps its own count of credits outstanding per virtual channel to
 detect this.
+A beat that arrives while the count is zero is ``NO_CREDIT``, also in a cycle in which a credit pulse leaves.
 
 Headers are checked and admitted ahead of the FIFO head. A port therefore streams back-to-back packets on
 one virtual channel without a gap when every packet is three beats or longer (section 9).
@@ -269,6 +270,7 @@ the rise. The switch core returns its own allotment for the transmit direction a
 4.4 Reset
 ---------
 
+A reset takes effect when ``i_rst_n`` is low at one rising edge of ``i_clk``.
 The engine has one clock domain, so a reset always resets the whole engine. While ``i_rst_n`` is low, no
 switch port accepts a beat and no AXI4-Lite channel accepts a transfer (every ready output is low). The
 switch ports accept beats again once link-ready rises. After reset:
@@ -281,6 +283,8 @@ switch ports accept beats again once link-ready rises. After reset:
 The AXI4-Lite port accepts a transfer in the first cycle after reset ends. A reset of the engine alone in
 mid-traffic is safe: every packet in flight in either direction is abandoned under the link-ready protocol,
 and every group must be installed again.
+As AMBA AXI4 requires, the AXI4-Lite port shares ``i_rst_n`` with its master. The master is therefore reset
+with the engine, or has no transaction outstanding when ``i_rst_n`` falls.
 
 5. Arithmetic
 =============
@@ -381,28 +385,31 @@ code and sets ``IRQ_STATUS.CMD_DONE``.
 
 * Install writes a context. It fails with ``BUSY`` if the group is not invalid, and with ``BAD_ARG`` if a
   field is out of range. It fails with ``NO_SPACE`` unless, in every bank the group uses, the slots not
-  charged, less every other group's unfilled reservation, are at least ``reserve``. The
-  reservation is claimed in the same step as the check. Install initialises the group's eight tracker entries
-  to serve sequences ``start_seq`` to ``start_seq + 7``.
-* Read returns the context of a group in the staging registers, including its state and epoch. For a group
-  that is not installed it ends with ``INVALID``, and the staging registers still show the group's state and
-  last epoch.
+  charged, less every other group's unfilled reservation, are at least ``reserve``. Install checks ``BUSY``,
+  then ``BAD_ARG``, then ``NO_SPACE``. The reservation is claimed in the same step as the check. Install
+  initialises the group's eight tracker entries to serve sequences ``start_seq`` to ``start_seq + 7``.
+* Read returns the context of a group in the staging registers, including its state and epoch. Fields that
+  the group does not use (child ports at or above the child count, and the parent fields of a root group)
+  read back as they were installed. For a group that is not installed it ends with ``INVALID``, and the
+  staging registers still show the group's state and last epoch. For a group never installed since reset the
+  staged fields other than the state are undefined.
 * Retire removes a group that has drained. It fails with ``EPOCH`` unless the epoch given equals the group's
-  epoch, and with ``BUSY`` while any chunk of the group is collecting with a charge, in the tree, or retained
-  with a replicator job queued or running. A chunk left empty by a refused charge or a discard holds no charge,
-  so it does not hold back a retire. A retired group is invalid and its slots and reservation are returned,
-  and it keeps its epoch. While the check runs the group counts as being retired, so its packets are dropped
-  as ``UNKNOWN_GROUP``. A retire that fails with ``BUSY`` leaves the group installed as it was.
-* Abort removes a group at once. The epoch is incremented and the group's queued replicator jobs are
-  cancelled in the same step. Packets of the group with the old epoch are then dropped as ``EPOCH``. The
-  group is then quiesced: packets of the group still landing stop writing at their next beat and are counted
-  as ``DISCARD``, chunk issue pauses until the tree holds no chunk, and the engine waits until no replicator
-  job of the group is running. Every entry is then discarded, every slot freed, the reservation returned and
-  the group made invalid. A replicator job that was already running finishes with the epoch captured when its
-  result became final. The quiesce starts once the decisions already in flight have settled, and its stop
-  reaches the ports at most 96 cycles after the write to ``CMD`` is accepted on the AXI4-Lite port. A packet
-  of the group whose last beat lands before the stop is accepted, and one still landing at the stop stops at
-  its next beat and is counted as ``DISCARD``.
+  epoch, and with ``BUSY`` while any chunk of the group is collecting with a charge, in the tree, retained
+  with a replicator job queued or running, or sent up as a partial that waits for the parent's result. A chunk
+  left empty by a refused charge or a discard holds no charge, so it does not hold back a retire. A retired
+  group is invalid and its slots and reservation are returned, and it keeps its epoch. While the check runs
+  the group counts as being retired, so its packets are dropped as ``UNKNOWN_GROUP``. A retire that fails with
+  ``BUSY`` leaves the group installed as it was.
+* Abort removes a group at once. The epoch is incremented and the group's queued replicator jobs are cancelled
+  in the same step. Packets of the group are then dropped as ``UNKNOWN_GROUP`` until it is installed again,
+  and packets of an older epoch as ``EPOCH`` after that. The group is then quiesced: packets of the group
+  still landing stop writing at their next beat and are counted as ``DISCARD``, chunk issue pauses until the
+  tree holds no chunk, and the engine waits until no replicator job of the group is running. Every entry is
+  then discarded, every slot freed, the reservation returned and the group made invalid. A replicator job that
+  was already running finishes with the epoch captured when its result became final. The quiesce starts once
+  the decisions already in flight have settled, and its stop reaches the ports at most 96 cycles after the
+  write to ``CMD`` is accepted on the AXI4-Lite port. A packet of the group whose last beat lands before the
+  stop is accepted, and one still landing at the stop stops at its next beat and is counted as ``DISCARD``.
 
 The command status codes are listed below.
 
@@ -501,7 +508,8 @@ final, and it marks the partial for resend (section 6.8). A notice that finds th
 dropped as ``DUPLICATE``, and any other notice as ``UNEXPECTED``.
 
 Two contributions of one child for one chunk that arrive within three cycles of each other are both counted
-against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space. Every
+against the first. The second is dropped as ``DUPLICATE`` even when the first is then refused for space.
+When the two copies arrive on different ports, either may be taken as the first. Every
 retransmission is dropped as ``REPLAY``. Its replay or resend is queued only while at least half of the job
 queue of its channel is free (section 10.4.4) and the group is not being aborted. Otherwise no job is queued,
 and the child's next retransmission asks again. A second result from the parent while the first is still
@@ -551,7 +559,8 @@ Every dropped packet is counted once in the drop counter of its receive port and
 without credit is counted per beat. A packet that is not dropped is counted once as accepted (``r = 0`` of
 ``PORT_COUNT``), when its last payload beat has landed or, for an acknowledgement or notice, at its decision. A packet
 that is admitted and then fails on tlast or is stopped by a discard or abort is counted under that drop
-reason only.
+reason only. A packet dropped by the group checks is counted under that reason, whatever its ``tlast``,
+``tkeep`` or poison.
 
 ====  =============  ===================================================================
 Code  Name           Cause
@@ -632,8 +641,8 @@ need free slots.
 
 At the root, the result of a chunk is multicast on the result channel to every child. The copy for child
 ``c`` leaves on port ``c mod 8`` with ``tuser.ext_port = child_port[c]``. At a non-root engine the partial
-leaves on virtual channel 0 as a contribution of child ``parent_child`` on port ``s mod 8`` with
-``tuser.ext_port = parent_port``. The header of every packet sent is rewritten as below.
+(a contribution of child ``parent_child``) and the acknowledgement to the parent leave on virtual channel 0 on
+port ``s mod 8`` with ``tuser.ext_port = parent_port``. The header of every packet sent is rewritten as below.
 
 =========  =====================================================================================
 Field      Value
@@ -643,7 +652,8 @@ kind       Result or retry notice to a child, contribution (partial) or acknowle
 opcode     The group's opcode
 dtype      The group's data type
 group      The group
-epoch      The epoch captured when the result or partial became final, or for a notice the group's epoch
+epoch      The epoch captured when the partial was written or the result became final, or for a notice the
+           group's epoch
 seq        The chunk sequence
 child      The destination child, or ``parent_child`` toward the parent
 count      The chunk's element count (zero in an acknowledgement or notice)
@@ -754,7 +764,8 @@ Offset                 Name                    Access  Description
 0x0204 + 16*k          POOL_UNFILLED[k]        RO      Unfilled reservations in bank k
 0x0208 + 16*k          POOL_FREE[k]            RO      Free slots in bank k
 0x020C + 16*k          POOL_CHARGED[k]         RO      Slots charged to the groups' accounts in bank k
-0x0300                 RESULTS_FINAL           RO      Results that became final
+0x0300                 RESULTS_FINAL           RO      Results that became final: reductions at the root
+                                                       and results from the parent, not partials
 0x0304                 TIMEOUTS                RO      Chunks discarded by timeout
 0x0400 + 8*p + 4*vc    TX_PACKETS[p][vc]       RO      Packets transmitted
 0x0800                 ERRLOG_STATUS           RO      Error log count and overflow
