@@ -634,8 +634,9 @@ same from the results already in the build folder. A failing test is a known fai
 ``dv/tests/known_failures.txt`` describes its failure. Each line holds the test name, the kind of the failure, an
 extended regular expression in double quotes and the reason, and a test may have one line for each failure it is
 known to show. A wall-clock time-out is matched against the status line of the run and is taken only by a line of
-kind ``time-out``. Any other failure is matched against the first ``TEST FAILED`` line of the run's log, or
-against the status line when the log has none, as after a build error or a crash. The pattern names the packet,
+kind ``time-out``. Any other failure of a run is matched against the first ``TEST FAILED`` line of its log, and
+a failure without one, such as a build error or a crash, against the status line. A log is read only when the
+status names it, because a failed build leaves the log of an earlier run in place. The pattern names the packet,
 the result data or the target that the reason gives, so that another failure of the same test is not taken. The
 target fails on any other failure of a listed test, on a listed name that is not a registered test and on a line
 that does not parse, has an unknown kind, an invalid pattern or a pattern that matches an empty line. A listed

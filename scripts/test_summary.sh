@@ -62,14 +62,17 @@ else
   echo "known-failures: no list at $known_file, so every failure counts"
 fi
 
-# The line a failure is matched against. A wall-clock time-out is matched on
-# the status, and any other failure on the first TEST FAILED line of the log,
-# or on the status when the log has none.
+# The line a failure is matched against: the first TEST FAILED line of the
+# log when the status points to the log, and the status otherwise. A failed
+# build leaves the log of an earlier run in place, so the log is read only
+# when the status names it.
 failure_line() {
   local status=$1 log=$2 line=""
-  if [[ $status != "FAIL wall-clock time-out"* ]] && [ -f "$log" ]; then
-    line=$(grep -m1 "TEST FAILED" "$log")
-  fi
+  case $status in
+    "FAIL TEST FAILED"*) line=${status#FAIL } ;;
+    "FAIL wall-clock time-out"*) ;;
+    *", see "*/run.log) [ -f "$log" ] && line=$(grep -m1 "TEST FAILED" "$log") ;;
+  esac
   echo "${line:-$status}"
 }
 
