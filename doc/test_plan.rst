@@ -257,6 +257,17 @@ top_release_replay        Release of a result while its replay is stalled after 
                           result's slots still allocated until the replay ends
 top_ops_flood             Sixteen eight-child groups of one-beat chunks, each child acknowledging
                           result s and sending chunk s + 4 as soon as it holds result s
+top_reset_readies         ``i_rst_n`` low for four cycles with the links up and a header offered on every
+                          port at the falling edge, once with the transmit side idle and at four points
+                          of a 32-beat multicast. Every ready output, link-ready and ``o_tx_tvalid`` must
+                          be low in every cycle of the reset, the first included
+top_reset_one_cycle       ``i_rst_n`` low for exactly one rising edge with the links up, after a drained
+                          run and with traffic in flight both ways, each followed by ``ENABLE``, installs
+                          and a run of eight groups with every assertion of the design on
+top_install_traffic       64 eight-child groups with reserve 0 installed one after another, 200 cycles
+                          apart, while the groups before them run chunks of 1 to 32 beats at full rate on
+                          every port with acknowledging hosts. No install may end with ``NO_SPACE``, and a
+                          refused install is repeated so that every refusal is counted
 ========================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
@@ -1063,6 +1074,34 @@ in ``top_skew_ci`` and 30 to 45 in ``top_skew_lag_ci`` (the charged and unfilled
 apart). A chunk of more than that many beats is refused unless its group's reservation covers it, so the
 refusals are those of the shared pool and not of the bank. With child 7 late by 800 cycles, every charged
 chunk is held for at least 800 cycles, and 375 more refusals came between the two samples of that window.
+
+9.5 Latency, result length and streaming
+----------------------------------------
+
+Three measurements run on stimulus of their own rather than in a window of section 9.1. Each fails when any
+of its cases misses the target, and all three run under ``make test``. The table below gives their stimulus
+and targets.
+
+=================  ============================================================  ==============================
+Test               Stimulus                                                      Target
+=================  ============================================================  ==============================
+top_latency        An idle engine and 1 to 8 children. Every child but one       At most 48 cycles from the last
+                   sent, then the last alone, for 1, 2, 8 and 32 beats. Then     beat of the last contribution
+                   the n contributions sent in the same cycles on n ports, for   to the first result beat, in
+                   1 and 32 beats                                                every case
+top_result_length  An idle engine with every transmit port ready and 64          ``B + 1`` cycles from the
+                   credits per channel, one chunk at a time for 1, 3, 8, 9, 16   header of every result packet
+                   and 32 children and 1, 2, 8 and 32 payload beats. Then 16     to its last beat. The figure
+                   eight-child groups at full rate with acknowledging hosts for  under load is reported without
+                   6,000 cycles                                                  a target
+top_three_beat     24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
+                   each contribution a header and two payload beats, sent back   and no cycle in which the
+                   to back. Results leave on port ``c mod 8`` with 32 credits.   switch holds a beat without a
+                   The window is 4,000 cycles after 1,000 of warm-up             credit
+=================  ============================================================  ==============================
+
+The latency test prints the worst case of each kind and of both together, and the last as
+``figure latency_cycles``.
 
 10. Stress test
 ===============

@@ -831,6 +831,7 @@ module tb_kin_top;
   `include "tb_kin_top_stress.svh"
   `include "tb_kin_top_cases.svh"
   `include "tb_kin_top_features.svh"
+  `include "tb_kin_top_limits.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -924,6 +925,13 @@ module tb_kin_top;
   `KIN_TOP_TEST("skew_lag",        test_throughput(3))
   `KIN_TOP_TEST("throughput32",    test_throughput(4))
   `KIN_TOP_TEST("stress",          test_stress())
+
+  // Result length, streaming, reset and install limits
+  `KIN_TOP_TEST("result_length",   test_result_length())
+  `KIN_TOP_TEST("three_beat",      test_three_beat())
+  `KIN_TOP_TEST("reset_readies",   test_reset_readies())
+  `KIN_TOP_TEST("reset_one_cycle", test_reset_one_cycle())
+  `KIN_TOP_TEST("install_traffic", test_install_traffic())
 
 `undef KIN_TOP_TEST
 

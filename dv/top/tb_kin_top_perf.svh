@@ -13,13 +13,33 @@ localparam int HEADER_BUDGET       = 2;
 // -----------------------------------------------------------------------------
 // Unloaded latency, last contribution beat to first result beat
 // -----------------------------------------------------------------------------
+// The first cases send every child but one, wait until the engine is idle and
+// then send the last. The second cases send the n children of a chunk on n
+// ports in the same cycles. Each case is measured from the last beat of the
+// last contribution to the first result beat on any port.
+task automatic latency_first_beat(output longint first);
+  first = -1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (mon[p].first_beat_cycle >= 0 && (first < 0 || mon[p].first_beat_cycle < first)) begin
+      first = mon[p].first_beat_cycle;
+    end
+  end
+  if (first < 0) kin_fail("latency: no result beat seen");
+endtask
+
 task automatic test_latency();
-  int beat_sizes[$] = '{1, 2, 8, 32};
-  int worst;
-  int g;
+  int    beat_sizes[$]     = '{1, 2, 8, 32};
+  int    together_sizes[$] = '{1, 32};
+  int    worst;
+  int    worst_late;
+  int    worst_together;
+  string worst_case;
+  int    g;
   start_engine();
-  worst = 0;
-  g     = 0;
+  worst      = 0;
+  worst_late = 0;
+  worst_case = "none";
+  g          = 0;
   for (int children = 1; children <= 8; children++) begin
     foreach (beat_sizes[i]) begin
       kin_packet last_packet;
@@ -38,22 +58,70 @@ task automatic test_latency();
       probe_arm(g * 8);
       send(last_packet);
       drain();
-      first = -1;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (mon[p].first_beat_cycle >= 0 && (first < 0 || mon[p].first_beat_cycle < first)) begin
-          first = mon[p].first_beat_cycle;
-        end
-      end
+      latency_first_beat(first);
       latency = int'(first - last_packet.last_cycle);
       probe_report(children, beat_sizes[i], last_packet.last_cycle, first);
-      $display("latency: %0d children, %0d beats: %0d cycles", children, beat_sizes[i], latency);
-      if (latency > worst) worst = latency;
+      $display("latency: %0d children, %0d beats, one late child: %0d cycles", children, beat_sizes[i], latency);
+      if (latency > worst_late) worst_late = latency;
+      if (latency > worst) begin
+        worst      = latency;
+        worst_case = $sformatf("%0d children with one late, %0d beats", children, beat_sizes[i]);
+      end
       g++;
     end
   end
   check_counters();
+
+  // Children together. The groups above are retired first, because their
+  // reservations fill bank 0.
+  for (int i = 0; i < g; i++) retire_group(i);
+  worst_together = 0;
+  for (int children = 1; children <= 8; children++) begin
+    foreach (together_sizes[i]) begin
+      kin_packet packets[$];
+      longint    first;
+      longint    last;
+      int        count;
+      int        latency;
+      install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 32), CST_OK);
+      count = random_count(DT_FP32, together_sizes[i]);
+      packets.delete();
+      for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
+      hold_ports(1'b1);
+      for (int c = 0; c < children; c++) begin
+        packets.push_back(contribution(g, 0, c, count));
+        send(packets[c]);
+      end
+      probe_arm(g * 8);
+      release_ports();
+      drain();
+      latency_first_beat(first);
+      last = packets[0].last_cycle;
+      foreach (packets[c]) begin
+        if (packets[c].first_cycle != packets[0].first_cycle || packets[c].last_cycle != last) begin
+          kin_fail($sformatf("latency: contributions of %0d children did not arrive in the same cycles", children));
+        end
+      end
+      latency = int'(first - last);
+      probe_report(children, together_sizes[i], last, first);
+      $display("latency: %0d children, %0d beats, together: %0d cycles", children, together_sizes[i], latency);
+      if (latency > worst_together) worst_together = latency;
+      if (latency > worst) begin
+        worst      = latency;
+        worst_case = $sformatf("%0d children together, %0d beats", children, together_sizes[i]);
+      end
+      retire_group(g);
+      g++;
+    end
+  end
+  check_counters();
+  $display("figure latency_late_child_cycles %0d (target %0d)", worst_late, LATENCY_TARGET);
+  $display("figure latency_together_cycles %0d (target %0d)", worst_together, LATENCY_TARGET);
+  $display("latency: worst case %0d cycles, %s (target %0d)", worst, worst_case, LATENCY_TARGET);
   $display("figure latency_cycles %0d (target %0d)", worst, LATENCY_TARGET);
-  if (worst > LATENCY_TARGET) kin_fail($sformatf("latency %0d cycles above the target of %0d", worst, LATENCY_TARGET));
+  if (worst > LATENCY_TARGET) begin
+    kin_fail($sformatf("latency %0d cycles above the target of %0d, %s", worst, LATENCY_TARGET, worst_case));
+  end
 endtask
 
 // -----------------------------------------------------------------------------

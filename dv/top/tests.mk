@@ -146,6 +146,14 @@ $(eval $(call kin_test,top_throughput_one_port_ci,tb_kin_top,rtl/kin_top.f,$(TOP
 $(eval $(call kin_test,top_throughput_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_CI_WINDOW) $(TOP_ACK) +drain_only,122,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_CI_WINDOW) $(TOP_ACK) +drain_only,124,$(TOP_VFLAGS)))
 
+# Result packet length, three-beat streaming, ready outputs in reset, a reset
+# of one edge and installs under traffic
+$(eval $(call kin_test,top_result_length,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length,190,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_three_beat,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat,191,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_reset_readies,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_readies,192,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_reset_one_cycle,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_one_cycle,193,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_install_traffic,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=install_traffic,194,$(TOP_VFLAGS)))
+
 # Special-value chunks with results from numpy and ml-dtypes, generated once
 # into the build folder. A generator failure leaves no file, so the test fails
 # on the missing vectors.

@@ -1,0 +1,530 @@
+// =============================================================================
+// tb_kin_top_limits.svh : result length, streaming, reset and install limits
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Window-rule traffic
+// -----------------------------------------------------------------------------
+// Each child sends chunk s as soon as it holds the result of s - 4, through a
+// queue per port that keeps lim_depth contributions with the driver. The
+// chunk count is drawn once per chunk, so every child of it sends the same.
+localparam int LIMIT_GROUPS      = 64;
+localparam int LIMIT_SETTLE      = 400000;
+localparam int LIMIT_RETRY_DELAY = 48;
+localparam int LIMIT_LOSS_CYCLES = 20000;
+
+int     lim_group    [LIMIT_GROUPS];
+int     lim_port     [LIMIT_GROUPS][MAX_CHILDREN];
+int     lim_next     [LIMIT_GROUPS][MAX_CHILDREN];
+bit     lim_queued   [LIMIT_GROUPS][MAX_CHILDREN];
+int     lim_count    [LIMIT_GROUPS][ENTRIES_PER_GROUP];
+int     lim_count_seq[LIMIT_GROUPS][ENTRIES_PER_GROUP];
+int     lim_last     [LIMIT_GROUPS];
+int     lim_queue    [NUM_PORTS][$];
+int     lim_used;
+int     lim_beats_min;
+int     lim_beats_max;
+int     lim_depth;
+bit     lim_on;
+bit     lim_stopping;
+longint lim_sent;
+
+function automatic void lim_clear(input int beats_min, input int beats_max, input int depth);
+  lim_used      = 0;
+  lim_beats_min = beats_min;
+  lim_beats_max = beats_max;
+  lim_depth     = depth;
+  lim_on        = 1'b0;
+  lim_stopping  = 1'b0;
+  lim_sent      = 0;
+  foreach (lim_queue[p]) lim_queue[p].delete();
+endfunction
+
+// Children of group g on ports first + c, or all on port first
+function automatic void lim_add(input int g, input int first, input bit one_port);
+  int i;
+  i = lim_used;
+  lim_used++;
+  lim_group[i] = g;
+  lim_last[i]  = -1;
+  for (int c = 0; c < MAX_CHILDREN; c++) begin
+    lim_port[i][c]   = one_port ? first : (first + c) % NUM_PORTS;
+    lim_next[i][c]   = 0;
+    lim_queued[i][c] = 1'b0;
+  end
+  for (int e = 0; e < ENTRIES_PER_GROUP; e++) lim_count_seq[i][e] = -1;
+endfunction
+
+function automatic int lim_children(input int i);
+  return model.group[lim_group[i]].ctx.children;
+endfunction
+
+function automatic bit lim_open(input int i, input int c);
+  int s;
+  s = lim_next[i][c];
+  if (lim_stopping && s > lim_last[i]) return 1'b0;
+  if (s < CHUNK_WINDOW) return 1'b1;
+  return held_seq[lim_group[i]][c][(s - CHUNK_WINDOW) % ENTRIES_PER_GROUP] == s - CHUNK_WINDOW;
+endfunction
+
+function automatic int lim_chunk_count(input int i, input int s);
+  if (lim_count_seq[i][s % ENTRIES_PER_GROUP] != s) begin
+    lim_count_seq[i][s % ENTRIES_PER_GROUP] = s;
+    lim_count[i][s % ENTRIES_PER_GROUP] = random_count(model.group[lim_group[i]].ctx.dtype,
+                                                       $urandom_range(lim_beats_max, lim_beats_min));
+  end
+  return lim_count[i][s % ENTRIES_PER_GROUP];
+endfunction
+
+function automatic void lim_feed();
+  for (int i = 0; i < lim_used; i++) begin
+    for (int c = 0; c < lim_children(i); c++) begin
+      if (lim_queued[i][c] || !lim_open(i, c)) continue;
+      lim_queued[i][c] = 1'b1;
+      lim_queue[lim_port[i][c]].push_back(i * MAX_CHILDREN + c);
+    end
+  end
+
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    while (drv[p].pending[VC_CONTRIB].size() < lim_depth && lim_queue[p].size() != 0) begin
+      int        id;
+      int        i;
+      int        c;
+      int        s;
+      kin_packet packet;
+      id               = lim_queue[p].pop_front();
+      i                = id / MAX_CHILDREN;
+      c                = id % MAX_CHILDREN;
+      s                = lim_next[i][c];
+      lim_queued[i][c] = 1'b0;
+      if (lim_stopping && s > lim_last[i]) continue;
+      packet      = contribution(lim_group[i], s & 16'hFFFF, c, lim_chunk_count(i, s));
+      packet.port = p;
+      if (hosts_on) host_contribute(packet);
+      else send(packet);
+      lim_next[i][c]++;
+      lim_sent++;
+    end
+  end
+endfunction
+
+task automatic lim_run();
+  while (lim_on) begin
+    lim_feed();
+    @(negedge clk);
+  end
+endtask
+
+function automatic bit lim_all_sent();
+  for (int i = 0; i < lim_used; i++) begin
+    for (int c = 0; c < lim_children(i); c++) if (lim_next[i][c] <= lim_last[i]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+// No group starts a chunk after this, every child still sends the chunks its
+// group started, and every result is waited for
+task automatic lim_finish();
+  longint start;
+  for (int i = 0; i < lim_used; i++) begin
+    lim_last[i] = -1;
+    for (int c = 0; c < lim_children(i); c++) if (lim_next[i][c] - 1 > lim_last[i]) lim_last[i] = lim_next[i][c] - 1;
+  end
+  lim_stopping = 1'b1;
+  start        = cycle;
+  while (!lim_all_sent()) begin
+    @(negedge clk);
+    if (cycle - start > LIMIT_SETTLE) kin_fail("window-rule traffic: started chunks not sent by every child");
+  end
+  lim_on = 1'b0;
+  drain(LIMIT_SETTLE);
+endtask
+
+// -----------------------------------------------------------------------------
+// Result packet length
+// -----------------------------------------------------------------------------
+// An idle engine, every transmit port ready with 64 credits per channel, one
+// chunk at a time. A result packet of B payload beats must leave in B + 1
+// cycles from its header to its last beat. The same is then reported, without
+// a target, for results among eight-child groups at full rate.
+localparam int LENGTH_LOAD_GROUPS = 16;
+localparam int LENGTH_LOAD_CYCLES = 6000;
+
+task automatic test_result_length();
+  int     children_list[$] = '{1, 3, 8, 9, 16, 32};
+  int     beats_list[$]    = '{1, 2, 8, 32};
+  int     g;
+  int     worst;
+  string  worst_case;
+  longint load_results;
+  longint load_gap_sum;
+  int     load_worst;
+  int     load_full_worst;
+  int     gap_x100;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    mon[p].allotment  = '{64, 64};
+    mon[p].ready_mode = 0;
+  end
+  start_engine();
+
+  // One chunk at a time
+  worst      = 0;
+  worst_case = "none";
+  g          = 0;
+  foreach (children_list[n]) begin
+    foreach (beats_list[b]) begin
+      int children;
+      int beats;
+      int results;
+      int longest;
+      int case_gap;
+      children = children_list[n];
+      beats    = beats_list[b];
+      install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 0), CST_OK);
+      engine_in.delete();
+      engine_out.delete();
+      traffic_hooks = 1'b1;
+      send_chunk(g, 0, random_count(DT_FP32, beats));
+      drain();
+      traffic_hooks = 1'b0;
+      engine_in.delete();
+      results  = 0;
+      longest  = 0;
+      case_gap = 0;
+      while (engine_out.size() != 0) begin
+        kin_packet packet;
+        int        span;
+        packet = engine_out.pop_front();
+        if (packet.hdr.kind != KIND_RESULT) continue;
+        results++;
+        span = int'(packet.last_cycle - packet.first_cycle) + 1;
+        if (packet.data.size() != beats + 1) kin_fail($sformatf("result of %0d beats for %0d payload beats: %s",
+                                                                packet.data.size(), beats, packet.describe()));
+        if (span > longest) longest = span;
+        if (span - (beats + 1) > case_gap) case_gap = span - (beats + 1);
+      end
+      if (results != children) kin_fail($sformatf("%0d results for %0d children", results, children));
+      $display("result length: %0d children, %0d payload beats: longest of %0d results %0d cycles, limit %0d",
+               children, beats, results, longest, beats + 1);
+      if (case_gap > worst) begin
+        worst      = case_gap;
+        worst_case = $sformatf("%0d children, %0d payload beats, %0d cycles", children, beats, longest);
+      end
+      retire_group(g);
+      g++;
+    end
+  end
+
+  // Eight-child groups at full rate, with acknowledging hosts
+  lim_clear(1, MAX_BEATS, 2);
+  hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
+  model.pool_margin = BANK_SLOTS;
+  for (int i = 0; i < LENGTH_LOAD_GROUPS; i++) begin
+    install(100 + i, root_context(8, $urandom_range(2), $urandom_range(5), 1, 0, 32), CST_OK);
+    lim_add(100 + i, i, 1'b0);
+  end
+  engine_in.delete();
+  engine_out.delete();
+  traffic_hooks   = 1'b1;
+  lim_on          = 1'b1;
+  load_results    = 0;
+  load_gap_sum    = 0;
+  load_worst      = 0;
+  load_full_worst = 0;
+  fork
+    lim_run();
+  join_none
+  repeat (LENGTH_LOAD_CYCLES) begin
+    @(negedge clk);
+    engine_in.delete();
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      int        gap;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind != KIND_RESULT) continue;
+      gap = int'(packet.last_cycle - packet.first_cycle) + 1 - packet.data.size();
+      load_results++;
+      load_gap_sum += gap;
+      if (gap > load_worst) load_worst = gap;
+      if (packet.data.size() == MAX_BEATS + 1 && gap > load_full_worst) load_full_worst = gap;
+    end
+  end
+  traffic_hooks = 1'b0;
+  engine_in.delete();
+  engine_out.delete();
+  lim_finish();
+  check_counters(1'b1);
+
+  gap_x100 = (load_results == 0) ? 0 : int'((load_gap_sum * 100) / load_results);
+  $display("result length under load: %0d results in %0d cycles, %0d.%02d cycles above B + 1 on average, %0d at most, %0d at most for 33 beats",
+           load_results, LENGTH_LOAD_CYCLES, gap_x100 / 100, gap_x100 % 100, load_worst, load_full_worst);
+  $display("figure result_length_load_gap_cycles %0d (reported only)", load_worst);
+  $display("result length: worst case %s", worst_case);
+  $display("figure result_length_gap_cycles %0d (target 0 cycles above B + 1)", worst);
+  if (load_results == 0) kin_fail("no result under load");
+  if (worst > 0) kin_fail($sformatf("a result packet took %0d cycles above B + 1 (%s)", worst, worst_case));
+endtask
+
+// -----------------------------------------------------------------------------
+// Three-beat streaming
+// -----------------------------------------------------------------------------
+// Every child of 24 eight-child groups sends on receive port 0, each
+// contribution a header and two payload beats, back to back. Results leave on
+// port c mod 8 with 32 credits. Port 0 must take one beat per cycle with no
+// cycle in which the switch holds a beat without a credit. The reservation
+// covers every chunk a group can hold, so nothing is refused for space.
+localparam int STREAM_GROUPS = 24;
+localparam int STREAM_WARMUP = 1000;
+localparam int STREAM_CYCLES = 4000;
+
+task automatic test_three_beat();
+  int     window;
+  longint beats;
+  longint stalls;
+  longint starved;
+  int     rate_x100;
+  window = STREAM_CYCLES;
+  void'($value$plusargs("cycles=%d", window));
+  if (window < 3000) kin_fail($sformatf("window of %0d cycles, at least 3,000 needed", window));
+  start_engine();
+  lim_clear(2, 2, 4);
+  for (int i = 0; i < STREAM_GROUPS; i++) begin
+    install(200 + i, root_context(8, $urandom_range(2), DT_FP32, 1, 0, 16), CST_OK);
+    lim_add(200 + i, 0, 1'b1);
+  end
+  lim_on = 1'b1;
+  fork
+    lim_run();
+  join_none
+  repeat (STREAM_WARMUP) @(negedge clk);
+
+  // Measured window
+  beats   = drv[0].beats_sent[VC_CONTRIB];
+  stalls  = drv[0].credit_stall_cycles;
+  starved = 0;
+  repeat (window) begin
+    @(negedge clk);
+    if (drv[0].idle()) starved++;
+  end
+  beats  = drv[0].beats_sent[VC_CONTRIB] - beats;
+  stalls = drv[0].credit_stall_cycles - stalls;
+  lim_finish();
+  check_counters();
+
+  rate_x100 = int'((beats * 100) / window);
+  $display("three-beat stream: %0d beats taken on port 0 in %0d cycles, %0d credit-stall cycles, %0d cycles with nothing to send",
+           beats, window, stalls, starved);
+  $display("figure three_beat_beats_per_cycle %0d.%02d (target 1.00)", rate_x100 / 100, rate_x100 % 100);
+  $display("figure three_beat_credit_stall_cycles %0d (target 0)", stalls);
+  if (starved != 0 && stalls == 0) begin
+    kin_fail($sformatf("port 0 had nothing to send in %0d cycles, waiting for results", starved));
+  end
+  if (beats < window || stalls != 0) begin
+    kin_fail($sformatf("port 0 took %0d.%02d beats per cycle with %0d credit-stall cycles, target 1.00 and none",
+                       rate_x100 / 100, rate_x100 % 100, stalls));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Ready outputs in reset
+// -----------------------------------------------------------------------------
+// With the links up, i_rst_n falls at the edge at which every port's driver
+// starts a header, and stays low for four cycles. In every one of them, the
+// first included, every ready output, link-ready and o_tx_tvalid must be low.
+// The first round has the transmit side idle, the later ones fall at a
+// growing delay into a 32-beat multicast.
+localparam int RESET_LOW_CYCLES = 4;
+
+task automatic reset_watch(input int round, inout int faults);
+  for (int i = 0; i < RESET_LOW_CYCLES; i++) begin
+    @(negedge clk);
+    if (rst_n !== 1'b0) kin_fail($sformatf("reset round %0d: i_rst_n high in reset cycle %0d", round, i));
+    if (i == 0 && rx_tvalid !== '1) begin
+      kin_fail($sformatf("reset round %0d: no beat offered on ports %b in the first reset cycle", round, ~rx_tvalid));
+    end
+    if (rx_tready !== '0 || link_ready !== '0 || tx_tvalid !== '0 || awready !== 1'b0 || wready !== 1'b0 ||
+        arready !== 1'b0) begin
+      faults++;
+      $display("reset round %0d, reset cycle %0d: o_rx_tready %b o_link_ready %b o_tx_tvalid %b awready %b wready %b arready %b, beats taken %b",
+               round, i, rx_tready, link_ready, tx_tvalid, awready, wready, arready, rx_tvalid & rx_tready);
+    end
+  end
+endtask
+
+task automatic test_reset_readies();
+  int delays[$] = '{-1, 0, 3, 8, 16};
+  int g;
+  int faults;
+  g      = 12;
+  faults = 0;
+  start_engine();
+  foreach (delays[round]) begin
+    install(g, root_context(8, OP_SUM, DT_FP32, 1 + round, 0, 32), CST_OK);
+    if (delays[round] >= 0) begin
+      longint start;
+      send_chunk(g, 0, random_count(DT_FP32, MAX_BEATS));
+      start = cycle;
+      do begin
+        @(negedge clk);
+        if (cycle - start > 2000) kin_fail($sformatf("reset round %0d: no result beat within 2,000 cycles", round));
+      end while (tx_tvalid == '0);
+      repeat (delays[round]) @(negedge clk);
+    end else begin
+      @(negedge clk);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!drv[p].idle()) kin_fail($sformatf("reset round %0d: receive port %0d still busy", round, p));
+    end
+
+    // A header on every port, driven at the edge at which reset falls
+    for (int p = 0; p < NUM_PORTS; p++) send(contribution(g, 1, p, random_count(DT_FP32, 4)));
+    @(posedge clk);
+    scoreboard_on = 1'b0;
+    fork
+      reset_engine(RESET_LOW_CYCLES);
+      reset_watch(round, faults);
+    join
+    scoreboard_on = 1'b1;
+
+    // The engine works after the reset
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drv[p].clear_counts();
+      mon[p].clear_counts();
+    end
+    enable_engine(8);
+    install(g, root_context(8, OP_MAX, DT_BF16, 1 + round, 0, 32), CST_OK);
+    send_chunk(g, 0, random_count(DT_BF16, $urandom_range(MAX_BEATS, 1)));
+    drain();
+    check_counters();
+    retire_group(g);
+  end
+  $display("figure reset_ready_faults %0d (target 0)", faults);
+  if (faults != 0) kin_fail($sformatf("ready, link-ready or o_tx_tvalid high in %0d reset cycles", faults));
+endtask
+
+// -----------------------------------------------------------------------------
+// One-cycle reset
+// -----------------------------------------------------------------------------
+// i_rst_n low for exactly one rising edge, with every assertion of the design
+// on: from links up and idle, after a drained run, and with traffic in flight
+// both ways. Each is followed by ENABLE, installs and a full traffic run.
+localparam int ONE_CYCLE_GROUPS = 8;
+localparam int ONE_CYCLE_CHUNKS = 8;
+
+task automatic one_cycle_traffic(input int epoch, input bit settle);
+  for (int i = 0; i < ONE_CYCLE_GROUPS; i++) begin
+    install(300 + i, root_context(8, $urandom_range(2), $urandom_range(5), epoch, 0, 32), CST_OK);
+  end
+  for (int s = 0; s < ONE_CYCLE_CHUNKS; s++) begin
+    if (s >= CHUNK_WINDOW) for (int i = 0; i < ONE_CYCLE_GROUPS; i++) wait_held(300 + i, s - CHUNK_WINDOW);
+    for (int i = 0; i < ONE_CYCLE_GROUPS; i++) begin
+      send_chunk(300 + i, s, random_count(model.group[300 + i].ctx.dtype, $urandom_range(MAX_BEATS, 1)));
+    end
+  end
+  if (!settle) return;
+  drain();
+  check_counters();
+  check_pools_model();
+  for (int i = 0; i < ONE_CYCLE_GROUPS; i++) retire_group(300 + i);
+endtask
+
+task automatic test_reset_one_cycle();
+  start_engine();
+  for (int round = 0; round < 3; round++) begin
+    case (round)
+      0: @(posedge clk);
+      1: begin
+        one_cycle_traffic(1, 1'b1);
+        @(posedge clk);
+      end
+      default: begin
+        one_cycle_traffic(2, 1'b0);
+        repeat (60) @(posedge clk);
+        if (rx_tvalid == '0 && tx_tvalid == '0) $display("one-cycle reset: no beat on the wire at the reset");
+      end
+    endcase
+    scoreboard_on = 1'b0;
+    reset_engine(1);
+    scoreboard_on = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      drv[p].clear_counts();
+      mon[p].clear_counts();
+    end
+    enable_engine(8);
+    one_cycle_traffic(3 + round, 1'b1);
+    $display("one-cycle reset: round %0d, traffic after the reset drained and checked", round);
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Install under traffic
+// -----------------------------------------------------------------------------
+// 64 eight-child groups with reserve 0, installed one after another while the
+// groups installed before them run chunks of 1 to 32 beats at full rate on
+// every port. A reserve of 0 always fits, so no install may end with
+// NO_SPACE. A refused install is repeated, so that the traffic goes on and
+// every refusal is counted.
+localparam int INSTALL_GROUPS = 64;
+localparam int INSTALL_GAP    = 200;
+localparam int INSTALL_TRIES  = 16;
+
+task automatic test_install_traffic();
+  int    refusals;
+  int    refused_groups[$];
+  string groups;
+  start_engine();
+  hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
+  model.pool_margin = BANK_SLOTS;
+  lim_clear(1, MAX_BEATS, 2);
+  lim_on = 1'b1;
+  fork
+    lim_run();
+  join_none
+  refusals = 0;
+  for (int k = 0; k < INSTALL_GROUPS; k++) begin
+    int              g;
+    int              status;
+    int              tries;
+    kin_context      ctx;
+    kin_cmd_status_e expected;
+    g        = 400 + k;
+    ctx      = root_context(8, $urandom_range(2), $urandom_range(5), 1, 0, 0);
+    expected = model.install(g, ctx);
+    if (expected != CST_OK) kin_fail($sformatf("model refused the install of group %0d with %0d", g, expected));
+    tries = 0;
+    do begin
+      host.install(g, ctx, status);
+      tries++;
+      if (status == CST_NO_SPACE) begin
+        refusals++;
+        $display("install traffic: group %0d (install %0d) refused with NO_SPACE at cycle %0d, try %0d, %0d contributions sent",
+                 g, k, cycle, tries, lim_sent);
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          int avail;
+          int unfilled;
+          int free_slots;
+          int charged;
+          host.pool(b, avail, unfilled, free_slots, charged);
+          $display("install traffic: bank %0d POOL_AVAIL %0d POOL_UNFILLED %0d POOL_FREE %0d POOL_CHARGED %0d", b,
+                   avail, unfilled, free_slots, charged);
+        end
+      end
+    end while (status == CST_NO_SPACE && tries < INSTALL_TRIES);
+    if (status != CST_OK) kin_fail($sformatf("install of group %0d ended with status %0d after %0d tries", g, status,
+                                             tries));
+    if (tries > 1) refused_groups.push_back(g);
+    lim_add(g, k, 1'b0);
+    repeat (INSTALL_GAP) @(negedge clk);
+  end
+  repeat (2000) @(negedge clk);
+  lim_finish();
+  check_counters(1'b1);
+
+  groups = "";
+  foreach (refused_groups[i]) groups = {groups, $sformatf(" %0d", refused_groups[i])};
+  if (groups == "") groups = " none";
+  $display("install traffic: %0d installs, %0d contributions sent, %0d refusals with NO_SPACE, groups refused:%s",
+           INSTALL_GROUPS, lim_sent, refusals, groups);
+  $display("figure install_no_space %0d (target 0)", refusals);
+  if (refusals != 0) kin_fail($sformatf("%0d installs with reserve 0 ended with NO_SPACE", refusals));
+endtask
