@@ -266,8 +266,10 @@ top_reset_one_cycle       ``i_rst_n`` low for exactly one rising edge with the l
                           and a run of eight groups with every assertion of the design on
 top_install_traffic       64 eight-child groups with reserve 0 installed one after another, 200 cycles
                           apart, while the groups before them run chunks of 1 to 32 beats at full rate on
-                          every port with acknowledging hosts. No install may end with ``NO_SPACE``, and a
-                          refused install is repeated so that every refusal is counted
+                          every port with acknowledging hosts. The run is repeated after a reset beside an
+                          idle group whose reservation leaves 128 slots of every bank, so that the pool
+                          stays close to full. No install may end with ``NO_SPACE``, and a refused install
+                          is repeated so that every refusal is counted
 ========================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is

@@ -461,20 +461,27 @@ endtask
 // -----------------------------------------------------------------------------
 // 64 eight-child groups with reserve 0, installed one after another while the
 // groups installed before them run chunks of 1 to 32 beats at full rate on
-// every port. A reserve of 0 always fits, so no install may end with
-// NO_SPACE. A refused install is repeated, so that the traffic goes on and
-// every refusal is counted.
-localparam int INSTALL_GROUPS = 64;
-localparam int INSTALL_GAP    = 200;
-localparam int INSTALL_TRIES  = 16;
+// every port with acknowledging hosts. A reserve of 0 always fits, so no
+// install may end with NO_SPACE. A refused install is repeated, so that the
+// traffic goes on and every refusal is counted. The second run first installs
+// an eight-child group that never sends, whose reservation leaves 128 slots of
+// every bank to the traffic, so that charges keep the pool close to full.
+localparam int INSTALL_GROUPS  = 64;
+localparam int INSTALL_GAP     = 200;
+localparam int INSTALL_TRIES   = 16;
+localparam int INSTALL_BLOCKER = 1000;
+localparam int INSTALL_SHARED  = 128;
 
-task automatic test_install_traffic();
-  int    refusals;
-  int    refused_groups[$];
-  string groups;
-  start_engine();
+task automatic install_run(input string name, input int shared, output int refusals);
+  int          refused_groups[$];
+  string       groups;
+  longint      packets_refused;
+  logic [31:0] value;
   hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
   model.pool_margin = BANK_SLOTS;
+  if (shared < BANK_SLOTS) begin
+    install(INSTALL_BLOCKER, root_context(8, OP_SUM, DT_FP32, 1, 0, BANK_SLOTS - shared), CST_OK);
+  end
   lim_clear(1, MAX_BEATS, 2);
   lim_on = 1'b1;
   fork
@@ -497,16 +504,16 @@ task automatic test_install_traffic();
       tries++;
       if (status == CST_NO_SPACE) begin
         refusals++;
-        $display("install traffic: group %0d (install %0d) refused with NO_SPACE at cycle %0d, try %0d, %0d contributions sent",
-                 g, k, cycle, tries, lim_sent);
+        $display("%s: group %0d (install %0d) refused with NO_SPACE at cycle %0d, try %0d, %0d contributions sent",
+                 name, g, k, cycle, tries, lim_sent);
         for (int b = 0; b < NUM_BANKS; b++) begin
           int avail;
           int unfilled;
           int free_slots;
           int charged;
           host.pool(b, avail, unfilled, free_slots, charged);
-          $display("install traffic: bank %0d POOL_AVAIL %0d POOL_UNFILLED %0d POOL_FREE %0d POOL_CHARGED %0d", b,
-                   avail, unfilled, free_slots, charged);
+          $display("%s: bank %0d POOL_AVAIL %0d POOL_UNFILLED %0d POOL_FREE %0d POOL_CHARGED %0d", name, b, avail,
+                   unfilled, free_slots, charged);
         end
       end
     end while (status == CST_NO_SPACE && tries < INSTALL_TRIES);
@@ -520,11 +527,28 @@ task automatic test_install_traffic();
   lim_finish();
   check_counters(1'b1);
 
+  packets_refused = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    host.port_count(p, DROP_NO_SPACE, value);
+    packets_refused += value;
+  end
   groups = "";
   foreach (refused_groups[i]) groups = {groups, $sformatf(" %0d", refused_groups[i])};
   if (groups == "") groups = " none";
-  $display("install traffic: %0d installs, %0d contributions sent, %0d refusals with NO_SPACE, groups refused:%s",
-           INSTALL_GROUPS, lim_sent, refusals, groups);
-  $display("figure install_no_space %0d (target 0)", refusals);
-  if (refusals != 0) kin_fail($sformatf("%0d installs with reserve 0 ended with NO_SPACE", refusals));
+  $display("%s: %0d installs, %0d contributions sent, %0d packets refused for space, %0d installs refused with NO_SPACE, groups refused:%s",
+           name, INSTALL_GROUPS, lim_sent, packets_refused, refusals, groups);
+endtask
+
+task automatic test_install_traffic();
+  int open_refusals;
+  int full_refusals;
+  start_engine();
+  install_run("install traffic", BANK_SLOTS, open_refusals);
+  restart_engine();
+  install_run("install traffic, pool near full", INSTALL_SHARED, full_refusals);
+  $display("figure install_no_space %0d (target 0)", open_refusals + full_refusals);
+  if (open_refusals + full_refusals != 0) begin
+    kin_fail($sformatf("installs with reserve 0 ended with NO_SPACE %0d times, %0d with the pool near full",
+                       open_refusals + full_refusals, full_refusals));
+  end
 endtask
