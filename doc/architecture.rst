@@ -44,7 +44,7 @@ count is a constant table of 8 x 8 entries, because the RTL has no divide.
 3. Flow of a chunk
 ==================
 
-A header beat is parsed as it enters its port's credit FIFO, so the admission decision is normally back
+A header beat is parsed on the wire as its port takes it, so the admission decision is normally asked for
 before the header reaches the FIFO head. Admission looks up the group context, classifies the contribution
 against the tracker entry, and the first contribution of a chunk to be admitted charges the whole chunk to
 the group's accounts in every bank that the group uses.
@@ -71,11 +71,11 @@ it.
 Each port has two credit FIFOs, one per virtual channel, each a one-read one-write RAM of 32 rows of 1,155
 bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of its 32 rows, because a 16-row
 RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
-written into its FIFO, its header is checked from that register at t+2, and the request to admission can
-leave at t+2 when no older request is queued (t+3 otherwise). The FIFO reads one beat ahead into a two-entry
-output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty and
-an output register free is written straight into that register instead of the RAM, so it is at the head at
-t+2 rather than t+4. When a read returns in the same cycle, its beat is older and takes the first free
+written into its FIFO. Its header is checked on the wire in cycle t and registered, and the request to
+admission can leave at t+1 when no older request is queued (t+2 otherwise). The FIFO reads one beat ahead
+into a two-entry output register, so the head moves one beat per cycle per virtual channel. A beat that finds
+the RAM empty and an output register free is written straight into that register instead of the RAM, so it
+is at the head at t+2 rather than t+4. When a read returns in the same cycle, its beat is older and takes the first free
 register, and the new beat takes the one behind it. The head is therefore shown in every cycle in which the
 FIFO holds a beat, and a reader that pops in every cycle sees no gap.
 
@@ -84,11 +84,41 @@ less one per beat received, plus one per pulse returned. A beat that arrives whi
 written and is counted as ``NO_CREDIT``. Link-ready rises when enable is set and both channels are idle, which
 after reset is the first cycle after reset ends when enable is already set.
 
-Every request of a packet with payload takes a landing tag, one of four per virtual channel, in rotation, and
-waits until that tag is free. The tag's landing register
-is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
-beat or stop beat written. A parent's result keeps it one cycle longer, for its final event, which leaves the
-port from a register. A header leaves the FIFO head only when its decision has arrived.
+Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
+tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle in
+which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle
+and freed at the next edge. A late packet keeps it until the stop broadcast, and a parent's result keeps it
+one cycle longer, for its final event, which leaves the port from a register.
+
+A header whose request has been taken leaves the FIFO head before its decision and waits in the head's
+registers, so the first payload beat is at the head when the decision arrives. That beat leaves for the store
+in the decision's cycle, with the entry, bank and overwrite flag taken from the decision, which is registered
+in the landing register only at the next edge. A stop broadcast in that cycle is not seen by the packet, as
+for a header that leaves the head together with its decision. A header decided before it reaches the head
+leaves in a cycle of its own, and the payload follows.
+
+A port has eight landing registers, six for the contribution channel and two for the result channel. They are
+exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
+register with an entry and never take the channel from its place in the array. The landing tags and the
+landed events carry three bits.
+
+===============================  ====================================
+Exported place (channel, index)  Landing register
+===============================  ====================================
+0, 0 to 3                        Contribution channel, tags 0 to 3
+1, 0 and 1                       Contribution channel, tags 4 and 5
+1, 2 and 3                       Result channel, tags 0 and 1
+===============================  ====================================
+
+A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With
+the engine idle a three-beat packet holds it for 17 cycles: 8 to the decision, 2 for its payload beats to
+leave, 6 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
+packet every three cycles. ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then
+streams 300 three-beat contributions on one channel with decisions 8 cycles after the request and landed
+events 6 cycles after the last beat. Each lone request left one cycle after its header was on the wire, each
+first payload beat one cycle after its decision, and the 900 beats were taken in 900 cycles. The result
+channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
+one packet behind the one landing.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2
 only on the contribution channel and kind 3 only on the result channel, each with ``tlast`` on the header beat,
@@ -338,8 +368,8 @@ hold rises and checks this promise at the block's input.
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
-more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
-result channel (final bound 2 + 4) and 8 on both channels. A stop can also free the landing register of a late
+more on its way. After that only the packets holding the port's landing registers can add an event: 2 on the
+result channel, within the final bound of 2 + 4, and 8 on both channels. A stop can also free the landing register of a late
 packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
 port's output register. New headers can take those registers, so up to three more late events can follow
 (late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing

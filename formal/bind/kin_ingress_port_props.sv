@@ -20,7 +20,7 @@ module kin_ingress_port_props
     input logic [ NUM_VCS-1:0] accept,
     input logic [ NUM_VCS-1:0] pop,
     input logic                rx_valid_r,
-    input kin_tuser_t          rx_tuser_r,
+    input logic                rx_vc_r,
     input logic [  FILL_W-1:0] contrib_count,
     input logic [ RFILL_W-1:0] result_count
 );
@@ -97,7 +97,7 @@ module kin_ingress_port_props
     a_credit_conserved :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !o_link_ready || !link_up_r ||
-        int'(credit_r[vc]) + occupancy + int'(rx_valid_r && rx_tuser_r.vc == 1'(vc)) +
+        int'(credit_r[vc]) + occupancy + int'(rx_valid_r && rx_vc_r == 1'(vc)) +
         int'(o_rx_credit[vc]) == allotment(vc));
 
     a_depth_held :

@@ -11,7 +11,8 @@ module kin_ingress_vc
 #(
     parameter int PORT  = 0,
     parameter int VC    = 0,
-    parameter int DEPTH = CONTRIB_FIFO_DEPTH
+    parameter int DEPTH = CONTRIB_FIFO_DEPTH,
+    parameter int SLOTS = CONTRIB_LAND_SLOTS
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -20,8 +21,12 @@ module kin_ingress_vc
     input  logic         [    BEAT_W-1:0] i_beat_data,
     input  logic         [    KEEP_W-1:0] i_beat_keep,
     input  logic                          i_beat_last,
-    input  logic         [EXT_PORT_W-1:0] i_beat_ext_port,
     input  logic                          i_beat_poison,
+    input  logic                          i_wire_header,
+    input  logic         [     HDR_W-1:0] i_wire_data,
+    input  logic         [          15:0] i_wire_keep,
+    input  logic                          i_wire_last,
+    input  logic         [EXT_PORT_W-1:0] i_wire_ext_port,
     input  logic                          i_cut,
     output logic                          o_pop,
     output logic                          o_idle,
@@ -35,7 +40,7 @@ module kin_ingress_vc
     output kin_wbeat_t                    o_wr_beat,
     input  logic                          i_landed_valid,
     input  logic         [LAND_TAG_W-1:0] i_landed_tag,
-    output kin_landing_t [LAND_SLOTS-1:0] o_landing,
+    output kin_landing_t [     SLOTS-1:0] o_landing,
     input  logic                          i_stop_valid,
     input  logic                          i_stop_group,
     input  logic         [   ENTRY_W-1:0] i_stop_entry,
@@ -50,21 +55,21 @@ module kin_ingress_vc
 
   localparam int FILL_W = $clog2(DEPTH + 1);
 
-  (* anyseq *) logic                          pop_choice;
-  (* anyseq *) logic                          idle_choice;
-  (* anyseq *) logic                          adm_valid_free;
-  (* anyseq *) kin_adm_req_t                  adm_req_free;
-  (* anyseq *) logic                          wr_valid_free;
-  (* anyseq *) kin_wbeat_t                    wr_beat_free;
-  (* anyseq *) kin_landing_t [LAND_SLOTS-1:0] landing_free;
-  (* anyseq *) logic                          event_valid_free;
-  (* anyseq *) kin_drop_e                     event_reason_free;
-  (* anyseq *) logic                          event_late_free;
-  (* anyseq *) logic         [   ENTRY_W-1:0] event_entry_free;
-  (* anyseq *) logic                          final_valid_free;
-  (* anyseq *) logic         [   ENTRY_W-1:0] final_entry_free;
+  (* anyseq *)logic                       pop_choice;
+  (* anyseq *)logic                       idle_choice;
+  (* anyseq *)logic                       adm_valid_free;
+  (* anyseq *)kin_adm_req_t               adm_req_free;
+  (* anyseq *)logic                       wr_valid_free;
+  (* anyseq *)kin_wbeat_t                 wr_beat_free;
+  (* anyseq *)kin_landing_t [  SLOTS-1:0] landing_free;
+  (* anyseq *)logic                       event_valid_free;
+  (* anyseq *)kin_drop_e                  event_reason_free;
+  (* anyseq *)logic                       event_late_free;
+  (* anyseq *)logic         [ENTRY_W-1:0] event_entry_free;
+  (* anyseq *)logic                       final_valid_free;
+  (* anyseq *)logic         [ENTRY_W-1:0] final_entry_free;
 
-  logic [FILL_W-1:0] buffer_count;
+  logic         [ FILL_W-1:0] buffer_count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -85,22 +85,23 @@ module kin_ingress_port
   // ---------------------------------------------------------------------------
   // Receive and credit check
   // ---------------------------------------------------------------------------
-  logic                      transfer;
-  logic                      beat_vc;
-  logic                      beat_header;
-  logic       [CREDIT_W-1:0] credit_r     [NUM_VCS];
-  logic       [CREDIT_W-1:0] credit_nxt   [NUM_VCS];
-  logic       [ NUM_VCS-1:0] accept;
-  logic       [ NUM_VCS-1:0] pop;
-  logic       [ NUM_VCS-1:0] credit_out_r;
-  logic                      no_credit_r;
+  logic                transfer;
+  logic                beat_vc;
+  logic                beat_header;
+  logic [CREDIT_W-1:0] credit_r     [NUM_VCS];
+  logic [CREDIT_W-1:0] credit_nxt   [NUM_VCS];
+  logic [ NUM_VCS-1:0] accept;
+  logic [ NUM_VCS-1:0] pop;
+  logic [ NUM_VCS-1:0] credit_out_r;
+  logic                no_credit_r;
 
-  logic                      rx_valid_r;
-  logic                      rx_header_r;
-  logic       [  BEAT_W-1:0] rx_data_r;
-  logic       [  KEEP_W-1:0] rx_keep_r;
-  logic                      rx_last_r;
-  kin_tuser_t                rx_tuser_r;
+  logic                rx_valid_r;
+  logic                rx_header_r;
+  logic [  BEAT_W-1:0] rx_data_r;
+  logic [  KEEP_W-1:0] rx_keep_r;
+  logic                rx_last_r;
+  logic                rx_vc_r;
+  logic                rx_poison_r;
 
   assign transfer    = i_rx_tvalid && link_ready_r;
   assign beat_vc     = i_rx_tuser.vc;
@@ -155,7 +156,8 @@ module kin_ingress_port
     rx_data_r   <= i_rx_tdata;
     rx_keep_r   <= i_rx_tkeep;
     rx_last_r   <= i_rx_tlast;
-    rx_tuser_r  <= i_rx_tuser;
+    rx_vc_r     <= i_rx_tuser.vc;
+    rx_poison_r <= i_rx_tuser.poison;
   end
 
   assign o_rx_credit = credit_out_r;
@@ -174,21 +176,53 @@ module kin_ingress_port
   logic      [NUM_VCS-1:0][ENTRY_W-1:0] final_entry;
   // verilator lint_on UNUSEDSIGNAL
 
+  // The contribution VC's landing registers fill the contribution half of the
+  // exported array and the first places of the result half, and the result
+  // VC's take the rest.
+  localparam int EXPORTED = NUM_VCS * LAND_SLOTS;
+
+  kin_landing_t [EXPORTED-1:0] landing_flat;
+  kin_landing_t [CONTRIB_LAND_SLOTS-1:0] contrib_landing;
+  kin_landing_t [RESULT_LAND_SLOTS-1:0] result_landing;
+
+  assign landing_flat = {result_landing, contrib_landing};
+
+  for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_export
+    for (genvar slot = 0; slot < LAND_SLOTS; slot++) begin : g_slot
+      assign o_landing[vc][slot] = landing_flat[vc*LAND_SLOTS+slot];
+    end
+  end
+
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_vc
+    localparam int SLOTS = (vc == int'(VC_CONTRIB)) ? CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
+
+    kin_landing_t [SLOTS-1:0] landing;
+
+    if (vc == int'(VC_CONTRIB)) begin : g_contrib
+      assign contrib_landing = landing;
+    end else begin : g_result
+      assign result_landing = landing;
+    end
+
     kin_ingress_vc #(
         .PORT (PORT),
         .VC   (vc),
-        .DEPTH((vc == int'(VC_CONTRIB)) ? CONTRIB_FIFO_DEPTH : RESULT_FIFO_DEPTH)
+        .DEPTH((vc == int'(VC_CONTRIB)) ? CONTRIB_FIFO_DEPTH : RESULT_FIFO_DEPTH),
+        .SLOTS(SLOTS)
     ) u_vc (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_beat_valid   (rx_valid_r && (rx_tuser_r.vc == 1'(vc))),
+        .i_beat_valid   (rx_valid_r && (rx_vc_r == 1'(vc))),
         .i_beat_header  (rx_header_r),
         .i_beat_data    (rx_data_r),
         .i_beat_keep    (rx_keep_r),
         .i_beat_last    (rx_last_r),
-        .i_beat_ext_port(rx_tuser_r.ext_port),
-        .i_beat_poison  (rx_tuser_r.poison),
+        .i_beat_poison  (rx_poison_r),
+        .i_wire_header  (accept[vc] && beat_header),
+        .i_wire_data    (i_rx_tdata[HDR_W-1:0]),
+        .i_wire_keep    (i_rx_tkeep[15:0]),
+        .i_wire_last    (i_rx_tlast),
+        .i_wire_ext_port(i_rx_tuser.ext_port),
         .i_cut          (cut_r[vc]),
         .o_pop          (pop[vc]),
         .o_idle         (vc_idle[vc]),
@@ -202,7 +236,7 @@ module kin_ingress_port
         .o_wr_beat      (o_wr_beat[vc]),
         .i_landed_valid (i_landed_valid[vc]),
         .i_landed_tag   (i_landed_tag[vc]),
-        .o_landing      (o_landing[vc]),
+        .o_landing      (landing),
         .i_stop_valid   (i_stop_valid),
         .i_stop_group   (i_stop_group),
         .i_stop_entry   (i_stop_entry),
@@ -288,5 +322,10 @@ module kin_ingress_port
   a_no_final_on_contrib :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !final_valid[VC_CONTRIB]);
 `endif
+
+  // The final event bound counts at most LAND_SLOTS result landing registers
+  if (RESULT_LAND_SLOTS < 1 || RESULT_LAND_SLOTS > LAND_SLOTS) begin : g_split_check
+    $error("kin_ingress_port: the result VC needs 1 to LAND_SLOTS landing registers");
+  end
 
 endmodule

@@ -7,7 +7,8 @@ module kin_ingress_vc
 #(
     parameter int PORT  = 0,
     parameter int VC    = 0,
-    parameter int DEPTH = CONTRIB_FIFO_DEPTH
+    parameter int DEPTH = CONTRIB_FIFO_DEPTH,
+    parameter int SLOTS = CONTRIB_LAND_SLOTS
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -17,8 +18,13 @@ module kin_ingress_vc
     input  logic         [    BEAT_W-1:0] i_beat_data,
     input  logic         [    KEEP_W-1:0] i_beat_keep,
     input  logic                          i_beat_last,
-    input  logic         [EXT_PORT_W-1:0] i_beat_ext_port,
     input  logic                          i_beat_poison,
+    // header beat accepted on the wire, a cycle ahead of the beat
+    input  logic                          i_wire_header,
+    input  logic         [     HDR_W-1:0] i_wire_data,
+    input  logic         [          15:0] i_wire_keep,
+    input  logic                          i_wire_last,
+    input  logic         [EXT_PORT_W-1:0] i_wire_ext_port,
     input  logic                          i_cut,
     output logic                          o_pop,
     output logic                          o_idle,
@@ -34,7 +40,7 @@ module kin_ingress_vc
     output kin_wbeat_t                    o_wr_beat,
     input  logic                          i_landed_valid,
     input  logic         [LAND_TAG_W-1:0] i_landed_tag,
-    output kin_landing_t [LAND_SLOTS-1:0] o_landing,
+    output kin_landing_t [     SLOTS-1:0] o_landing,
     // stop broadcast
     input  logic                          i_stop_valid,
     input  logic                          i_stop_group,
@@ -90,6 +96,13 @@ module kin_ingress_vc
     return (tail == '0) ? BYTES_W'(KEEP_W) : BYTES_W'(tail);
   endfunction
 
+  // Landing tags rotate through the channel's own registers
+  localparam int TAG_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
+
+  function automatic logic [TAG_W-1:0] next_tag(input logic [TAG_W-1:0] tag);
+    return (tag == TAG_W'(SLOTS - 1)) ? '0 : tag + TAG_W'(1);
+  endfunction
+
   function automatic logic [KEEP_W-1:0] keep_mask(input logic [BYTES_W-1:0] bytes);
     logic [KEEP_W-1:0] mask;
     for (int byte_index = 0; byte_index < KEEP_W; byte_index++) begin
@@ -133,7 +146,7 @@ module kin_ingress_vc
   assign o_pop = head_pop && head_valid;
 
   // ---------------------------------------------------------------------------
-  // Header parse on entry
+  // Header parse on the wire
   // ---------------------------------------------------------------------------
   logic         parse_valid_r;
   kin_adm_req_t parse_req_r;
@@ -144,14 +157,14 @@ module kin_ingress_vc
   kin_hdr_t     entry_hdr;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign entry_hdr = kin_hdr_t'(i_beat_data[HDR_W-1:0]);
-  assign entry_bad = malformed(i_beat_data[HDR_W-1:0], i_beat_keep[15:0], i_beat_last);
+  assign entry_hdr = kin_hdr_t'(i_wire_data);
+  assign entry_bad = malformed(i_wire_data, i_wire_keep, i_wire_last);
 
   always_comb begin
     parse_req_nxt          = '0;
     parse_req_nxt.port     = PORT_W'(PORT);
     parse_req_nxt.vc       = 1'(VC);
-    parse_req_nxt.ext_port = i_beat_ext_port;
+    parse_req_nxt.ext_port = i_wire_ext_port;
     parse_req_nxt.kind     = entry_hdr.kind;
     parse_req_nxt.opcode   = entry_hdr.opcode;
     parse_req_nxt.dtype    = entry_hdr.dtype;
@@ -167,7 +180,7 @@ module kin_ingress_vc
     if (!i_rst_n) begin
       parse_valid_r <= 1'b0;
     end else begin
-      parse_valid_r <= i_beat_valid && i_beat_header && !entry_bad;
+      parse_valid_r <= i_wire_header && !entry_bad;
     end
   end
 
@@ -185,42 +198,42 @@ module kin_ingress_vc
   localparam logic [1:0] SLOT_DROP = 2'd2;
   localparam logic [1:0] SLOT_LAND = 2'd3;
 
-  logic                          queue_ready;
-  logic                          queue_valid;
-  logic         [    FILL_W-1:0] queue_count;
-  kin_adm_req_t                  queue_req;
-  logic                          request_take;
-  logic                          request_direct;
-  logic                          request_ready;
-  kin_adm_req_t                  request;
-  logic                          request_only;
-  logic                          tag_free;
-  logic                          order_ready;
-  logic                          order_valid;
-  logic         [    FILL_W-1:0] order_count;
-  logic                          rsp_only;
-  logic                          rsp_land;
-  logic         [    FILL_W-1:0] only_decided_r;
+  logic                       queue_ready;
+  logic                       queue_valid;
+  logic         [ FILL_W-1:0] queue_count;
+  kin_adm_req_t               queue_req;
+  logic                       request_take;
+  logic                       request_direct;
+  logic                       request_ready;
+  kin_adm_req_t               request;
+  logic                       request_only;
+  logic                       tag_free;
+  logic                       order_ready;
+  logic                       order_valid;
+  logic         [ FILL_W-1:0] order_count;
+  logic                       rsp_only;
+  logic                       rsp_land;
+  logic         [ FILL_W-1:0] only_decided_r;
 
-  logic         [LAND_TAG_W-1:0] request_tag_r;
-  logic         [LAND_TAG_W-1:0] decide_tag_r;
-  logic         [LAND_TAG_W-1:0] head_tag_r;
+  logic         [  TAG_W-1:0] request_tag_r;
+  logic         [  TAG_W-1:0] decide_tag_r;
+  logic         [  TAG_W-1:0] head_tag_r;
 
-  logic         [           1:0] slot_state_r   [LAND_SLOTS];
-  logic         [           1:0] slot_state_nxt [LAND_SLOTS];
-  logic         [   ENTRY_W-1:0] slot_entry_r   [LAND_SLOTS];
-  logic         [    BANK_W-1:0] slot_bank_r    [LAND_SLOTS];
-  logic                          slot_over_r    [LAND_SLOTS];
-  logic                          slot_stop_r    [LAND_SLOTS];
-  logic                          slot_stop_nxt  [LAND_SLOTS];
-  logic                          slot_late_r    [LAND_SLOTS];
-  logic                          slot_late_nxt  [LAND_SLOTS];
-  logic                          slot_cut_r     [LAND_SLOTS];
-  logic                          slot_cut_nxt   [LAND_SLOTS];
-  logic                          slot_landed_r  [LAND_SLOTS];
-  logic                          slot_landed_nxt[LAND_SLOTS];
-  logic                          slot_fresh_r   [LAND_SLOTS];
-  logic                          slot_fresh_nxt [LAND_SLOTS];
+  logic         [        1:0] slot_state_r   [SLOTS];
+  logic         [        1:0] slot_state_nxt [SLOTS];
+  logic         [ENTRY_W-1:0] slot_entry_r   [SLOTS];
+  logic         [ BANK_W-1:0] slot_bank_r    [SLOTS];
+  logic                       slot_over_r    [SLOTS];
+  logic                       slot_stop_r    [SLOTS];
+  logic                       slot_stop_nxt  [SLOTS];
+  logic                       slot_late_r    [SLOTS];
+  logic                       slot_late_nxt  [SLOTS];
+  logic                       slot_cut_r     [SLOTS];
+  logic                       slot_cut_nxt   [SLOTS];
+  logic                       slot_landed_r  [SLOTS];
+  logic                       slot_landed_nxt[SLOTS];
+  logic                       slot_fresh_r   [SLOTS];
+  logic                       slot_fresh_nxt [SLOTS];
 
   // A parsed header that finds the queue empty is offered at once and queued
   // only if admission does not take it.
@@ -268,8 +281,9 @@ module kin_ingress_vc
   assign rsp_land = i_rsp_valid && !rsp_only;
 
   always_comb begin
-    o_adm_req     = request;
-    o_adm_req.tag = request_tag_r;
+    o_adm_req                = request;
+    o_adm_req.tag            = '0;
+    o_adm_req.tag[TAG_W-1:0] = request_tag_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -278,7 +292,8 @@ module kin_ingress_vc
   typedef enum logic [1:0] {
     HEAD_IDLE    = 2'd0,
     HEAD_WRITE   = 2'd1,
-    HEAD_DISCARD = 2'd2
+    HEAD_DISCARD = 2'd2,
+    HEAD_HELD    = 2'd3
   } head_state_e;
 
   head_state_e                  head_state_r;
@@ -291,12 +306,16 @@ module kin_ingress_vc
   logic        [    KEEP_W-1:0] last_keep_nxt;
   logic        [   CHILD_W-1:0] child_r;
   logic        [   CHILD_W-1:0] child_nxt;
-  logic        [LAND_TAG_W-1:0] head_tag_nxt;
+  logic        [     TAG_W-1:0] head_tag_nxt;
 
   logic                         head_bad;
   logic                         head_only;
   logic                         head_only_pop;
   logic                         land_now;
+  logic                         held_land;
+  logic                         head_writes;
+  logic        [   ENTRY_W-1:0] head_entry;
+  logic                         head_stop;
   // verilator lint_off UNUSEDSIGNAL
   // The head takes only the child and the length from the header
   kin_hdr_t                     head_hdr;
@@ -346,41 +365,53 @@ module kin_ingress_vc
       (i_stop_entry[ENTRY_W-1:3] == slot_entry_r[head_tag_r][ENTRY_W-1:3]) :
       (i_stop_entry == slot_entry_r[head_tag_r]));
 
+  // A held header's first payload beat leaves in the cycle its landing
+  // decision arrives, before the decision is registered in its slot, so the
+  // beat takes the slot's fields from the decision. A stop in that cycle is
+  // not seen, as for a header that leaves the head with its decision.
+  assign held_land = (head_state_r == HEAD_HELD) && land_now;
+  assign head_writes = (head_state_r == HEAD_WRITE) || held_land ||
+      ((head_state_r == HEAD_HELD) && slot_fresh_r[head_tag_r] &&
+       (slot_state_r[head_tag_r] == SLOT_LAND));
+  assign head_entry = held_land ? i_rsp.entry : slot_entry_r[head_tag_r];
+  assign head_stop = !held_land && (slot_stop_r[head_tag_r] || live_stop);
+
   assign expect_last = (beat_r == BEAT_IDX_W'(beats_r - BEATS_W'(1)));
   assign length_error = (head_last != expect_last) ||
       (head_keep != (expect_last ? last_keep_r : {KEEP_W{1'b1}}));
   assign poison_error = head_last && head_poison;
 
   always_comb begin
-    head_state_nxt        = head_state_r;
-    beat_nxt              = beat_r;
-    beats_nxt             = beats_r;
-    last_keep_nxt         = last_keep_r;
-    child_nxt             = child_r;
-    head_tag_nxt          = head_tag_r;
-    head_pop              = 1'b0;
-    wr_load               = 1'b0;
-    wr_beat_nxt           = '0;
-    event_load            = 1'b0;
-    event_reason_nxt      = DROP_NONE;
-    event_late_nxt        = 1'b0;
-    event_entry_nxt       = slot_entry_r[head_tag_r];
-    head_free_slot        = 1'b0;
-    head_take_slot        = 1'b0;
-    head_late_slot        = 1'b0;
-    head_cut_slot         = 1'b0;
-    head_only_pop         = 1'b0;
+    head_state_nxt             = head_state_r;
+    beat_nxt                   = beat_r;
+    beats_nxt                  = beats_r;
+    last_keep_nxt              = last_keep_r;
+    child_nxt                  = child_r;
+    head_tag_nxt               = head_tag_r;
+    head_pop                   = 1'b0;
+    wr_load                    = 1'b0;
+    wr_beat_nxt                = '0;
+    event_load                 = 1'b0;
+    event_reason_nxt           = DROP_NONE;
+    event_late_nxt             = 1'b0;
+    event_entry_nxt            = head_entry;
+    head_free_slot             = 1'b0;
+    head_take_slot             = 1'b0;
+    head_late_slot             = 1'b0;
+    head_cut_slot              = 1'b0;
+    head_only_pop              = 1'b0;
 
-    wr_beat_nxt.port      = PORT_W'(PORT);
-    wr_beat_nxt.vc        = 1'(VC);
-    wr_beat_nxt.tag       = head_tag_r;
-    wr_beat_nxt.bank      = slot_bank_r[head_tag_r];
-    wr_beat_nxt.overwrite = slot_over_r[head_tag_r];
-    wr_beat_nxt.entry     = slot_entry_r[head_tag_r];
-    wr_beat_nxt.child     = child_r;
-    wr_beat_nxt.beats     = beats_r;
-    wr_beat_nxt.beat      = beat_r;
-    wr_beat_nxt.data      = head_data;
+    wr_beat_nxt.port           = PORT_W'(PORT);
+    wr_beat_nxt.vc             = 1'(VC);
+    wr_beat_nxt.tag            = '0;
+    wr_beat_nxt.tag[TAG_W-1:0] = head_tag_r;
+    wr_beat_nxt.bank           = held_land ? i_rsp.bank : slot_bank_r[head_tag_r];
+    wr_beat_nxt.overwrite      = held_land ? i_rsp.overwrite : slot_over_r[head_tag_r];
+    wr_beat_nxt.entry          = head_entry;
+    wr_beat_nxt.child          = child_r;
+    wr_beat_nxt.beats          = beats_r;
+    wr_beat_nxt.beat           = beat_r;
+    wr_beat_nxt.data           = head_data;
 
     case (head_state_r)
       HEAD_IDLE: begin
@@ -405,7 +436,7 @@ module kin_ingress_vc
         end else if (head_valid && slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_DROP) begin
           head_pop       = 1'b1;
           head_free_slot = 1'b1;
-          head_tag_nxt   = head_tag_r + LAND_TAG_W'(1);
+          head_tag_nxt   = next_tag(head_tag_r);
           if (!head_last) begin
             head_state_nxt = HEAD_DISCARD;
           end
@@ -417,62 +448,32 @@ module kin_ingress_vc
           beats_nxt      = count_to_beats(head_hdr.count, head_hdr.dtype);
           last_keep_nxt  = keep_mask(last_bytes(head_hdr.count, head_hdr.dtype));
           child_nxt      = head_hdr.child;
+        end else if (head_valid && slot_state_r[head_tag_r] == SLOT_WAIT) begin
+          // Requested and not yet decided: the header leaves the FIFO and
+          // waits here, so that the first payload beat is at the head when the
+          // decision arrives
+          head_pop       = 1'b1;
+          head_state_nxt = HEAD_HELD;
+          beat_nxt       = '0;
+          beats_nxt      = count_to_beats(head_hdr.count, head_hdr.dtype);
+          last_keep_nxt  = keep_mask(last_bytes(head_hdr.count, head_hdr.dtype));
+          child_nxt      = head_hdr.child;
         end
       end
 
-      HEAD_WRITE: begin
-        if (out_free && event_free) begin
-          if ((head_valid && head_header) || (!head_valid && head_cut)) begin
-            // Packet ended early: the next header is here or the link was cut
-            wr_load          = 1'b1;
-            wr_beat_nxt.stop = 1'b1;
-            wr_beat_nxt.last = 1'b1;
-            wr_beat_nxt.data = '0;
-            event_load       = 1'b1;
-            event_reason_nxt = DROP_LENGTH;
-            event_late_nxt   = 1'b1;
-            head_late_slot   = 1'b1;
-            head_cut_slot    = 1'b1;
-            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
-            head_state_nxt   = HEAD_IDLE;
-          end else if (head_valid && (slot_stop_r[head_tag_r] || live_stop)) begin
-            wr_load          = 1'b1;
-            wr_beat_nxt.stop = 1'b1;
-            wr_beat_nxt.last = 1'b1;
-            wr_beat_nxt.data = '0;
-            event_load       = 1'b1;
-            event_reason_nxt = DROP_DISCARD;
-            head_cut_slot    = 1'b1;
-            head_pop         = 1'b1;
-            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
-            head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
-          end else if (head_valid && (length_error || poison_error)) begin
-            wr_load          = 1'b1;
-            wr_beat_nxt.stop = 1'b1;
-            wr_beat_nxt.last = 1'b1;
-            wr_beat_nxt.data = '0;
-            event_load       = 1'b1;
-            event_reason_nxt = length_error ? DROP_LENGTH : DROP_POISON;
-            event_late_nxt   = 1'b1;
-            head_late_slot   = 1'b1;
-            head_cut_slot    = 1'b1;
-            head_pop         = 1'b1;
-            head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
-            head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
-          end else if (head_valid) begin
-            wr_load          = 1'b1;
-            wr_beat_nxt.last = expect_last;
-            head_pop         = 1'b1;
-            beat_nxt         = beat_r + BEAT_IDX_W'(1);
-            // A written packet is counted as accepted once its last beat lands
-            if (expect_last) begin
-              event_load       = 1'b1;
-              event_reason_nxt = DROP_NONE;
-              head_tag_nxt     = head_tag_r + LAND_TAG_W'(1);
-              head_state_nxt   = HEAD_IDLE;
-            end
-          end
+      HEAD_HELD: begin
+        if (slot_fresh_r[head_tag_r] && slot_state_r[head_tag_r] == SLOT_DROP) begin
+          head_free_slot = 1'b1;
+          head_tag_nxt   = next_tag(head_tag_r);
+          head_state_nxt = HEAD_DISCARD;
+        end else if (head_writes) begin
+          head_take_slot = 1'b1;
+          head_state_nxt = HEAD_WRITE;
         end
+      end
+
+      // Payload beats below
+      HEAD_WRITE: begin
       end
 
       HEAD_DISCARD: begin
@@ -490,6 +491,62 @@ module kin_ingress_vc
 
       default: head_state_nxt = HEAD_IDLE;
     endcase
+
+    // Payload beats, from the cycle the landing decision is known
+    if (head_writes) begin
+      if (out_free && event_free) begin
+        if ((head_valid && head_header) || (!head_valid && head_cut)) begin
+          // Packet ended early: the next header is here or the link was cut
+          wr_load          = 1'b1;
+          wr_beat_nxt.stop = 1'b1;
+          wr_beat_nxt.last = 1'b1;
+          wr_beat_nxt.data = '0;
+          event_load       = 1'b1;
+          event_reason_nxt = DROP_LENGTH;
+          event_late_nxt   = 1'b1;
+          head_late_slot   = 1'b1;
+          head_cut_slot    = 1'b1;
+          head_tag_nxt     = next_tag(head_tag_r);
+          head_state_nxt   = HEAD_IDLE;
+        end else if (head_valid && head_stop) begin
+          wr_load          = 1'b1;
+          wr_beat_nxt.stop = 1'b1;
+          wr_beat_nxt.last = 1'b1;
+          wr_beat_nxt.data = '0;
+          event_load       = 1'b1;
+          event_reason_nxt = DROP_DISCARD;
+          head_cut_slot    = 1'b1;
+          head_pop         = 1'b1;
+          head_tag_nxt     = next_tag(head_tag_r);
+          head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
+        end else if (head_valid && (length_error || poison_error)) begin
+          wr_load          = 1'b1;
+          wr_beat_nxt.stop = 1'b1;
+          wr_beat_nxt.last = 1'b1;
+          wr_beat_nxt.data = '0;
+          event_load       = 1'b1;
+          event_reason_nxt = length_error ? DROP_LENGTH : DROP_POISON;
+          event_late_nxt   = 1'b1;
+          head_late_slot   = 1'b1;
+          head_cut_slot    = 1'b1;
+          head_pop         = 1'b1;
+          head_tag_nxt     = next_tag(head_tag_r);
+          head_state_nxt   = head_last ? HEAD_IDLE : HEAD_DISCARD;
+        end else if (head_valid) begin
+          wr_load          = 1'b1;
+          wr_beat_nxt.last = expect_last;
+          head_pop         = 1'b1;
+          beat_nxt         = beat_r + BEAT_IDX_W'(1);
+          // A written packet is counted as accepted once its last beat lands
+          if (expect_last) begin
+            event_load       = 1'b1;
+            event_reason_nxt = DROP_NONE;
+            head_tag_nxt     = next_tag(head_tag_r);
+            head_state_nxt   = HEAD_IDLE;
+          end
+        end
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -552,10 +609,13 @@ module kin_ingress_vc
   // ---------------------------------------------------------------------------
   // Landing slots
   // ---------------------------------------------------------------------------
-  logic stop_hit[LAND_SLOTS];
+  logic             stop_hit    [SLOTS];
+  logic [TAG_W-1:0] landed_slot;
+
+  assign landed_slot = i_landed_tag[TAG_W-1:0];
 
   always_comb begin
-    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       stop_hit[slot] = i_stop_valid && (slot_state_r[slot] == SLOT_LAND) && (i_stop_group ?
           (i_stop_entry[ENTRY_W-1:3] == slot_entry_r[slot][ENTRY_W-1:3]) :
           (i_stop_entry == slot_entry_r[slot]));
@@ -563,7 +623,7 @@ module kin_ingress_vc
   end
 
   always_comb begin
-    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       slot_state_nxt[slot]  = slot_state_r[slot];
       slot_stop_nxt[slot]   = slot_stop_r[slot] || stop_hit[slot];
       slot_late_nxt[slot]   = slot_late_r[slot] && !stop_hit[slot];
@@ -610,12 +670,12 @@ module kin_ingress_vc
     end
 
     if (i_landed_valid) begin
-      slot_landed_nxt[i_landed_tag] = 1'b1;
+      slot_landed_nxt[landed_slot] = 1'b1;
     end
 
     // A parent's result keeps its landing register one cycle more, until its
     // registered final event is raised, which the event queue bounds rely on.
-    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
       if (slot_state_r[slot] == SLOT_LAND && slot_landed_nxt[slot] && !slot_late_nxt[slot] &&
           !(slot_over_r[slot] && !slot_landed_r[slot])) begin
         slot_state_nxt[slot] = SLOT_FREE;
@@ -627,7 +687,7 @@ module kin_ingress_vc
     if (!i_rst_n) begin
       request_tag_r <= '0;
       decide_tag_r  <= '0;
-      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         slot_state_r[slot]  <= SLOT_FREE;
         slot_stop_r[slot]   <= 1'b0;
         slot_late_r[slot]   <= 1'b0;
@@ -636,9 +696,13 @@ module kin_ingress_vc
         slot_fresh_r[slot]  <= 1'b0;
       end
     end else begin
-      request_tag_r <= request_tag_r + LAND_TAG_W'(request_take && !request_only);
-      decide_tag_r  <= decide_tag_r + LAND_TAG_W'(rsp_land);
-      for (int slot = 0; slot < LAND_SLOTS; slot++) begin
+      if (request_take && !request_only) begin
+        request_tag_r <= next_tag(request_tag_r);
+      end
+      if (rsp_land) begin
+        decide_tag_r <= next_tag(decide_tag_r);
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
         slot_state_r[slot]  <= slot_state_nxt[slot];
         slot_stop_r[slot]   <= slot_stop_nxt[slot];
         slot_late_r[slot]   <= slot_late_nxt[slot];
@@ -666,9 +730,14 @@ module kin_ingress_vc
     end
   end
 
+  // A landing register that the landed event frees is shown clear in the
+  // event's cycle already. A late packet and a parent's result keep theirs
+  // longer, and those are not cut short.
   always_comb begin
-    for (int slot = 0; slot < LAND_SLOTS; slot++) begin
-      o_landing[slot].valid = (slot_state_r[slot] == SLOT_LAND);
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_landing[slot].valid = (slot_state_r[slot] == SLOT_LAND) &&
+          !(i_landed_valid && i_landed_tag == LAND_TAG_W'(slot) && !slot_late_r[slot] &&
+            !slot_over_r[slot]);
       o_landing[slot].entry = slot_entry_r[slot];
     end
   end
@@ -681,12 +750,12 @@ module kin_ingress_vc
     if (!i_rst_n) begin
       final_valid_r <= 1'b0;
     end else begin
-      final_valid_r <= i_landed_valid && slot_over_r[i_landed_tag] && !slot_cut_r[i_landed_tag];
+      final_valid_r <= i_landed_valid && slot_over_r[landed_slot] && !slot_cut_r[landed_slot];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    final_entry_r <= slot_entry_r[i_landed_tag];
+    final_entry_r <= slot_entry_r[landed_slot];
   end
 
   assign o_final_valid = final_valid_r;
@@ -711,9 +780,11 @@ module kin_ingress_vc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rsp_land |-> slot_state_r[decide_tag_r] == SLOT_WAIT);
 
-  // Every request in flight still has its header beat in the credit FIFO
+  // Every request in flight still has its header beat in the credit FIFO,
+  // or is the held header's
   a_order_behind_fifo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_count <= buffer_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_count <= buffer_count + FILL_W'(head_state_r == HEAD_HELD));
 
   a_order_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) request_take |-> order_ready);
@@ -728,15 +799,23 @@ module kin_ingress_vc
   a_only_below_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) only_decided_r <= buffer_count);
 
+  a_tags_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(request_tag_r) < SLOTS && int'(decide_tag_r) < SLOTS && int'(head_tag_r) < SLOTS);
+
+  a_landed_tag_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_landed_valid |-> int'(i_landed_tag) < SLOTS);
+
   a_landed_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_landed_valid |-> slot_state_r[i_landed_tag] == SLOT_LAND && !slot_landed_r[i_landed_tag]);
+      i_landed_valid |-> slot_state_r[landed_slot] == SLOT_LAND && !slot_landed_r[landed_slot]);
 
   a_final_holds_landing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_landed_valid && slot_over_r[i_landed_tag] && !slot_late_r[i_landed_tag] |=>
+      i_landed_valid && slot_over_r[landed_slot] && !slot_late_r[landed_slot] |=>
       slot_state_r[$past(
-      i_landed_tag
+      landed_slot
   )] == SLOT_LAND);
 
   a_adm_stable :
@@ -766,6 +845,14 @@ module kin_ingress_vc
   a_write_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_load && !wr_beat_nxt.stop |-> {1'b0, wr_beat_nxt.beat} < beats_r);
+
+  // A register shown clear early is free in the next cycle
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_early_clear
+    a_landing_clear_early :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slot_state_r[slot] == SLOT_LAND && !o_landing[slot].valid |=>
+        slot_state_r[slot] == SLOT_FREE);
+  end
 
   if (VC == int'(VC_CONTRIB)) begin : g_contrib_checks
     a_no_final_on_contrib :

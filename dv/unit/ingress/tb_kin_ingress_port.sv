@@ -158,6 +158,8 @@ module tb_kin_ingress_port;
     int        sent;
     int        stop_budget;
     bit        stop_seen;
+    int        wire_cycle;
+    int        decide_cycle;
   } pkt_t;
 
   pkt_t packets[$];
@@ -414,11 +416,18 @@ module tb_kin_ingress_port;
           pkt_t pkt;
           credit[vc]--;
           beats_taken++;
+          if (stream_on) begin
+            if (stream_beats == 0) stream_first = cycle;
+            stream_last = cycle;
+            stream_beats++;
+          end
           if (send_queue[vc].size() == 0) fail("tracked beat without a packet");
           pkt = send_queue[vc][0];
           if (send_index[vc] == 0) begin
+            pkt.wire_cycle = cycle;
+            send_queue[vc][0] = pkt;
             wire_sent[pkt.id] = 0;
-            wire_cut[pkt.id]  = 1'b0;
+            wire_cut[pkt.id] = 1'b0;
             if (pkt.bad != BAD_NONE) exp_drop[DROP_MALFORMED]++;
             else req_expect[vc].push_back(pkt);
           end else begin
@@ -438,6 +447,12 @@ module tb_kin_ingress_port;
     link_seen   = link_ready && rst_n;
     offer_taken = rx_tvalid && rx_tready && rst_n;
   endtask
+
+  // Beats of the streaming run and the cycles of its first and last beat
+  bit                stream_on = 1'b0;
+  int                stream_beats = 0;
+  int                stream_first = 0;
+  int                stream_last = 0;
 
   // Drive at the falling edge; the DUT samples at the rising edge
   logic [BEAT_W-1:0] beat_data;
@@ -508,10 +523,17 @@ module tb_kin_ingress_port;
     int   due;
   } decision_t;
 
-  decision_t pending_dec          [2][$];
+  decision_t pending_dec          [2] [$];
+  // Cycles from a header on the wire to its request, and from a decision to
+  // the first payload beat offered to the store
+  bit        timing_on = 1'b0;
+  int        request_gaps         [$];
+  int        write_gaps           [$];
   int        notice_requests = 0;
   int        adm_ready_pct;
   int        dec_delay_max;
+  // Fixed delays that overlap, as in the engine, instead of random ones in turn
+  bit        pipelined = 1'b0;
   int        write_pct;
   bit        overwrite_all = 1'b0;
 
@@ -558,6 +580,11 @@ module tb_kin_ingress_port;
                  ));
           end
           pkt.tag = int'(adm_req[vc].tag);
+          if (timing_on) request_gaps.push_back(cycle - pkt.wire_cycle);
+          if (pkt.kind < 2 && pkt.tag >= vc_slots(vc)) begin
+            fail($sformatf(
+                 "request of packet %0d names tag %0d of %0d", pkt.id, pkt.tag, vc_slots(vc)));
+          end
           if (pkt.kind == 3) notice_requests++;
           if (pkt.kind >= 2) begin
             pkt.dec = ($urandom_range(0, 1) == 0) ? DEC_TAKEN : DEC_DROP;
@@ -572,7 +599,13 @@ module tb_kin_ingress_port;
               (overwrite_all || $urandom_range(0, 1) == 1);
           last_due = (pending_dec[vc].size() > 0) ? pending_dec[vc][$].due : cycle;
           dec.pkt = pkt;
-          dec.due = ((cycle > last_due) ? cycle : last_due) + $urandom_range(1, dec_delay_max);
+          if (pipelined) begin
+            // Admission as a pipeline: a fixed delay from the request, in order
+            dec.due = cycle + dec_delay_max;
+            if (dec.due <= last_due) dec.due = last_due + 1;
+          end else begin
+            dec.due = ((cycle > last_due) ? cycle : last_due) + $urandom_range(1, dec_delay_max);
+          end
           pending_dec[vc].push_back(dec);
         end
       end
@@ -591,13 +624,27 @@ module tb_kin_ingress_port;
   int land_delay_max;
   int stored_beats;
 
-  // Landing register model
-  bit land_valid[2][LAND_SLOTS];
-  int land_entry[2][LAND_SLOTS];
-  bit land_late[2][LAND_SLOTS];
-  bit land_done[2][LAND_SLOTS];
-  bit land_over[2][LAND_SLOTS];
-  bit land_hold[2][LAND_SLOTS];
+  // Landing register model, with the contribution VC's registers first in
+  // the exported array and the result VC's after them
+  localparam int MODEL_SLOTS = (CONTRIB_LAND_SLOTS > RESULT_LAND_SLOTS) ?
+      CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
+
+  bit land_valid[2][MODEL_SLOTS];
+  int land_entry[2][MODEL_SLOTS];
+  bit land_late [2][MODEL_SLOTS];
+  bit land_done [2][MODEL_SLOTS];
+  bit land_over [2][MODEL_SLOTS];
+  bit land_hold [2][MODEL_SLOTS];
+
+  function automatic int vc_slots(input int vc);
+    return (vc == 0) ? CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS;
+  endfunction
+
+  function automatic kin_landing_t exported(input int vc, input int tag);
+    int flat;
+    flat = (vc == 0) ? tag : CONTRIB_LAND_SLOTS + tag;
+    return landing[flat/LAND_SLOTS][flat%LAND_SLOTS];
+  endfunction
 
   // Final event registered from the landed cycle
   bit final_due;
@@ -619,12 +666,14 @@ module tb_kin_ingress_port;
           beat = wr_beat[vc];
           if (store_expect[vc].size() == 0) fail("beat for no landing packet");
           pkt = store_expect[vc][0];
-          if (beat.port != PORT_W'(PORT) || beat.vc != 1'(vc) || beat.tag != 2'(pkt.tag) ||
+          if (beat.port != PORT_W'(PORT) || beat.vc != 1'(vc) || beat.tag != LAND_TAG_W'(pkt.tag) ||
               beat.entry != 13'(pkt.entry) || beat.bank != 3'(pkt.bank) ||
               beat.overwrite != pkt.overwrite || beat.child != 5'(pkt.child) ||
               beat.beats != 6'(pkt.beats)) begin
             fail($sformatf("store beat routing fields differ, packet %0d", pkt.id));
           end
+          if (timing_on && pkt.sent == 0 && !beat.stop)
+            write_gaps.push_back(cycle - pkt.decide_cycle);
           if (beat.beat != 5'(pkt.sent))
             fail($sformatf("beat index %0d, expected %0d", beat.beat, pkt.sent));
           closes = 1'b0;
@@ -660,8 +709,13 @@ module tb_kin_ingress_port;
             int last_due;
             void'(store_expect[vc].pop_front());
             last_due = (landed_due[vc].size() > 0) ? landed_due[vc][$] : cycle;
-            landed_due[vc].push_back(((cycle > last_due) ? cycle : last_due) + $urandom_range(
-                                     1, land_delay_max));
+            if (pipelined) begin
+              landed_due[vc].push_back(
+                  (cycle + land_delay_max > last_due) ? cycle + land_delay_max : last_due + 1);
+            end else begin
+              landed_due[vc].push_back(((cycle > last_due) ? cycle : last_due) + $urandom_range(
+                                       1, land_delay_max));
+            end
             landed_tags[vc].push_back(pkt.tag);
             land_pkt_ids[vc].push_back(pkt.id);
             land_clean[vc].push_back(!beat.stop && pkt.overwrite);
@@ -727,7 +781,7 @@ module tb_kin_ingress_port;
         end
         if (landed_due[vc].size() > 0 && landed_due[vc][0] <= cycle) begin
           landed_valid[vc] = 1'b1;
-          landed_tag[vc]   = 2'(landed_tags[vc][0]);
+          landed_tag[vc]   = LAND_TAG_W'(landed_tags[vc][0]);
         end
       end
       if (stop_due.size() > 0 && stop_due[0] <= cycle) begin
@@ -759,18 +813,24 @@ module tb_kin_ingress_port;
   task automatic check_outputs();
     if (rst_n) begin
       // Landing registers, outputs before this edge against the model
+      // A register freed by the landed event of this cycle shows clear already
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
-          if (landing[vc][tag].valid != land_valid[vc][tag]) begin
+        for (int tag = 0; tag < vc_slots(vc); tag++) begin
+          bit expect_valid;
+          expect_valid = land_valid[vc][tag] && !(landed_valid[vc] && int'(landed_tag[vc]) == tag &&
+                                                  !land_late[vc][tag] && !land_over[vc][tag]);
+          if (exported(vc, tag).valid != expect_valid) begin
             fail($sformatf(
                  "landing register vc %0d tag %0d is %0b, expected %0b",
                  vc,
                  tag,
-                 landing[vc][tag].valid,
-                 land_valid[vc][tag]
+                 exported(
+                     vc, tag
+                 ).valid,
+                 expect_valid
                  ));
           end
-          if (land_valid[vc][tag] && landing[vc][tag].entry != 13'(land_entry[vc][tag])) begin
+          if (land_valid[vc][tag] && exported(vc, tag).entry != 13'(land_entry[vc][tag])) begin
             fail("landing register entry differs");
           end
         end
@@ -800,7 +860,7 @@ module tb_kin_ingress_port;
   task automatic watch_stop();
     if (rst_n && stop_valid) begin
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
+        for (int tag = 0; tag < vc_slots(vc); tag++) begin
           if (land_valid[vc][tag] && stop_match(land_entry[vc][tag])) land_late[vc][tag] = 1'b0;
         end
         for (int index = 0; index < store_expect[vc].size(); index++) begin
@@ -824,10 +884,11 @@ module tb_kin_ingress_port;
             if (land_valid[vc][pkt.tag]) fail("decision for a busy tag");
             land_valid[vc][pkt.tag] = 1'b1;
             land_entry[vc][pkt.tag] = pkt.entry;
-            land_late[vc][pkt.tag]  = 1'b0;
-            land_done[vc][pkt.tag]  = 1'b0;
-            land_over[vc][pkt.tag]  = pkt.overwrite;
-            land_hold[vc][pkt.tag]  = 1'b0;
+            land_late[vc][pkt.tag] = 1'b0;
+            land_done[vc][pkt.tag] = 1'b0;
+            land_over[vc][pkt.tag] = pkt.overwrite;
+            land_hold[vc][pkt.tag] = 1'b0;
+            pkt.decide_cycle = cycle;
             store_expect[vc].push_back(pkt);
           end
         end
@@ -855,7 +916,7 @@ module tb_kin_ingress_port;
 
       // A parent's result keeps its landing register for the cycle of its final event
       for (int vc = 0; vc < 2; vc++) begin
-        for (int tag = 0; tag < LAND_SLOTS; tag++) begin
+        for (int tag = 0; tag < vc_slots(vc); tag++) begin
           if (land_done[vc][tag] && !land_late[vc][tag] && !land_hold[vc][tag]) begin
             land_valid[vc][tag] = 1'b0;
             land_done[vc][tag]  = 1'b0;
@@ -889,7 +950,7 @@ module tb_kin_ingress_port;
       landed_tags[vc].delete();
       land_pkt_ids[vc].delete();
       land_clean[vc].delete();
-      for (int tag = 0; tag < LAND_SLOTS; tag++) begin
+      for (int tag = 0; tag < MODEL_SLOTS; tag++) begin
         land_valid[vc][tag] = 1'b0;
         land_late[vc][tag]  = 1'b0;
         land_done[vc][tag]  = 1'b0;
@@ -1026,6 +1087,69 @@ module tb_kin_ingress_port;
     rx_tuser  = '{poison: 1'b0, ext_port: 6'(pkt.ext), vc: 1'b0};
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Streaming of three-beat packets
+  // ---------------------------------------------------------------------------
+  // Decisions 8 cycles after the request and landed events 6 cycles after
+  // the last beat, overlapped, as in the engine when idle. A lone packet must reach
+  // admission one cycle after its header is on the wire and offer its first
+  // payload beat one cycle after its decision. Back-to-back three-beat
+  // contributions on one VC must then move at one beat per cycle.
+  function automatic pkt_t make_three_beat();
+    pkt_t pkt;
+    pkt            = make_packet(0, 1'b0, 1'b0, 2);
+    pkt.kind       = 0;
+    pkt.count      = (2 * 128) / elem_bytes(pkt.dtype);
+    pkt.beats      = 2;
+    pkt.wire_beats = 2;
+    pkt.last_bytes = 128;
+    return pkt;
+  endfunction
+
+  task automatic stream_test();
+    localparam int PACKETS = 300;
+    real rate;
+    adm_ready_pct  = 100;
+    wr_ready_pct   = 100;
+    write_pct      = 100;
+    pipelined      = 1'b1;
+    dec_delay_max  = 8;
+    land_delay_max = 6;
+    wait_drained(20000);
+
+    timing_on = 1'b1;
+    repeat (8) begin
+      send_queue[0].push_back(make_three_beat());
+      wait_drained(2000);
+    end
+    timing_on = 1'b0;
+    if (request_gaps.size() != 8 || write_gaps.size() != 8) fail("lone packets not all timed");
+    foreach (request_gaps[index]) begin
+      if (request_gaps[index] != 1)
+        fail($sformatf(
+             "request %0d cycles after the header on the wire, expected 1", request_gaps[index]));
+      if (write_gaps[index] != 1)
+        fail($sformatf(
+             "first payload beat %0d cycles after the decision, expected 1", write_gaps[index]));
+    end
+    $display(
+        "stream: lone packets request 1 cycle after the wire, first beat 1 cycle after the decision");
+
+    stream_on = 1'b1;
+    for (int index = 0; index < PACKETS; index++) begin
+      send_queue[0].push_back(make_three_beat());
+    end
+    wait_drained(20000);
+    stream_on = 1'b0;
+    check_counts("stream");
+    rate = real'(stream_beats) / real'(stream_last - stream_first + 1);
+    $display("stream: %0d beats of %0d three-beat packets in %0d cycles, %0.3f beats per cycle",
+             stream_beats, PACKETS, stream_last - stream_first + 1, rate);
+    if (stream_beats != 3 * PACKETS) fail("stream beats miscounted");
+    if (stream_last - stream_first + 1 != stream_beats)
+      fail("three-beat packets did not stream at one beat per cycle");
+  endtask
+
   task automatic expect_first_transfer();
     wait_link_up(5000);
     if (!(rx_tvalid && rx_tready)) fail("no transfer in the first cycle of link-ready");
@@ -1063,6 +1187,12 @@ module tb_kin_ingress_port;
     rst_n = 1'b1;
     expect_first_transfer();
     $display("reset: link-ready rose, first beat taken in its first cycle");
+
+    if ($test$plusargs("stream")) begin
+      stream_test();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Random traffic with every port-level error
     fill(500, 1'b1, 1'b1, 32);

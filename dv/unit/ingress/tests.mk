@@ -8,6 +8,10 @@ INGRESS_TB   := dv/unit/ingress
 $(eval $(call kin_test,ingress_port,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,31))
 $(eval $(call kin_test,ingress_port_seed2,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,32))
 $(eval $(call kin_test,ingress_port_seed3,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,2))
+
+# Request and first-beat timing of lone packets, and back-to-back three-beat
+# contributions at one beat per cycle
+$(eval $(call kin_test,ingress_port_stream,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,+stream,38))
 $(eval $(call kin_test,ingress_gct,tb_kin_gct,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_gct.sv,,33))
 $(eval $(call kin_test,ingress_slot_alloc,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,,34))
 $(eval $(call kin_test,ingress_slot_alloc_seed2,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,,41))

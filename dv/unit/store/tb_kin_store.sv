@@ -137,10 +137,10 @@ module tb_kin_store #(
     return value;
   endfunction
 
-  int      entry_pool  [NUM_BANKS] [         $];
-  packet_c tag_owner   [NUM_PORTS] [LAND_SLOTS];
-  bit      tag_busy    [NUM_PORTS] [LAND_SLOTS];
-  packet_c ready_q     [NUM_BANKS] [         $];
+  int      entry_pool  [NUM_BANKS] [                 $];
+  packet_c tag_owner   [NUM_PORTS] [CONTRIB_LAND_SLOTS];
+  bit      tag_busy    [NUM_PORTS] [CONTRIB_LAND_SLOTS];
+  packet_c ready_q     [NUM_BANKS] [                 $];
   bit      started;
   bit      measuring;
   bit      draining;
@@ -183,7 +183,7 @@ module tb_kin_store #(
           // Each port one child link, or every packet to a random bank
           bank     = port_banks ? port : $urandom_range(hot_banks - 1);
           free_tag = -1;
-          for (int tag = LAND_SLOTS - 1; tag >= 0; tag--) begin
+          for (int tag = CONTRIB_LAND_SLOTS - 1; tag >= 0; tag--) begin
             if (!tag_busy[port][tag]) free_tag = tag;
           end
           if (free_tag >= 0 && entry_pool[bank].size() != 0) begin
