@@ -193,11 +193,13 @@ for (genvar p = 0; p < NUM_PORTS; p++) begin : g_acct_port
     assign only       = dut.u_ingress.g_port[p].u_port.g_vc[v].u_vc.head_only;
     assign bank       = dut.u_ingress.g_port[p].u_port.g_vc[v].u_vc.wr_beat_r.bank;
 
-    // Head states 0 idle, 1 write; landing slots 0 free, 1 waiting, 3 landing.
-    // A header-only packet takes no landing tag and waits for its decision.
+    // Head states 0 idle, 1 write, 3 header held for its decision; landing
+    // slots 0 free, 1 waiting, 3 landing. A header-only packet takes no
+    // landing tag and waits for its decision.
     assign acct_head_cause[p][v] =
         popped ? 4'(HEAD_MOVING) :
         !valid ? 4'(HEAD_EMPTY) :
+        (state == 2'd3) ? 4'(HEAD_DECISION) :
         (state == 2'd1) ?
           (!out_free ? ((acct_stage_room[bank] < ACCT_STAGE_PUSHES) ? 4'(HEAD_STAGING) : 4'(HEAD_GRANT)) :
            !event_free ? 4'(HEAD_EVENT) : 4'(HEAD_OTHER)) :
