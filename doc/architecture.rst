@@ -958,15 +958,15 @@ rows were measured, and a row without it (n/m) was not run again. The rows of ``
 ``kin_chunk_control`` were measured on this revision, with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of
 ``kin_xbar_bank`` with its ranks counted in thermometer codes. The rows of ``kin_bound_alloc_track`` and
 ``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
-options. The other rows are of
-earlier revisions of their blocks and were not run again.
+options. The row of ``kin_ingress_port`` is of the port with six contribution landing registers (section 4),
+run with ``SYN_CORES=2``. The other rows are of earlier revisions of their blocks and were not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Notes
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 kin_slot_alloc          280,420    384     141,975     -426     +713     1,545    Chunk charges, see 11.3
 kin_chunk_control       207,225    128     63,221      +93      +790     0        Chunk charges, see the text
-kin_ingress_port        64,666     52      14,885      +564     n/m      0
+kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
 kin_ingress             508,597    416     118,342     +574     n/m      0        Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573     n/m      0        ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534     n/m      0        ``SYN_FLAGS=-GFORMATS=30``
@@ -993,7 +993,7 @@ Block                   Start                                          End      
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          Event slot's copy of the decisions             ``limit_step_r`` (fairness delta)   -426        62 (25)
 kin_chunk_control       ``u_tracker.u_free.slot_r`` (free entry list)  Output ``o_cand`` (candidate)       +93         30 (16)
-kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel credit FIFO count    +564        25 (11)
+kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
@@ -1084,14 +1084,15 @@ answer and the cancel were registered met 480 MHz by 32 ps, on a path from the u
 through selection into the reservation counts.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
-cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
-a report from inputs to outputs on the netlist of the run finds no path at all. With the bypass behind a
-returning read (section 4), the worst path runs from the admission decision (``i_rsp``) into the count of the
-result channel's credit FIFO output registers, with 564 ps of slack, where it ran from the crossbar's ready
-into the FIFO's output register with 611 ps before. From register to register the port has 911 ps to spare
-(944 ps before). The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) were run before that change.
-Their worst path runs from a decision into the second output register of a port's contribution FIFO, and they
-have 885 ps from register to register.
+cycle, until that event is raised, so no path runs from ``i_landed_tag`` to ``o_final_entry``. The landed
+event does reach ``o_landing`` through a tag compare and two gates, because a register is shown clear in the
+event's cycle (section 4). That path was not reported apart. The row is the run with six contribution landing
+registers, the header check on the wire and the held header (``make synth SYN_TOP=kin_ingress_port
+SYN_NAME=kin_ingress_port``, 354 s). Its worst path runs from the admission decision (``i_rsp``) through the
+head's pop into the count of the result channel's credit FIFO output registers, with 426 ps of slack, and from
+register to register the port has 807 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
+2.6 GB) were run on an earlier revision. Their worst path runs from a decision into the second output register
+of a port's contribution FIFO, and they have 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
