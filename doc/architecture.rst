@@ -750,13 +750,22 @@ written.
 
 The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
-TESTS=top_latency`` measures it for 1 to 8 children and chunks of 1, 2, 8 and 32 beats (FP32 sum at the root,
-the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Every one of the
-32 cases took 43 cycles, against the target of at most 48. Every chunk was issued by express issue. Before the
-bank held its beats (section 7.3), 22 cases took 42 cycles and 10 took 43.
+TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases, and prints
+the cycle of each step of the path. In the first set the other children are sent 200 cycles before the last,
+for chunks of 1, 2, 8 and 32 beats, and every case took 40 or 41 cycles. A case took 41 when the lane's
+forced sweep, which takes a selection slot once in 8 cycles, fell in the cycle of the last header. In the
+second set the n contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their
+headers share a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles
+after the first, and the cases took 40 to 48 cycles. Eight children took 48 cycles with one beat and with 32,
+one of them lost to a forced sweep, against the target of at most 48. Every chunk was issued by express
+issue.
 
-The steps are listed below for a chunk of one beat and a chunk of 32 beats, both of eight children, each as
-the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
+By the sweep's rules of section 6 at most one forced sweep falls among the headers of an idle lane that
+arrive together, because the idle sweep of the cycle before them keeps the next due flag down, so eight
+children together are the worst unloaded case at 48 cycles.
+
+The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child with no
+forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
 the chunk. From the last beat written onward the path does not depend on the chunk size or the child count,
 because the beats that wait at the port's FIFO head for the landing decision stay queued until the packet
 ends.
@@ -764,23 +773,21 @@ ends.
 =========================================================  ========  =========
 Step                                                       One beat  32 beats
 =========================================================  ========  =========
-Header request taken by admission                          L+1       L-30
-Decision at the port                                       L+9       L-22
-Candidate to the scheduler                                 L+12      L-19
-Landing register set                                       L+10      L-21
-First payload beat taken by the crossbar                   L+11      L-20
-Bank reports the last beat written                         L+17      L+17
-Landing register clear (c)                                 L+18      L+18
-Pending slot drained, express pick                         L+20      L+20
-Descriptor read, chunk at the sequencer, row requests      L+21      L+21
-First row beat from the banks, pass into the datapath      L+27      L+27
-Result beat 0 written into the bank                        L+39      L+39
-Result-start at the tracker and the replicator             L+40      L+40
-Prepared job loaded into the read stage                    L+40      L+40
-Result read request taken by the bank                      L+41      L+41
-Header pushed to the egress port                           L+42      L+42
-First result beat taken on the egress port                 L+43      L+43
-Tracker's job at the replicator                            L+51      L+51
+Header request taken by admission                          L         L-31
+Decision at the port                                       L+8       L-23
+Candidate to the scheduler                                 L+11      L-20
+Landing register set, first payload beat taken             L+9       L-22
+Bank reports the last beat written, register shown clear   L+15      L+15
+Pending slot drained, express pick                         L+17      L+17
+Descriptor read, chunk at the sequencer, row requests      L+18      L+18
+First row beat from the banks, pass into the datapath      L+24      L+24
+Result beat 0 written into the bank                        L+36      L+36
+Result-start at the tracker and the replicator             L+37      L+37
+Prepared job loaded into the read stage                    L+37      L+37
+Result read request taken by the bank                      L+38      L+38
+Header pushed to the egress port                           L+39      L+39
+First result beat taken on the egress port                 L+40      L+40
+Tracker's job at the replicator                            L+48      L+48
 =========================================================  ========  =========
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
