@@ -50,7 +50,7 @@ count is a constant table of 8 x 8 entries, because the RTL has no divide.
 3. Flow of a chunk
 ==================
 
-A header beat is parsed as it enters its port's credit FIFO, so the admission decision is normally back
+A header beat is parsed on the wire as its port takes it, so the admission decision is normally asked for
 before the header reaches the FIFO head. Admission looks up the group context, classifies the contribution
 against the tracker entry, and the first contribution of a chunk to be admitted charges the whole chunk to
 the group's accounts in every bank that the group uses.
@@ -77,11 +77,11 @@ it.
 Each port has two credit FIFOs, one per virtual channel, each a one-read one-write RAM of 32 rows of 1,155
 bits (data, keep, last, a header flag and poison). The result FIFO uses 16 of its 32 rows, because a 16-row
 RAM of that width does not map onto a register-file macro. A beat taken in cycle t is registered at t+1 and
-written into its FIFO, its header is checked from that register at t+2, and the request to admission can
-leave at t+2 when no older request is queued (t+3 otherwise). The FIFO reads one beat ahead into a two-entry
-output register, so the head moves one beat per cycle per virtual channel. A beat that finds the RAM empty and
-an output register free is written straight into that register instead of the RAM, so it is at the head at
-t+2 rather than t+4. When a read returns in the same cycle, its beat is older and takes the first free
+written into its FIFO. Its header is checked on the wire in cycle t and registered, and the request to
+admission can leave at t+1 when no older request is queued (t+2 otherwise). The FIFO reads one beat ahead
+into a two-entry output register, so the head moves one beat per cycle per virtual channel. A beat that finds
+the RAM empty and an output register free is written straight into that register instead of the RAM, so it
+is at the head at t+2 rather than t+4. When a read returns in the same cycle, its beat is older and takes the first free
 register, and the new beat takes the one behind it. The head is therefore shown in every cycle in which the
 FIFO holds a beat, and a reader that pops in every cycle sees no gap.
 
@@ -90,11 +90,41 @@ less one per beat received, plus one per pulse returned. A beat that arrives whi
 written and is counted as ``NO_CREDIT``. Link-ready rises when enable is set and both channels are idle, which
 after reset is the first cycle after reset ends when enable is already set.
 
-Every request of a packet with payload takes a landing tag, one of four per virtual channel, in rotation, and
-waits until that tag is free. The tag's landing register
-is valid from the cycle after an admitting decision until the cycle after the bank reports the packet's last
-beat or stop beat written. A parent's result keeps it one cycle longer, for its final event, which leaves the
-port from a register. A header leaves the FIFO head only when its decision has arrived.
+Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
+tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle in
+which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle
+and freed at the next edge. A late packet keeps it until the stop broadcast, and a parent's result keeps it
+one cycle longer, for its final event, which leaves the port from a register.
+
+A header whose request has been taken leaves the FIFO head before its decision and waits in the head's
+registers, so the first payload beat is at the head when the decision arrives. That beat leaves for the store
+in the decision's cycle, with the entry, bank and overwrite flag taken from the decision, which is registered
+in the landing register only at the next edge. A stop broadcast in that cycle is not seen by the packet, as
+for a header that leaves the head together with its decision. A header decided before it reaches the head
+leaves in a cycle of its own, and the payload follows.
+
+A port has eight landing registers, six for the contribution channel and two for the result channel. They are
+exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
+register with an entry and never take the channel from its place in the array. The landing tags and the
+landed events carry three bits.
+
+===============================  ====================================
+Exported place (channel, index)  Landing register
+===============================  ====================================
+0, 0 to 3                        Contribution channel, tags 0 to 3
+1, 0 and 1                       Contribution channel, tags 4 and 5
+1, 2 and 3                       Result channel, tags 0 and 1
+===============================  ====================================
+
+A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With
+the engine idle a three-beat packet holds it for 17 cycles: 8 to the decision, 2 for its payload beats to
+leave, 6 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
+packet every three cycles. ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then
+streams 300 three-beat contributions on one channel with decisions 8 cycles after the request and landed
+events 6 cycles after the last beat. Each lone request left one cycle after its header was on the wire, each
+first payload beat one cycle after its decision, and the 900 beats were taken in 900 cycles. The result
+channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
+one packet behind the one landing.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2
 only on the contribution channel and kind 3 only on the result channel, each with ``tlast`` on the header beat,
@@ -344,8 +374,8 @@ hold rises and checks this promise at the block's input.
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
-more on its way. After that only the packets holding the port's landing registers can add an event: 4 on the
-result channel (final bound 2 + 4) and 8 on both channels. A stop can also free the landing register of a late
+more on its way. After that only the packets holding the port's landing registers can add an event: 2 on the
+result channel, within the final bound of 2 + 4, and 8 on both channels. A stop can also free the landing register of a late
 packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
 port's output register. New headers can take those registers, so up to three more late events can follow
 (late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing
@@ -726,13 +756,22 @@ written.
 
 The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
-TESTS=top_latency`` measures it for 1 to 8 children and chunks of 1, 2, 8 and 32 beats (FP32 sum at the root,
-the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Every one of the
-32 cases took 43 cycles, against the target of at most 48. Every chunk was issued by express issue. Before the
-bank held its beats (section 7.3), 22 cases took 42 cycles and 10 took 43.
+TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases, and prints
+the cycle of each step of the path. In the first set the other children are sent 200 cycles before the last,
+for chunks of 1, 2, 8 and 32 beats, and every case took 40 or 41 cycles. A case took 41 when the lane's
+forced sweep, which takes a selection slot once in 8 cycles, fell in the cycle of the last header. In the
+second set the n contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their
+headers share a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles
+after the first, and the cases took 40 to 48 cycles. Eight children took 48 cycles with one beat and with 32,
+one of them lost to a forced sweep, against the target of at most 48. Every chunk was issued by express
+issue.
 
-The steps are listed below for a chunk of one beat and a chunk of 32 beats, both of eight children, each as
-the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
+By the sweep's rules of section 6 at most one forced sweep falls among the headers of an idle lane that
+arrive together, because the idle sweep of the cycle before them keeps the next due flag down, so eight
+children together are the worst unloaded case at 48 cycles.
+
+The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child with no
+forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
 the chunk. From the last beat written onward the path does not depend on the chunk size or the child count,
 because the beats that wait at the port's FIFO head for the landing decision stay queued until the packet
 ends.
@@ -740,23 +779,21 @@ ends.
 =========================================================  ========  =========
 Step                                                       One beat  32 beats
 =========================================================  ========  =========
-Header request taken by admission                          L+1       L-30
-Decision at the port                                       L+9       L-22
-Candidate to the scheduler                                 L+12      L-19
-Landing register set                                       L+10      L-21
-First payload beat taken by the crossbar                   L+11      L-20
-Bank reports the last beat written                         L+17      L+17
-Landing register clear (c)                                 L+18      L+18
-Pending slot drained, express pick                         L+20      L+20
-Descriptor read, chunk at the sequencer, row requests      L+21      L+21
-First row beat from the banks, pass into the datapath      L+27      L+27
-Result beat 0 written into the bank                        L+39      L+39
-Result-start at the tracker and the replicator             L+40      L+40
-Prepared job loaded into the read stage                    L+40      L+40
-Result read request taken by the bank                      L+41      L+41
-Header pushed to the egress port                           L+42      L+42
-First result beat taken on the egress port                 L+43      L+43
-Tracker's job at the replicator                            L+51      L+51
+Header request taken by admission                          L         L-31
+Decision at the port                                       L+8       L-23
+Candidate to the scheduler                                 L+11      L-20
+Landing register set, first payload beat taken             L+9       L-22
+Bank reports the last beat written, register shown clear   L+15      L+15
+Pending slot drained, express pick                         L+17      L+17
+Descriptor read, chunk at the sequencer, row requests      L+18      L+18
+First row beat from the banks, pass into the datapath      L+24      L+24
+Result beat 0 written into the bank                        L+36      L+36
+Result-start at the tracker and the replicator             L+37      L+37
+Prepared job loaded into the read stage                    L+37      L+37
+Result read request taken by the bank                      L+38      L+38
+Header pushed to the egress port                           L+39      L+39
+First result beat taken on the egress port                 L+40      L+40
+Tracker's job at the replicator                            L+48      L+48
 =========================================================  ========  =========
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
@@ -934,15 +971,15 @@ rows were measured, and a row without it (n/m) was not run again. The rows of ``
 ``kin_chunk_control`` were measured on this revision, with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of
 ``kin_xbar_bank`` with its ranks counted in thermometer codes. The rows of ``kin_bound_alloc_track`` and
 ``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
-options. The other rows are of
-earlier revisions of their blocks and were not run again.
+options. The row of ``kin_ingress_port`` is of the port with six contribution landing registers (section 4),
+run with ``SYN_CORES=2``. The other rows are of earlier revisions of their blocks and were not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Notes
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 kin_slot_alloc          280,420    384     141,975     -426     +713     1,545    Chunk charges, see 11.3
 kin_chunk_control       207,225    128     63,221      +93      +790     0        Chunk charges, see the text
-kin_ingress_port        64,666     52      14,885      +564     n/m      0
+kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
 kin_ingress             508,597    416     118,342     +574     n/m      0        Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573     n/m      0        ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534     n/m      0        ``SYN_FLAGS=-GFORMATS=30``
@@ -969,7 +1006,7 @@ Block                   Start                                          End      
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          Event slot's copy of the decisions             ``limit_step_r`` (fairness delta)   -426        62 (25)
 kin_chunk_control       ``u_tracker.u_free.slot_r`` (free entry list)  Output ``o_cand`` (candidate)       +93         30 (16)
-kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel credit FIFO count    +564        25 (11)
+kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
@@ -1060,14 +1097,15 @@ answer and the cancel were registered met 480 MHz by 32 ps, on a path from the u
 through selection into the reservation counts.
 
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
-cycle, until that event is raised. Its path from ``i_landed_tag`` to ``o_final_entry`` is therefore gone, and
-a report from inputs to outputs on the netlist of the run finds no path at all. With the bypass behind a
-returning read (section 4), the worst path runs from the admission decision (``i_rsp``) into the count of the
-result channel's credit FIFO output registers, with 564 ps of slack, where it ran from the crossbar's ready
-into the FIFO's output register with 611 ps before. From register to register the port has 911 ps to spare
-(944 ps before). The eight ports together (``kin_ingress``, 1,044 s and 2.6 GB) were run before that change.
-Their worst path runs from a decision into the second output register of a port's contribution FIFO, and they
-have 885 ps from register to register.
+cycle, until that event is raised, so no path runs from ``i_landed_tag`` to ``o_final_entry``. The landed
+event does reach ``o_landing`` through a tag compare and two gates, because a register is shown clear in the
+event's cycle (section 4). That path was not reported apart. The row is the run with six contribution landing
+registers, the header check on the wire and the held header (``make synth SYN_TOP=kin_ingress_port
+SYN_NAME=kin_ingress_port``, 354 s). Its worst path runs from the admission decision (``i_rsp``) through the
+head's pop into the count of the result channel's credit FIFO output registers, with 426 ps of slack, and from
+register to register the port has 807 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
+2.6 GB) were run on an earlier revision. Their worst path runs from a decision into the second output register
+of a port's contribution FIFO, and they have 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
