@@ -727,9 +727,9 @@ written.
 The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
 TESTS=top_latency`` measures it for 1 to 8 children and chunks of 1, 2, 8 and 32 beats (FP32 sum at the root,
-the other children sent 200 cycles earlier), and prints the cycle of each step of the path. Every one of the
-32 cases took 43 cycles, against the target of at most 48. Every chunk was issued by express issue. Before the
-bank held its beats (section 7.3), 22 cases took 42 cycles and 10 took 43.
+the other children sent 200 cycles earlier), and prints the cycle of each step of the path. 23 of the 32
+cases took 45 cycles and 9 took 46, against the target of at most 48. In those 9 the port's decision on the
+last header came one cycle later. Every chunk was issued by express issue.
 
 The steps are listed below for a chunk of one beat and a chunk of 32 beats, both of eight children, each as
 the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
@@ -741,27 +741,28 @@ ends.
 Step                                                       One beat  32 beats
 =========================================================  ========  =========
 Header request taken by admission                          L+1       L-30
-Decision at the port                                       L+9       L-22
-Candidate to the scheduler                                 L+12      L-19
-Landing register set                                       L+10      L-21
-First payload beat taken by the crossbar                   L+11      L-20
-Bank reports the last beat written                         L+17      L+17
-Landing register clear (c)                                 L+18      L+18
-Pending slot drained, express pick                         L+20      L+20
-Descriptor read, chunk at the sequencer, row requests      L+21      L+21
-First row beat from the banks, pass into the datapath      L+27      L+27
-Result beat 0 written into the bank                        L+39      L+39
-Result-start at the tracker and the replicator             L+40      L+40
-Prepared job loaded into the read stage                    L+40      L+40
-Result read request taken by the bank                      L+41      L+41
-Header pushed to the egress port                           L+42      L+42
-First result beat taken on the egress port                 L+43      L+43
-Tracker's job at the replicator                            L+51      L+51
+Decision at the port                                       L+10      L-21
+Candidate to the scheduler                                 L+13      L-18
+Landing register set                                       L+11      L-20
+First payload beat taken by the crossbar                   L+12      L-19
+Bank reports the last beat written                         L+18      L+18
+Landing register clear (c)                                 L+19      L+19
+Pending slot drained, express pick                         L+21      L+21
+Descriptor read, chunk at the sequencer, row requests      L+22      L+22
+First row beat from the banks, pass into the datapath      L+28      L+28
+Result beat 0 written into the bank                        L+40      L+40
+Result-start at the tracker and the replicator             L+41      L+41
+Prepared job loaded into the read stage                    L+41      L+41
+Result read request taken by the bank                      L+42      L+42
+Header pushed to the egress port, beat 0 loaded behind it  L+45      L+45
+First result beat taken on the egress port                 L+46      L+46
+Tracker's job at the replicator                            L+52      L+53
 =========================================================  ========  =========
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
 result beat followed result beat 0 written by 18 cycles, because the replicator waited for the tracker's job
-and then looked up the context. The prepared job brings this to 4 cycles. On the revision with three-stage
+and then looked up the context. The prepared job brings this to 6 cycles, the last 3 of them the result read
+that the header waits for (section 9). On the revision with three-stage
 tree levels and without the changes of this section and section 4, ``top_latency`` measured 61 to 62 cycles.
 
 9. Egress
@@ -773,10 +774,19 @@ moves the job into the emit FIFO, from whose head the emit stage forms the heade
 round's beats. The emit FIFO holds up to 6 jobs that read and 4 more places that only header-only jobs
 (acknowledgements and notices) can fill. The lane keeps the group and entry of every started job until it
 ends in a table of 16 places, one more than the lookup, the started FIFO and the emit FIFO hold together, so
-the table never holds a job back. For a job accepted in cycle t the context lookup starts at t+1, the read
-request leaves at t+5 and the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of the round has room. Each egress
+the table never holds a job back. For a job accepted in cycle t the context lookup starts at t+1 and the read
+request leaves at t+5. A multicast round moves only when every port of the round has room. Each egress
 port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per channel. A beat pushed into an
 empty FIFO can be sent in the same cycle, and is then not written.
+
+The emit stage loads the header of each round into the lane's output register and holds it there until the
+bank offers the round's first result beat. The header is pushed to the ports in that cycle, while the beat is
+loaded behind it, so a round of B beats takes B + 1 cycles on every port it uses when the ports have room and
+credit. An acknowledgement or notice reads nothing and is pushed at once. The header waits in the lane's own
+output register, so a port that stalls from the header onward leaves its job with the result beats read that
+section 4.2 of the specification gives. ``make test TESTS=egress_round_length`` (unit) sends results
+of 1, 2, 8 and 32 beats (multicasts to 8 and 20 children, partials, resends, replays and prepared jobs), one
+at a time and back to back on one lane, and fails unless every packet takes B + 1 cycles.
 
 When jobs wait, the reads of a job are issued while the jobs ahead of it in the emit FIFO are still being sent,
 so the next header follows the last beat of a round and the job's first result beat is back before its header
@@ -830,9 +840,9 @@ job with the context's epoch, which is the epoch that the tracker captured for t
 changes only by an abort, and an abort writes the context as closing before it cancels jobs.
 
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
-goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 3
-cycles after result-start arrives (4 after beat 0 is written) when the port holds a credit, and never before
-beat 0 is written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
+goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 5
+cycles after result-start arrives (6 after beat 0 is written) when the port holds a credit and the bank's head
+table and quarter are free, and never before beat 0 is written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
 slot already holds its context, the job is absorbed: it is accepted but never queued, and its done is given
 when the prepared job's last beat leaves, or at once if that has happened. When the slot still waits for its
 context (the lookup port is shared and can be busy), the slot is dropped and the tracker's job is queued as an

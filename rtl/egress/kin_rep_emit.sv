@@ -34,6 +34,7 @@ module kin_rep_emit
   logic            [   ROUND_W-1:0] round_r;
   logic            [   BEATS_W-1:0] position_r;  // 0 header, b + 1 payload beat b
   logic                             out_valid_r;
+  logic                             out_wait_r;
   logic            [ NUM_PORTS-1:0] out_mask_r;
   kin_lane_beat_t                   out_beat_r;
 
@@ -48,6 +49,7 @@ module kin_rep_emit
   logic                             job_last_round;
   logic                             beat_valid;
   kin_rread_beat_t                  beat;
+  logic                             out_ports;
   logic                             out_take;
   logic                             room;
   logic                             load;
@@ -69,7 +71,11 @@ module kin_rep_emit
   assign beat_valid = i_rbeat_valid[job.bank];
   assign beat = i_rbeat[job.bank];
 
-  assign out_take = out_valid_r && ((i_port_ready | ~out_mask_r) == '1);
+  // A round's header waits in the output register until the round's first
+  // beat is offered, so that the beats follow it without a gap. It is pushed
+  // in the cycle that beat is loaded behind it.
+  assign out_ports = ((i_port_ready | ~out_mask_r) == '1);
+  assign out_take = out_valid_r && out_ports && (!out_wait_r || beat_valid);
   assign room = i_job_valid && (!out_valid_r || out_take);
   assign load = room && (header || beat_valid);
 
@@ -77,10 +83,11 @@ module kin_rep_emit
   assign o_end = o_job_pop;
 
   // Ready comes from the lane's own state and never waits for the bank's
-  // valid, which would chain the bank's read lane into the port FIFOs.
+  // valid, which would chain the bank's read lane into the port FIFOs. It
+  // matches load, because a waiting header leaves whenever a beat is offered.
   always_comb begin
     o_rbeat_ready = '0;
-    if (room && !header) begin
+    if (i_job_valid && !header && (!out_valid_r || out_ports)) begin
       o_rbeat_ready[job.bank] = 1'b1;
     end
   end
@@ -178,6 +185,16 @@ module kin_rep_emit
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_wait_r <= 1'b0;
+    end else if (load) begin
+      out_wait_r <= header && !header_only;
+    end else if (out_take) begin
+      out_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (load) begin
       out_mask_r          <= round_mask;
       out_beat_r.header   <= header;
@@ -235,6 +252,15 @@ module kin_rep_emit
   a_rbeat_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rbeat_ready & i_rbeat_valid) != '0 |-> load && !header);
+
+  a_rbeat_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && !header |-> o_rbeat_ready[job.bank]);
+
+  // The header leaves with the round's first beat loaded behind it
+  a_header_with_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_take && out_wait_r |-> load && payload_index == '0);
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -180,9 +180,9 @@ module kin_rep_lane
   // ---------------------------------------------------------------------------
   // Result read requests
   // ---------------------------------------------------------------------------
-  // A job moves to the emit FIFO when its reads begin, so that the emit stage
-  // sends its header while the bank finds the chain. A header-only job reads
-  // nothing, so it does not count against the reading jobs of the emit FIFO.
+  // A job moves to the emit FIFO when its reads begin, so that the bank finds
+  // the chain while the jobs ahead are sent. A header-only job reads nothing,
+  // so it does not count against the reading jobs of the emit FIFO.
   logic         [     READS_W-1:0] reads_left_r;
   logic         [     ENTRY_W-1:0] read_entry_r;
   logic         [     BEATS_W-1:0] read_beats_r;

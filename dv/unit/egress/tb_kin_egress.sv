@@ -25,6 +25,7 @@ module tb_kin_egress;
   int                                         random_jobs;
   bit                                         back_to_back;
   bit                                         notice_slow;
+  bit                                         round_length;
   int                                         cyc;
 
   // ===========================================================================
@@ -1869,6 +1870,235 @@ module tb_kin_egress;
     $display("step back to back: multicast rounds with no idle cycle");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Result packet length, idle and back to back
+  // ---------------------------------------------------------------------------
+  // Every port has tready high and credit to spare, and every result is
+  // written before its job starts, so a packet of B payload beats whose header
+  // is taken in cycle t ends in cycle t + B on every port of its round.
+  bit round_on;
+  int round_packets;
+  int round_slow;
+  int round_worst;
+  int round_wrong_beats;
+  int round_want_beats;
+  int round_start      [P][V];
+  int round_beats      [P][V];
+  bit round_open       [P][V];
+  int round_group;
+
+  always @(posedge clk) begin
+    if (round_on) begin
+      for (int port = 0; port < P; port++) begin
+        if (tx_tvalid[port] && tx_tready[port]) begin
+          int vc;
+          vc = int'(tx_tuser[port].vc);
+          if (!round_open[port][vc]) begin
+            round_start[port][vc] = cyc;
+            round_beats[port][vc] = 0;
+            round_open[port][vc]  = !tx_tlast[port];
+          end else begin
+            round_beats[port][vc]++;
+            if (tx_tlast[port]) begin
+              int extra;
+              round_open[port][vc] = 0;
+              round_packets++;
+              if (round_beats[port][vc] != round_want_beats) round_wrong_beats++;
+              extra = cyc - round_start[port][vc] - round_beats[port][vc];
+              if (extra != 0) round_slow++;
+              if (extra > round_worst) round_worst = extra;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Multicast to 8 and to 20 children, partial, resend and replay
+  task automatic round_job(input int index, input int beats);
+    int kinds   [5] = '{int'(JOB_MULTICAST), int'(JOB_MULTICAST), int'(JOB_UP), int'(JOB_RESEND),
+                        int'(JOB_REPLAY)};
+    int children[5] = '{8, 20, 20, 20, 20};
+    int kind;
+    int group;
+    kind  = kinds[index%5];
+    group = round_group;
+    round_group++;
+    ctx_table[group] = make_ctx(children[index%5], kind != int'(JOB_UP) && kind != int'(JOB_RESEND));
+    queue_job((kind == int'(JOB_MULTICAST) || kind == int'(JOB_REPLAY)) ? 1 : 0, kin_job_e'(kind),
+              group, next_seq, beats * 32, int'(DT_FP32), $urandom_range(0, 19), $urandom_range(
+              0, K - 1), beats);
+    next_seq++;
+  endtask
+
+  // Prepared at issue and armed with the whole result written, then claimed
+  // by the tracker's job
+  task automatic round_prepare(input int beats, input bit root, output kin_job_t j,
+                               output int group);
+    int entry;
+    group = round_group;
+    round_group++;
+    ctx_table[group] = make_ctx(root ? 8 : 20, root);
+    entry = group * 8 + next_seq % 8;
+    j.kind = root ? JOB_MULTICAST : JOB_UP;
+    j.entry = ENTRY_W'(entry);
+    j.seq = SEQ_W'(next_seq);
+    j.epoch = ctx_table[group].epoch;
+    j.count = COUNT_W'(beats * 32);
+    j.beats = BEATS_W'(beats);
+    j.opcode = OP_SUM;
+    j.dtype = DT_FP32;
+    j.child = root ? '0 : ctx_table[group].parent_child;
+    j.bank = BANK_W'($urandom_range(0, K - 1));
+    next_seq++;
+    results[entry] = '{seq: int'(j.seq), beats: beats, written: beats};
+    @(negedge clk);
+    prep_valid = 1'b1;
+    prep = '{
+        entry: j.entry,
+        seq: j.seq,
+        count: j.count,
+        beats: j.beats,
+        opcode: j.opcode,
+        dtype: j.dtype,
+        root: root,
+        bank: j.bank
+    };
+    @(negedge clk);
+    prep_valid = 1'b0;
+  endtask
+
+  task automatic round_arm(input kin_job_t j, input int group, input bit root);
+    int id;
+    @(negedge clk);
+    arm_valid = 1'b1;
+    arm_entry = j.entry;
+    id = job_count;
+    jobs[id] = '{
+        job: j,
+        lane: int'(root),
+        group: group,
+        optional: 0,
+        total: 0,
+        received: 0,
+        skipped: 0,
+        dones: 0,
+        accept_cycle: cyc,
+        done_cycle: -1,
+        wire_cycle: -1,
+        wire_beats: 0,
+        per_port: '{default: 0},
+        lost_port: -1,
+        last_wire: -1,
+        prepared: 1,
+        claimed: 0,
+        orphan: 0,
+        arm_cycle: cyc
+    };
+    expect_packets(id);
+    outstanding[int'(root)].push_back(id);
+    job_count++;
+  endtask
+
+  // Mode 0 queues jobs one at a time, mode 1 queues six result-lane jobs at
+  // once and then four partial-lane jobs, mode 2 arms prepared jobs one at a
+  // time and mode 3 arms four in consecutive cycles. The two virtual channels
+  // of a port share it beat by beat, so back-to-back jobs keep to one lane.
+  task automatic round_phase(input int beats, input int mode);
+    string names[4] = '{"queued jobs, idle", "queued jobs, back to back",
+                        "prepared jobs, idle", "prepared jobs, back to back"};
+    int first;
+    int want_packets;
+    first              = job_count;
+    round_packets      = 0;
+    round_slow         = 0;
+    round_worst        = 0;
+    round_wrong_beats  = 0;
+    round_want_beats   = beats;
+    round_on           = 1;
+    case (mode)
+      0: begin
+        for (int index = 0; index < 5; index++) begin
+          round_job(index, beats);
+          drain();
+        end
+      end
+      1: begin
+        for (int index = 0; index < 10; index++) begin
+          if (index % 5 < 2 || index % 5 == 4) round_job(index, beats);
+        end
+        drain();
+        for (int index = 0; index < 10; index++) begin
+          if (index % 5 == 2 || index % 5 == 3) round_job(index, beats);
+        end
+        drain();
+      end
+      default: begin
+        kin_job_t j     [4];
+        int       group [4];
+        bit       root  [4];
+        int       count;
+        count = (mode == 2) ? 2 : 4;
+        if (mode == 2) begin
+          for (int index = 0; index < 2; index++) begin
+            root[0] = (index == 0);
+            round_prepare(beats, root[0], j[0], group[0]);
+            wait_cycles(20);
+            round_arm(j[0], group[0], root[0]);
+            @(negedge clk);
+            arm_valid = 1'b0;
+            wait_cycles(5);
+            pending[int'(root[0])].push_back(j[0]);
+            drain();
+          end
+        end else begin
+          for (int index = 0; index < count; index++) begin
+            root[index] = 1'b1;
+            round_prepare(beats, root[index], j[index], group[index]);
+          end
+          wait_cycles(20);
+          for (int index = 0; index < count; index++) round_arm(j[index], group[index], root[index]);
+          @(negedge clk);
+          arm_valid = 1'b0;
+          wait_cycles(5);
+          for (int index = 0; index < count; index++) pending[1].push_back(j[index]);
+          drain();
+        end
+      end
+    endcase
+    round_on = 0;
+    check_jobs("round length");
+    want_packets = 0;
+    for (int id = first; id < job_count; id++) want_packets += jobs[id].total;
+    $display("measured: %0d-beat results, %s: %0d packets, %0d longer than %0d cycles, worst by %0d",
+             beats, names[mode], round_packets, round_slow, beats + 1, round_worst);
+    if (round_packets != want_packets) begin
+      fail($sformatf("round length: %0d of %0d packets seen", round_packets, want_packets));
+    end
+    if (round_wrong_beats != 0) begin
+      fail($sformatf("round length: %0d packets without %0d payload beats", round_wrong_beats, beats));
+    end
+    if (round_slow != 0) begin
+      fail($sformatf("round length: %0d packets of %0d beats, %s, took up to %0d cycles", round_slow,
+                     beats, names[mode], beats + 1 + round_worst));
+    end
+  endtask
+
+  task automatic step_round_length();
+    int sizes[4] = '{1, 2, 8, 32};
+    set_core(64, 2, 100, 0);
+    bank_stall_pct = 0;
+    bank_pending   = RLANE_PENDING;
+    bank_latency   = RLANE_LATENCY;
+    round_group    = 600;
+    round_open     = '{default: 0};
+    relink();
+    foreach (sizes[index]) begin
+      for (int mode = 0; mode < 4; mode++) round_phase(sizes[index], mode);
+    end
+    $display("step round length: every packet of B beats took B + 1 cycles");
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1876,6 +2106,7 @@ module tb_kin_egress;
     if (!$value$plusargs("random_jobs=%d", random_jobs)) random_jobs = 400;
     back_to_back   = $test$plusargs("back_to_back");
     notice_slow    = $test$plusargs("notice_slow");
+    round_length   = $test$plusargs("round_length");
     cyc            = 0;
     job_count      = 0;
     next_seq       = 8;
@@ -1897,6 +2128,7 @@ module tb_kin_egress;
     lossy_from     = 0;
     measure_from   = 0;
     stream_on         = 0;
+    round_on       = 0;
     stall_port     = -1;
     rbeats_read    = '{0, 0};
     set_core(4, 6, 80, 0);
@@ -1915,6 +2147,13 @@ module tb_kin_egress;
     wait_cycles(5);
     enable = 1'b1;
     link_ready = '1;
+
+    if (round_length) begin
+      step_round_length();
+      $display("jobs %0d, packets %0d, cycles %0d", job_count, count_received(), cyc);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if (back_to_back) begin
       step_back_to_back();
