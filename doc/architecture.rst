@@ -782,7 +782,13 @@ empty FIFO can be sent in the same cycle, and is then not written.
 The emit stage loads the header of each round into the lane's output register and holds it there until the
 bank offers the round's first result beat. The header is pushed to the ports in that cycle, while the beat is
 loaded behind it, so a round of B beats takes B + 1 cycles on every port it uses when the ports have room and
-credit. An acknowledgement or notice reads nothing and is pushed at once. The header waits in the lane's own
+credit and the bank offers a beat in every cycle. An acknowledgement or notice reads nothing and is pushed at
+once. A result read never passes the written-beat count, and the row reader of a bank reads the chains of an
+entry in turn, so a result whose contributions share a bank is written, and its rounds are sent, at one beat
+in as many cycles as that bank holds chains. ``make test TESTS=top_result_length`` measured B + 1 cycles for
+results of 1, 2 and 8 beats to 1, 3 and 8 children and B + 2 for 32 beats, while results to 9, 16 and 32
+children took up to 62, 64 and 124 cycles for 32 beats. Under load (16 eight-child groups at full rate) the
+same test measured 1.20 cycles above B + 1 on average and 11 at most. The header waits in the lane's own
 output register, so a port that stalls from the header onward leaves its job with the result beats read that
 section 4.2 of the specification gives. ``make test TESTS=egress_round_length`` (unit) sends results
 of 1, 2, 8 and 32 beats (multicasts to 8 and 20 children, partials, resends, replays and prepared jobs), one
