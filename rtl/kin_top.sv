@@ -59,6 +59,9 @@ module kin_top
   // Interconnect
   // ===========================================================================
 
+  // link-ready of each port ahead of its reset gate
+  logic            [             P-1:0]                                link_up;
+
   // control
   logic                                                                enable;
   logic            [        FAIR_W-1:0]                                fair_num;
@@ -204,6 +207,7 @@ module kin_top
       .i_rx_tuser    (i_rx_tuser),
       .o_rx_credit   (o_rx_credit),
       .o_link_ready  (o_link_ready),
+      .o_link_up     (link_up),
       .o_adm_valid   (adm_valid),
       .i_adm_ready   (adm_ready),
       .o_adm_req     (adm_req),
@@ -458,7 +462,7 @@ module kin_top
       .o_tx_tlast        (o_tx_tlast),
       .o_tx_tuser        (o_tx_tuser),
       .i_tx_credit       (i_tx_credit),
-      .i_link_ready      (o_link_ready),
+      .i_link_ready      (link_up),
       .o_tx_packet       (tx_packet)
   );
 
@@ -492,7 +496,7 @@ module kin_top
       .o_fair_num    (fair_num),
       .o_claim_time  (claim_time),
       .o_resend_delay(resend_delay),
-      .i_link_ready  (o_link_ready),
+      .i_link_ready  (link_up),
       .o_cmd_valid   (cmd_valid),
       .i_cmd_ready   (cmd_ready),
       .o_cmd         (cmd),

@@ -136,12 +136,17 @@ module kin_egress_port
   logic                       out_free;
   logic                       load;
   logic                       load_vc;
+  logic                       tx_valid;
   logic                       sent;
 
   // tvalid is masked while the link is down or the engine is disabled. A held
   // beat is cleared when the link drops and comes back if only enable dropped.
-  assign o_tx_tvalid = tvalid_r && i_link_ready && i_enable;
-  assign sent = o_tx_tvalid && i_tx_tready;
+  assign tx_valid = tvalid_r && i_link_ready && i_enable;
+  assign sent = tx_valid && i_tx_tready;
+
+  // Link-ready falls with the reset input, so tvalid does too. The gate is
+  // kept at the output, because the port's registers are reset at the same edge.
+  assign o_tx_tvalid = tx_valid && i_rst_n;
   assign out_free = !tvalid_r || sent;
 
   always_comb begin

@@ -17,6 +17,7 @@ module kin_ingress
     input  kin_tuser_t      [NUM_PORTS-1:0]                              i_rx_tuser,
     output logic            [NUM_PORTS-1:0][NUM_VCS-1:0]                 o_rx_credit,
     output logic            [NUM_PORTS-1:0]                              o_link_ready,
+    output logic            [NUM_PORTS-1:0]                              o_link_up,
     // header requests to admission
     output logic            [NUM_PORTS-1:0][NUM_VCS-1:0]                 o_adm_valid,
     input  logic            [NUM_PORTS-1:0][NUM_VCS-1:0]                 i_adm_ready,
@@ -62,6 +63,7 @@ module kin_ingress
         .i_rx_tuser    (i_rx_tuser[port]),
         .o_rx_credit   (o_rx_credit[port]),
         .o_link_ready  (o_link_ready[port]),
+        .o_link_up     (o_link_up[port]),
         .o_adm_valid   (o_adm_valid[port]),
         .i_adm_ready   (i_adm_ready[port]),
         .o_adm_req     (o_adm_req[port]),

@@ -19,6 +19,7 @@ module kin_ingress_port
     input  kin_tuser_t                                    i_rx_tuser,
     output logic            [NUM_VCS-1:0]                 o_rx_credit,
     output logic                                          o_link_ready,
+    output logic                                          o_link_up,
     // admission
     output logic            [NUM_VCS-1:0]                 o_adm_valid,
     input  logic            [NUM_VCS-1:0]                 i_adm_ready,
@@ -79,8 +80,12 @@ module kin_ingress_port
     end
   end
 
-  assign o_rx_tready  = link_ready_r;
-  assign o_link_ready = link_ready_r;
+  // The port outputs are gated by the reset input, so that they are low from
+  // the first cycle of a reset rather than from its first edge. The engine's
+  // own logic takes the register through o_link_up and is reset with it.
+  assign o_rx_tready  = link_ready_r && i_rst_n;
+  assign o_link_ready = link_ready_r && i_rst_n;
+  assign o_link_up    = link_ready_r;
 
   // ---------------------------------------------------------------------------
   // Receive and credit check

@@ -68,6 +68,7 @@ module kin_bound_ingress_xbar
       .i_rx_tuser    (i_rx_tuser),
       .o_rx_credit   (o_rx_credit),
       .o_link_ready  (o_link_ready),
+      .o_link_up     (),
       .o_adm_valid   (o_adm_valid),
       .i_adm_ready   (i_adm_ready),
       .o_adm_req     (o_adm_req),

@@ -678,7 +678,7 @@ module tb_kin_egress;
   always @(posedge clk) begin
     for (int port = 0; port < P; port++) begin
       // Bus held while not taken
-      if (prev_stall[port] && link_ready[port] && enable) begin
+      if (rst_n && prev_stall[port] && link_ready[port] && enable) begin
         if (!tx_tvalid[port] || tx_tdata[port] != prev_data[port] || tx_tlast[port] != prev_last[port] ||
             tx_tuser[port] != prev_user[port]) begin
           fail($sformatf("port %0d: beat changed while tready was low", port));
@@ -1869,6 +1869,44 @@ module tb_kin_egress;
     $display("step back to back: multicast rounds with no idle cycle");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Transmit valid in the first cycle of a reset
+  // ---------------------------------------------------------------------------
+  // A result beat is held on the bus with tready low and the link up. Reset
+  // falls at a falling edge, and tvalid must be low on every port before the
+  // next rising edge, as link-ready is.
+  task automatic step_reset_tvalid();
+    int group;
+    int waited;
+    group = 70;
+    ctx_table[group] = make_ctx(8, 1);
+    set_core(4, 6, 0, 0);
+    relink();
+    queue_job(1, JOB_MULTICAST, group, next_seq, random_count(0, 4), 0, 0, 0, 0);
+    next_seq++;
+    waited = 0;
+    while (tx_tvalid == '0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) fail("reset tvalid: no beat reached the bus");
+    end
+    wait_cycles(3);
+    if (tx_tvalid == '0) fail("reset tvalid: beat not held with tready low");
+    @(negedge clk);
+    #0.2;
+    rst_n = 1'b0;
+    #0.2;
+    if (tx_tvalid != '0) begin
+      fail($sformatf("reset tvalid: tvalid %b in the first cycle of reset", tx_tvalid));
+    end
+    repeat (3) begin
+      @(negedge clk);
+      if (tx_tvalid != '0) fail($sformatf("reset tvalid: tvalid %b in reset", tx_tvalid));
+    end
+    $display("step reset tvalid: tvalid low from the first cycle of reset on %0d held ports",
+             int'(ctx_table[group].children));
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1915,6 +1953,12 @@ module tb_kin_egress;
     wait_cycles(5);
     enable = 1'b1;
     link_ready = '1;
+
+    if ($test$plusargs("reset_tvalid")) begin
+      step_reset_tvalid();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if (back_to_back) begin
       step_back_to_back();

@@ -10,3 +10,5 @@ $(eval $(call kin_test,egress_random,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/t
 $(eval $(call kin_test,egress_back_to_back,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+back_to_back,43))
 # Notices among back-to-back one-beat results at a read latency of 8 cycles
 $(eval $(call kin_test,egress_notice_slow_read,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+back_to_back +notice_slow,44))
+# A result beat held on the bus when reset falls
+$(eval $(call kin_test,egress_reset_tvalid,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+reset_tvalid,45))

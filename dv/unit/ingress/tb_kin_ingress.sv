@@ -23,6 +23,7 @@ module tb_kin_ingress;
   kin_tuser_t      [      P-1:0]                              rx_tuser;
   logic            [      P-1:0][        1:0]                 rx_credit;
   logic            [      P-1:0]                              link_ready;
+  logic            [      P-1:0]                              link_up;
   logic            [      P-1:0][        1:0]                 adm_valid;
   logic            [      P-1:0][        1:0]                 adm_ready;
   kin_adm_req_t    [      P-1:0][        1:0]                 adm_req;
@@ -55,6 +56,7 @@ module tb_kin_ingress;
       .i_rx_tuser    (rx_tuser),
       .o_rx_credit   (rx_credit),
       .o_link_ready  (link_ready),
+      .o_link_up     (link_up),
       .o_adm_valid   (adm_valid),
       .i_adm_ready   (adm_ready),
       .o_adm_req     (adm_req),

@@ -26,6 +26,7 @@ module tb_kin_ingress_port;
   kin_tuser_t                                    rx_tuser;
   logic            [        1:0]                 rx_credit;
   logic                                          link_ready;
+  logic                                          link_up;
   logic            [        1:0]                 adm_valid;
   logic            [        1:0]                 adm_ready;
   kin_adm_req_t    [        1:0]                 adm_req;
@@ -60,6 +61,7 @@ module tb_kin_ingress_port;
       .i_rx_tuser    (rx_tuser),
       .o_rx_credit   (rx_credit),
       .o_link_ready  (link_ready),
+      .o_link_up     (link_up),
       .o_adm_valid   (adm_valid),
       .i_adm_ready   (adm_ready),
       .o_adm_req     (adm_req),
@@ -1031,6 +1033,46 @@ module tb_kin_ingress_port;
     if (!(rx_tvalid && rx_tready)) fail("no transfer in the first cycle of link-ready");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Readies in the first cycle of a reset
+  // ---------------------------------------------------------------------------
+  // With the link up and traffic running, reset falls at a falling edge with a
+  // beat offered. Receive ready and link-ready must be low before the next
+  // rising edge, so that the beat is not taken at the reset edge.
+  task automatic reset_first_cycle();
+    fill(100, 1'b0, 1'b0, 32);
+    repeat (150) @(posedge clk);
+    if (!link_ready) fail("first reset cycle: link-ready low before the reset");
+    @(negedge clk);
+    #0.2;
+    traffic_on = 1'b0;
+    rst_n      = 1'b0;
+    rx_tvalid  = 1'b1;
+    #0.2;
+    if (rx_tready || link_ready) begin
+      fail($sformatf("first reset cycle: tready %b link-ready %b with a beat offered", rx_tready,
+                     link_ready));
+    end
+    abandon();
+    for (int vc = 0; vc < 2; vc++) begin
+      while (send_queue[vc].size() > 0) void'(send_queue[vc].pop_front());
+    end
+    repeat (4) begin
+      @(negedge clk);
+      if (rx_tready || link_ready) fail("readies high in reset");
+    end
+    clear_models();
+    @(negedge clk);
+    traffic_on = 1'b1;
+    offer_first_beat();
+    rst_n = 1'b1;
+    expect_first_transfer();
+    fill(100, 1'b1, 1'b1, 32);
+    wait_drained(200000);
+    check_counts("first reset cycle");
+    $display("first reset cycle: receive ready and link-ready low with the reset input");
+  endtask
+
   initial begin
     int start;
     rx_tvalid       = 1'b0;
@@ -1063,6 +1105,12 @@ module tb_kin_ingress_port;
     rst_n = 1'b1;
     expect_first_transfer();
     $display("reset: link-ready rose, first beat taken in its first cycle");
+
+    if ($test$plusargs("reset_first_cycle")) begin
+      reset_first_cycle();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Random traffic with every port-level error
     fill(500, 1'b1, 1'b1, 32);

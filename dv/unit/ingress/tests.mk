@@ -18,3 +18,6 @@ $(eval $(call kin_test,ingress_eight_ports,tb_kin_ingress,$(INGRESS_TB_F),$(INGR
 # Credit FIFO alone, in the two shapes the ports use
 $(eval $(call kin_test,ingress_buffer,tb_kin_ingress_buffer,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_buffer.sv,,36))
 $(eval $(call kin_test,ingress_buffer_16,tb_kin_ingress_buffer,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_buffer.sv,,37,-GDEPTH=16))
+
+# Reset falling with the link up and a beat offered
+$(eval $(call kin_test,ingress_port_reset_ready,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,+reset_first_cycle,38))
