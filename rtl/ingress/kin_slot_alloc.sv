@@ -820,6 +820,14 @@ module kin_slot_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Share behind the fairness limit's registers. A reset edge loads the limit
+  // with the reset share's value, also after a reset of one cycle.
+  logic [FAIR_W:0] limit_share_r;
+
+  always_ff @(posedge i_clk) begin
+    limit_share_r <= i_rst_n ? share_r : (FAIR_W + 1)'(16);
+  end
+
   a_no_charge_decided_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(sweep_r, 2) |-> ch2_valid_r == '0);
 
@@ -831,7 +839,7 @@ module kin_slot_alloc
     a_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         limit_base_r[bank] + limit_step_r[bank] == scaled(
-        $past(share_r), fair_of(free_now[bank])
+        limit_share_r, fair_of(free_now[bank])
     ));
   end
 

@@ -876,6 +876,35 @@ module tb_kin_slot_alloc;
         n_claims_taken, n_claims_lapsed, n_no_share_ok, n_multi_bank_refused, n_returns);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Reset of one cycle
+  // ---------------------------------------------------------------------------
+  // Charges run with a fair share other than 16/16, then reset is low at
+  // exactly one rising edge. The allocator must sweep, install and charge as
+  // after a longer reset.
+  task automatic one_cycle_reset();
+    fair_num = 4'd5;
+    quiet(4);
+    install_groups(0, 9, 20);
+    traffic(400, 0, 9, 80, 60, 32);
+    reset_pulse(1);
+    rst_n = 1'b1;
+    wait_sweep();
+    install_groups(0, 9, 20);
+    traffic(1500, 0, 9, 70, 60, 32);
+    quiet(6);
+    drain(0, 9);
+    for (int group = 0; group < 10; group++) begin
+      check_account(group, 1, 1'b0);
+      release_group(group, 1'b0);
+    end
+    quiet(6);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (avail[bank] != ACCOUNT_W'(BANK_SLOTS) || unfilled[bank] != '0) fail("pool not empty");
+    end
+    report("one-cycle reset");
+  endtask
+
   initial begin
     int big_ok;
     int got;
@@ -909,6 +938,12 @@ module tb_kin_slot_alloc;
     @(negedge clk);
     rst_n = 1'b1;
     wait_sweep();
+
+    if ($test$plusargs("one_cycle_reset")) begin
+      one_cycle_reset();
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // -------------------------------------------------------------------------
     // Multi-bank charges of 1 to 32 children, one at a time, then in pairs
