@@ -924,9 +924,10 @@ SYN_FILELIST=rtl/kin_top.f`` with the block of the row and the flags given in th
 wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells are counted after buffering,
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
-rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc`` and
-``kin_chunk_control`` were measured on this revision, with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of
-``kin_xbar_bank`` with its ranks counted in thermometer codes. The rows of ``kin_bound_alloc_track`` and
+rows were measured, and a row without it (n/m) was not run again. The row of ``kin_chunk_control`` was
+measured on this revision and that of ``kin_slot_alloc`` before its reservation check changed (section 11.3),
+both with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of ``kin_xbar_bank`` with its ranks counted in thermometer
+codes. The rows of ``kin_bound_alloc_track`` and
 ``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
 options. The other rows are of
 earlier revisions of their blocks and were not run again.
@@ -1089,12 +1090,17 @@ lane 0. Four choices keep arithmetic off the path from one decision to the next.
   field sum modulo 4,096 read as signed. Stage 1 forms it as one sum of the four RAM fields and an offset from
   registers, with no second carry chain after the modular account.
 * Every test of stage 2 is one sum of registers and of the account variants selected by the registered
-  decisions of the cycle before: the free count is ``free_r + step_free_r``, and the claim and lane 1's test
-  after lane 0 subtract their terms in the same sum.
+  decisions of the cycle before: the free count is ``free_less_r + step_free_r``, and the claim and lane 1's
+  test after lane 0 subtract their terms in the same sum. ``free_less_r`` is a copy of ``free_r`` less a
+  reservation claim whose slots have not reached the free count yet.
 * The fairness limit is held in two registers, the share of the free count and the share of the selected free
   count delta, so the fairness test is a comparison against their sum and no multiplier follows a decision.
-* A reservation claim is checked against the charges of its cycle and the next, taken in full, and takes its
-  slots a cycle after the check, so its check does not wait for the decisions.
+* A reservation claim is checked against the free count alone, and the charges still in the lanes are decided
+  after it. Its slots reach the free count two cycles after the check. Until then the lanes decide against
+  ``free_less_r``, which takes the claim off in the cycle of the check whatever its outcome and in the cycle
+  after it only if it fits, so the check neither waits for the decisions nor adds a term to them. The claim's
+  share is taken off the fairness limit after the share of the free count is formed, which adds one
+  subtraction at the end of the limit's path.
 
 Three more changes were made after the first run of the chunk charge revision.
 

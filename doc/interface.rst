@@ -683,6 +683,11 @@ Two chunk charges in one cycle                    Decided in every bank in admis
                                                   be refused for space.
 Two first contributions of one chunk              The second follows the first's charge and takes its outcome.
 A claim and another group's shared charge         The charge is taken only if the claim stays covered.
+An install and chunk charges not yet decided      The install is checked against the slots charged before it.
+                                                  The charges are decided after it, against the totals it
+                                                  leaves, and can be refused for space. A charge decided while
+                                                  the check is made is decided as if the reservation were
+                                                  taken, also when the install then fails.
 Contributions of one chunk landing on two ports   Independent. The chunk is ready when both have landed.
 A duplicate arriving while the original lands     Dropped as ``DUPLICATE``. The original lands unchanged.
 A retransmission while the chunk is being         Dropped as ``DUPLICATE``. The child gets the multicast.

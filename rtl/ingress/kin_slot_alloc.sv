@@ -101,6 +101,8 @@ module kin_slot_alloc
   part_t           [ NUM_BANKS-1:0]                           maint_count;
   logic            [ ACCOUNT_W-1:0]                           maint_amount;
   logic            [ NUM_BANKS-1:0]                           maint_banks;
+  logic                                                       claim_start;
+  logic                                                       claim_check;
   logic                                                       claim_apply;
   logic                                                       claim_ok;
   logic            [ NUM_BANKS-1:0]                           bank_zero;
@@ -152,6 +154,8 @@ module kin_slot_alloc
       .o_count         (maint_count),
       .o_amount        (maint_amount),
       .o_banks         (maint_banks),
+      .o_claim_start   (claim_start),
+      .o_claim_check   (claim_check),
       .o_claim_apply   (claim_apply)
   );
 
@@ -490,6 +494,7 @@ module kin_slot_alloc
   // Stage 2: decisions
   // ---------------------------------------------------------------------------
   delta_t [NUM_BANKS-1:0]                free_r;
+  delta_t [NUM_BANKS-1:0]                free_less_r;
   delta_t [NUM_BANKS-1:0]                step_free_r;
   fair_t  [NUM_BANKS-1:0]                limit_base_r;
   fair_t  [NUM_BANKS-1:0]                limit_step_r;
@@ -554,7 +559,7 @@ module kin_slot_alloc
         logic   fair;
         logic   covered;
 
-        free = free_r[bank];
+        free = free_less_r[bank];
         step = step_free_r[bank];
         claim = delta_of_part(claim_amount_r[bank]);
         limit_base = limit_base_r[bank];
@@ -648,29 +653,43 @@ module kin_slot_alloc
   // ---------------------------------------------------------------------------
   // Totals: the free count and fairness limit of the next cycle
   // ---------------------------------------------------------------------------
-  // A reservation claim is checked against the lanes of this cycle and the
-  // next, taken in full, and takes its slots in the next cycle, so it is safe
-  // against them without waiting for their decisions
-  logic [NUM_BANKS-1:0] claim_fits;
+  // A reservation claim is checked against the slots charged so far, and the
+  // charges still in the lanes are decided after it. Its slots reach the free
+  // count two cycles after the check, so until then the lanes decide against
+  // a copy of the free count less the claim. In the cycle of the check the
+  // outcome is not known yet and the claim is taken off in any case.
+  logic   [NUM_BANKS-1:0] claim_fits;
+  delta_t [NUM_BANKS-1:0] claim_left;
+  delta_t                 hold_amount;
+  fair_t                  hold_share;
+  logic   [NUM_BANKS-1:0] hold_on;
+  delta_t [NUM_BANKS-1:0] claim_hold;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      delta_t lane_take;
-      lane_take = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (ch2_valid_r[lane]) lane_take = lane_take + delta_of_part(ch2_part_r[lane][bank]);
-        if (ch1_valid_r[lane]) lane_take = lane_take + delta_of_part(ch1_part_r[lane][bank]);
-      end
-      claim_fits[bank] = !maint_banks[bank] ||
-          (free_now[bank] - lane_take >= slot_delta(maint_amount));
+      claim_left[bank] = free_now[bank] - slot_delta(maint_amount);
+      claim_fits[bank] = !maint_banks[bank] || !claim_left[bank][$bits(delta_t)-1];
     end
   end
 
   assign claim_ok = (claim_fits == '1);
 
+  // The share of the claim is formed apart from the free count and taken off
+  // the fairness limit last, which keeps the check off the limit's path
+  always_comb begin
+    hold_amount = claim_start ? slot_delta(i_resv.amount) : slot_delta(maint_amount);
+    hold_share  = scaled(share_r, fair_of(hold_amount));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      hold_on[bank] = (claim_start && i_resv.banks[bank]) ||
+          (claim_check && claim_ok && maint_banks[bank]);
+      claim_hold[bank] = hold_on[bank] ? hold_amount : '0;
+    end
+  end
+
   // The deltas are formed for each outcome of the two decisions, which arrive
   // last and only select one. The fairness limit of the next cycle is kept as
-  // the share of this cycle's free count and the share of the selected delta.
+  // the share of this cycle's free count less a claim in progress, and the
+  // share of the selected delta.
   delta_t [NUM_BANKS-1:0] step_free;
   fair_t  [NUM_BANKS-1:0] limit_base_nxt;
   fair_t  [NUM_BANKS-1:0] limit_step_nxt;
@@ -707,7 +726,8 @@ module kin_slot_alloc
       limit[3] = base_limit - limit0 - limit_taken;
       step_free[bank] = free[lane_ok];
       limit_step_nxt[bank] = limit[lane_ok];
-      limit_base_nxt[bank] = scaled(share_r, fair_of(free_now[bank]));
+      limit_base_nxt[bank] = scaled(share_r, fair_of(free_now[bank])) -
+          (hold_on[bank] ? hold_share : '0);
     end
   end
 
@@ -765,6 +785,7 @@ module kin_slot_alloc
       refused_unfilled_r <= '0;
       step_free_r        <= '0;
       limit_step_r       <= '0;
+      free_less_r        <= '{default: delta_t'(BANK_SLOTS)};
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         limit_base_r[bank] <= fair_t'(16 * BANK_SLOTS);
       end
@@ -776,6 +797,7 @@ module kin_slot_alloc
       limit_base_r    <= limit_base_nxt;
       limit_step_r    <= limit_step_nxt;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        free_less_r[bank] <= free_now[bank] - claim_hold[bank];
         ev_charged_r[bank] <= ev_charged[bank][SLOT_CREDIT] + ev_charged[bank][SLOT_MAINT];
         lane0_unfilled_r[bank] <= delta_of_part(
             shared[0][bank]
@@ -820,12 +842,14 @@ module kin_slot_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Share behind the fairness limit's registers. A reset edge loads the limit
-  // with the reset share's value, also after a reset of one cycle.
-  logic [FAIR_W:0] limit_share_r;
+  // Share and claim behind the registers of stage 3. A reset edge loads the
+  // limit with the reset share's value, also after a reset of one cycle.
+  logic   [     FAIR_W:0] limit_share_r;
+  delta_t [NUM_BANKS-1:0] claim_hold_r;
 
   always_ff @(posedge i_clk) begin
     limit_share_r <= i_rst_n ? share_r : (FAIR_W + 1)'(16);
+    claim_hold_r  <= i_rst_n ? claim_hold : '0;
   end
 
   a_no_charge_decided_in_sweep :
@@ -835,12 +859,18 @@ module kin_slot_alloc
     a_no_credit_in_sweep :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_credit[bank].valid);
 
-    // The two parts of the fairness limit add up to the share of the free count
+    // The two parts of the fairness limit add up to the share of the lanes'
+    // free count
     a_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         limit_base_r[bank] + limit_step_r[bank] == scaled(
-        limit_share_r, fair_of(free_now[bank])
+        limit_share_r, fair_of(free_less_r[bank] + step_free_r[bank])
     ));
+
+    // The lanes' copy of the free count differs only by a claim in progress
+    a_free_less :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        free_less_r[bank] == free_r[bank] - claim_hold_r[bank]);
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_checks

@@ -48,6 +48,8 @@ module kin_slot_maint
     output part_t           [ NUM_BANKS-1:0]                           o_count,
     output logic            [ ACCOUNT_W-1:0]                           o_amount,
     output logic            [ NUM_BANKS-1:0]                           o_banks,
+    output logic                                                       o_claim_start,
+    output logic                                                       o_claim_check,
     output logic                                                       o_claim_apply
 );
 
@@ -103,6 +105,8 @@ module kin_slot_maint
   assign o_resv_ready   = idle && !acct_pending_r && !i_return_valid;
   assign resv_take      = i_resv_valid && o_resv_ready;
   assign claim_write    = (state_r == MAINT_CLAIMED) && o_resv_ok;
+  assign o_claim_start  = resv_take && i_resv.claim;
+  assign o_claim_check  = (state_r == MAINT_CLAIM);
   assign o_claim_apply  = claim_write;
   assign o_inject       = (state_r == MAINT_INJECT) ? o_banks : '0;
 

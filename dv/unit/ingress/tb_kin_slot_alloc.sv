@@ -183,6 +183,8 @@ module tb_kin_slot_alloc;
 
   int answer_prev[LANES];  // -1 none, else the model's answer
   int install_result;
+  int hold_now[BANKS];
+  int hold_next[BANKS];
   int check_result;
   int charged_hist[2][BANKS];
   int unfilled_hist[2][BANKS];
@@ -201,6 +203,7 @@ module tb_kin_slot_alloc;
   int n_no_share_ok;
   int n_multi_bank_refused;
   int n_returns;
+  int n_install_over_lanes;
   int ok_by_group[GROUPS];
 
   // A lane charge in every bank against the given free counts and claims,
@@ -336,25 +339,45 @@ module tb_kin_slot_alloc;
       if (charges[index].due == edge_count) charges.delete(index);
     end
 
-    // Reservation claim against the lanes of this edge and the next taken in
-    // full; its slots are taken at the next edge
+    // Reservation claim against the slots charged before it, and the lanes
+    // decided after it. The lanes of this edge see the claim whatever its
+    // outcome, and those of the next edge see it if it fits. Its slots are
+    // taken at the next edge.
+    for (int bank = 0; bank < BANKS; bank++) begin
+      hold_now[bank]  = hold_next[bank];
+      hold_next[bank] = 0;
+    end
     if (install_due) begin
       bit fits;
       fits = 1'b1;
       for (int bank = 0; bank < install_ev.n && bank < BANKS; bank++) begin
-        int take;
-        take = 0;
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (lane_has[lane] && !lane_chg[lane].refuse) begin
-            take += in_bank(lane_chg[lane].n, bank) * lane_chg[lane].beats;
+        if (free_before[bank] < install_ev.amount) fits = 1'b0;
+        hold_now[bank] = install_ev.amount;
+      end
+      // Installs that fit only because the charges in the lanes are not
+      // counted before their decisions
+      if (fits) begin
+        bit over;
+        over = 1'b0;
+        for (int bank = 0; bank < install_ev.n && bank < BANKS; bank++) begin
+          int take;
+          take = 0;
+          foreach (charges[index]) begin
+            if (charges[index].due <= edge_count + 1 && !charges[index].refuse) begin
+              take += in_bank(charges[index].n, bank) * charges[index].beats;
+            end
           end
-        end
-        foreach (charges[index]) begin
-          if (charges[index].due == edge_count + 1 && !charges[index].refuse) begin
-            take += in_bank(charges[index].n, bank) * charges[index].beats;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (lane_has[lane] && !lane_chg[lane].refuse) begin
+              take += in_bank(lane_chg[lane].n, bank) * lane_chg[lane].beats;
+            end
           end
+          if (free_before[bank] - take < install_ev.amount) over = 1'b1;
         end
-        if (free_before[bank] - take < install_ev.amount) fits = 1'b0;
+        if (over) n_install_over_lanes++;
+      end
+      for (int bank = 0; bank < install_ev.n && bank < BANKS; bank++) begin
+        if (fits) hold_next[bank] = install_ev.amount;
       end
       install_result = int'(fits);
       if (fits) begin
@@ -369,9 +392,11 @@ module tb_kin_slot_alloc;
     // Lanes
     begin
       int free[BANKS];
+      int free_held[BANKS];
       bit ok0;
       ok0  = 1'b0;
-      free = free_before;
+      for (int bank = 0; bank < BANKS; bank++) free[bank] = free_before[bank] - hold_now[bank];
+      free_held = free;
       for (int lane = 0; lane < LANES; lane++) begin
         answer_prev[lane] = -1;
         if (!lane_has[lane]) continue;
@@ -404,7 +429,7 @@ module tb_kin_slot_alloc;
             for (int bank = 0; bank < BANKS; bank++) begin
               acct[bank][lane_chg[0].group] -= in_bank(lane_chg[0].n, bank) * lane_chg[0].beats;
             end
-            alone = decide(lane_chg[1], free_before, share, inc_alone, short_alone, fair_alone);
+            alone = decide(lane_chg[1], free_held, share, inc_alone, short_alone, fair_alone);
             for (int bank = 0; bank < BANKS; bank++) begin
               acct[bank][lane_chg[0].group] = save[bank];
             end
@@ -465,6 +490,8 @@ module tb_kin_slot_alloc;
       charged_total[bank]  = 0;
       unfilled_total[bank] = 0;
       claim_on[bank]       = 1'b0;
+      hold_now[bank]       = 0;
+      hold_next[bank]      = 0;
     end
     events.delete();
     charges.delete();
@@ -905,6 +932,44 @@ module tb_kin_slot_alloc;
     report("one-cycle reset");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Installs beside charges
+  // ---------------------------------------------------------------------------
+  // Both lanes charge large chunks at full rate and credits lag, so the pool
+  // stays near full and the charges in the lanes often exceed the free count.
+  // A reserve of 0 must always fit, and every answer must follow the model,
+  // which counts only the slots charged before the install.
+  task automatic install_busy();
+    int reserve_zero;
+    fair_num = 4'd0;
+    quiet(4);
+    for (int group = 100; group < 116; group++) install(group, 32, 0, 1);
+    traffic(300, 100, 115, 100, 20, 32);
+    reserve_zero = 0;
+    fork
+      traffic(12000, 100, 115, 100, 25, 32);
+      begin
+        for (int index = 0; index < 96; index++) begin
+          int group;
+          group = 120 + index;
+          repeat ($urandom_range(20, 100)) @(negedge clk);
+          if (index % 3 == 2) begin
+            install(group, $urandom_range(1, 32), $urandom_range(1, 60), -1);
+          end else begin
+            install(group, $urandom_range(1, 32), 0, 1);
+            reserve_zero++;
+          end
+        end
+      end
+    join
+    quiet(6);
+    report("installs beside charges");
+    $display("installs: %0d of reserve 0, %0d fitted only with the lanes' charges undecided",
+             reserve_zero, n_install_over_lanes);
+    if (n_install_over_lanes < 10) fail("too few installs met charges above the free count");
+    drain(100, 115);
+  endtask
+
   initial begin
     int big_ok;
     int got;
@@ -931,6 +996,7 @@ module tb_kin_slot_alloc;
     n_no_share_ok        = 0;
     n_multi_bank_refused = 0;
     n_returns            = 0;
+    n_install_over_lanes = 0;
     for (int group = 0; group < GROUPS; group++) ok_by_group[group] = 0;
     model_reset();
 
@@ -941,6 +1007,11 @@ module tb_kin_slot_alloc;
 
     if ($test$plusargs("one_cycle_reset")) begin
       one_cycle_reset();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("install_busy")) begin
+      install_busy();
       $display("TEST PASSED");
       $finish;
     end

@@ -23,3 +23,5 @@ $(eval $(call kin_test,ingress_buffer_16,tb_kin_ingress_buffer,$(INGRESS_TB_F),$
 $(eval $(call kin_test,ingress_port_reset_ready,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,+reset_first_cycle,38))
 # Reset low at one rising edge, with a fair share other than 16/16
 $(eval $(call kin_test,ingress_slot_alloc_short_reset,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,+one_cycle_reset,39))
+# Installs while both lanes charge and the pool is near full
+$(eval $(call kin_test,ingress_slot_alloc_install_busy,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,+install_busy,40))
