@@ -356,7 +356,7 @@ model:
 # -----------------------------------------------------------------------------
 # Runs the flow's synthesis step and times its netlist at the slow and fast
 # corners with syn/time.tcl, which buffers high-fanout nets as placement would
-# and leaves reset untimed. syn/summary.sh reads the Yosys area and the timing report, and
+# and times reset as an ordinary input. syn/summary.sh reads the Yosys area and the timing report, and
 # the target fails when either lacks a section or the setup slack is negative.
 # SYN_FLAGS takes -D and -G options, SYN_NAME keeps a reduced build apart from
 # the full one, and SYN_STAGES lists register groups whose worst path is

@@ -578,7 +578,9 @@ offers search every quarter's pool from the preferred one. ``make test TESTS=sto
 frees slots of one quarter only, and sends charged chains of 2 to 12 beats, several chains at once and chains
 beside the walker and the row reader. Every beat lands and reads back (249 fallbacks to another quarter).
 ``make test TESTS=store_xbar_reset`` resets the crossbar six times in mid-traffic and checks that no stream is
-taken in reset and that a beat offered in the first cycle after reset is taken in that cycle.
+taken in reset and that a beat offered in the first cycle after reset is taken in that cycle. The reset input
+gates only the grant outputs of each block, with one gate, so it stays out of the ranks, and
+``store_xbar_reset_cone`` checks that the blocks still form grants in reset.
 
 7.6 Staging macros
 ------------------
@@ -881,8 +883,8 @@ SYN_FILELIST=rtl/kin_top.f``, which runs the synthesis step of the OpenROAD flow
 buffers the nets whose fanout breaks the slew and capacitance limits, as placement would. Without this step a
 register driving a few hundred pins reads as 1.7 ns, and the flow's floorplan step does not insert buffers.
 The buffering is done without placement and often builds a chain of buffers where placement would build a
-tree, so high-fanout nets read slower here than they will after placement. Reset is not timed, because it is
-buffered as a tree at placement.
+tree, so high-fanout nets read slower here than they will after placement. The reset input's net is buffered
+by the same step, and reset is timed as an ordinary input with no false path.
 
 ``syn/summary.sh`` reads the Yosys cell count and area (from the top module of a hierarchical report or the
 single module of a leaf) and the timing report, and prints the cells after buffering, the macros, the area,
@@ -926,8 +928,8 @@ and the area includes the macros. Slack is the worst setup slack at the slow (SS
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The row of ``kin_chunk_control`` was
 measured on this revision and that of ``kin_slot_alloc`` before its reservation check changed (section 11.3),
-both with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of ``kin_xbar_bank`` with its ranks counted in thermometer
-codes. The rows of ``kin_bound_alloc_track`` and
+both with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of ``kin_xbar_bank`` on this revision, the only row with
+reset timed (section 11.1). Every other row was measured with ``i_rst_n`` as a false path. The rows of ``kin_bound_alloc_track`` and
 ``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
 options. The other rows are of
 earlier revisions of their blocks and were not run again.
@@ -945,7 +947,7 @@ kin_lane_op (FP8)       2,567      0       309         +540     n/m      0      
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
 kin_bank                228,594    56      84,865      +98      n/m      0
-kin_xbar_bank           179,737    96      31,044      +94      +456     0        One bank's crossbar block, ``BANK=0``
+kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
 kin_scheduler           239,452    128     66,793      +275     n/m      0        Ready array in 32 slices
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607     n/m      0        ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
@@ -972,7 +974,7 @@ kin_lane_op (FP8)       Input ``i_b``                                  Classify 
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
 kin_bank                Link RAM output of a quarter                   Result read lane's occupancy        +98         46 (14)
-kin_xbar_bank           Input ``i_beat`` (bank field of a stream)      Output ``o_grant`` (stream ready)   +94         18 (9)
+kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
 kin_scheduler           Ready bit of a slice                           ``group_mask`` (granted group)      +275        43 (16)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
@@ -1010,8 +1012,14 @@ endpoints, all in the commit queue, through the choice of the commit record on l
 commit record chosen without the grants. The last run meets 480 MHz by 98 ps with no failing endpoint, on a
 path from a link RAM output through a result lane's plan into its occupancy count. It took 583 s.
 
-One bank's block of the crossbar (``kin_xbar_bank``) meets by 94 ps, and by 456 ps at the fast corner, with its
-ranks counted in thermometer codes. Before that change it failed by 61 ps at 8 endpoints, all of them its grant
+One bank's block of the crossbar (``kin_xbar_bank``) meets by 98 ps, and by 460 ps at the fast corner, with its
+ranks counted in thermometer codes and reset timed. Its worst path runs from the rotating priority input
+through the ranks to a grant output. The reset input reaches the grant outputs through one gate, with 646 ps
+of slack, and the registers with 1,236 ps. When the reset gated the requests instead, the block met by 94 ps
+with reset as a false path, and timed as an input the reset reached the grants through the prefix counts and
+ranks (21 levels, 11 of them buffers) with 46 ps of slack, as the block's worst path. In the engine that path
+starts 30 percent into the cycle while the beats start from registers, so the gate was moved to the outputs.
+Before the thermometer codes the block failed by 61 ps at 8 endpoints, all of them its grant
 outputs, which become the ports' ``o_wr_ready``. That path ran from the bank field of a stream's beat through
 the bank compare, the two saturating prefix counts, the rank and the room limit to the grant (22 levels, 10 of
 them buffers), and it took both port budgets, 625 ps before and after. In that run the column multiplexers and

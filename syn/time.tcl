@@ -34,19 +34,13 @@ read_sdc $::env(KIN_SDC)
 source $::env(PLATFORM_DIR)/setRC.tcl
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# Data pins only
-# Reset fans out to every control register and is buffered as a tree at
-# placement, so its unbuffered net would hide the data paths here.
-foreach port {i_rst_n} {
-  if { [llength [get_ports -quiet $port]] > 0 } {
-    set_false_path -from [get_ports $port]
-  }
-}
-
 # Fanout buffering
 # Synthesis leaves register outputs unbuffered, and a flop driving a few
 # hundred pins would read as nanoseconds. The pre-placement repair buffers
-# those nets for slew and capacitance without moving or resizing logic.
+# those nets for slew and capacitance without moving or resizing logic. The
+# reset input's net is buffered in the same way, so reset is timed as an
+# ordinary input, with no exception, both as the reset term of every register
+# and where it gates a ready output.
 progress "design read"
 repair_design -pre_placement
 progress "buffering done"

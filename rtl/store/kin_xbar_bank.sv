@@ -92,11 +92,9 @@ module kin_xbar_bank
   logic       [     COLUMNS-1:0][STREAMS-1:0] select;
   kin_wbeat_t [     COLUMNS-1:0]              column_beat;
 
-  // Requests are gated by the reset input itself, so that no stream is taken
-  // while the staging is in reset and one is taken in the first cycle after it
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      request[stream] = i_rst_n && i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
+      request[stream] = i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
           !i_beat[stream].overwrite;
     end
   end
@@ -130,7 +128,11 @@ module kin_xbar_bank
     end
   end
 
-  assign o_grant = grant;
+  // The grants leave through one gate of the reset input, so that no stream is
+  // taken in any cycle of a reset and one is taken in the first cycle after
+  // it. The staging may push in the first cycle of a reset, and its reset at
+  // the same edge drops the push.
+  assign o_grant = grant & {STREAMS{i_rst_n}};
 
   // ---------------------------------------------------------------------------
   // Columns
@@ -183,7 +185,7 @@ module kin_xbar_bank
 
   always_comb begin
     for (int stream = 0; stream < STREAMS; stream++) begin
-      land_request[stream] = i_rst_n && i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
+      land_request[stream] = i_valid[stream] && (i_beat[stream].bank == BANK_W'(BANK)) &&
           i_beat[stream].overwrite;
     end
   end
@@ -201,7 +203,7 @@ module kin_xbar_bank
   );
 
   assign land_take    = land_any && land_room;
-  assign o_land_grant = land_take ? land_grant : '0;
+  assign o_land_grant = (land_take && i_rst_n) ? land_grant : '0;
 
   kin_xbar_select u_land_select (
       .i_select(land_grant),

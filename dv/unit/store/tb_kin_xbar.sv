@@ -252,6 +252,27 @@ module tb_kin_xbar;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Reset gate of the grants
+  // ---------------------------------------------------------------------------
+  // The reset input may only gate a bank's grant outputs. In reset, with beats
+  // offered, the bank's own grants must still form from the requests, which
+  // shows that the reset input stays out of the ranks.
+  int reset_grant_cycles[NUM_BANKS];
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_cone
+    always @(posedge clk) begin
+      if (!rst_n && u_dut.g_bank[bank].u_bank.grant != '0) reset_grant_cycles[bank]++;
+    end
+  end
+
+  function automatic int reset_grants();
+    int total;
+    total = 0;
+    foreach (reset_grant_cycles[bank]) total += reset_grant_cycles[bank];
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   // A reset drops every staged beat, so the expected beats are cleared with
@@ -328,6 +349,7 @@ module tb_kin_xbar;
     dropped       = 0;
     reset_offers  = 0;
     foreach (next_index[stream]) next_index[stream] = 0;
+    foreach (reset_grant_cycles[bank]) reset_grant_cycles[bank] = 0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n    = 1'b1;
@@ -350,6 +372,11 @@ module tb_kin_xbar;
     if (reset_offers == 0) fail("no beat was offered while in reset");
     if (dropped == 0) fail("no reset found beats in staging");
     if (accepted != delivered + dropped) fail("beats taken do not match beats delivered and dropped");
+    if ($test$plusargs("reset_cone")) begin
+      $display("%0d bank cycles in reset with the ranks granting and the outputs gated",
+               reset_grants());
+      if (reset_grants() == 0) fail("no bank formed a grant in reset, so reset reaches the ranks");
+    end
     $display("TEST PASSED");
     $finish;
   end

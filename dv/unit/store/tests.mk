@@ -21,3 +21,5 @@ $(eval $(call kin_test,store_traffic_two_columns,tb_kin_store,$(STORE_TB_F),$(ST
 $(eval $(call kin_test,store_last_slots,tb_kin_bank,$(STORE_TB_F),$(STORE_TB)/tb_kin_bank.sv,+seed=68 +last_slots,68))
 # Crossbar reset in mid-traffic, with a beat offered in the first cycle after each reset
 $(eval $(call kin_test,store_xbar_reset,tb_kin_xbar,$(STORE_TB_F),$(STORE_TB)/tb_kin_xbar.sv,+seed=69,69))
+# The same resets, with the ranks checked to run apart from the reset input
+$(eval $(call kin_test,store_xbar_reset_cone,tb_kin_xbar,$(STORE_TB_F),$(STORE_TB)/tb_kin_xbar.sv,+seed=70 +reset_cone,70))
