@@ -144,8 +144,9 @@ module kin_egress_port
   assign tx_valid = tvalid_r && i_link_ready && i_enable;
   assign sent = tx_valid && i_tx_tready;
 
-  // Link-ready falls with the reset input, so tvalid does too. The gate is
-  // kept at the output, because the port's registers are reset at the same edge.
+  // The engine's link-ready output falls with the reset input, so tvalid does
+  // too. The gate is kept at the output, because the port's registers are reset
+  // at the same edge.
   assign o_tx_tvalid = tx_valid && i_rst_n;
   assign out_free = !tvalid_r || sent;
 
