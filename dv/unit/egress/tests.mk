@@ -12,3 +12,5 @@ $(eval $(call kin_test,egress_back_to_back,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS
 $(eval $(call kin_test,egress_notice_slow_read,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+back_to_back +notice_slow,44))
 # Result packets of 1, 2, 8 and 32 beats, idle and back to back
 $(eval $(call kin_test,egress_round_length,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+round_length,45))
+# A result beat held on the bus when reset falls
+$(eval $(call kin_test,egress_reset_tvalid,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+reset_tvalid,46))
