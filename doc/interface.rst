@@ -474,7 +474,7 @@ Every child stored, not yet final                Dropped as ``DUPLICATE``
 Final result retained                            Retransmission: payload dropped as ``REPLAY``, result
                                                  replayed to child ``c`` alone on the result channel
 Partial sent up, parent's result not yet final   Retransmission: payload dropped as ``REPLAY``, partial
-                                                 sent to the parent again
+                                                 sent to the parent again, with resends spaced as below
 Complete, every child acknowledged               Dropped as ``DUPLICATE``
 ===============================================  ===========================================================
 
@@ -488,7 +488,8 @@ whatever its outcome, so that the release of ``s - 4`` proceeds even when a payl
 A result from the parent for chunk ``s`` is admitted only at a non-root engine whose entry serves ``s`` with
 the partial sent up and with the same count. It lands over the partial and becomes final when its ``tlast``
 checks pass. A result that finds a send-up or resend job of its entry queued or running is dropped as
-``DUPLICATE``, because the job may still read the partial, and the children's retransmissions bring it again.
+``DUPLICATE``, because the job may still read the partial, and the parent's answer to the next copy of the
+partial brings it again.
 Any other result that matches no such entry, including a repeated result after the first became final, is
 dropped as ``UNEXPECTED``, or as ``COUNT`` when only the count differs.
 
@@ -506,6 +507,14 @@ retransmission is dropped as ``REPLAY``. Its replay or resend is queued only whi
 queue of its channel is free (section 10.4.4) and the group is not being aborted. Otherwise no job is queued,
 and the child's next retransmission asks again. A second result from the parent while the first is still
 landing is dropped as ``DUPLICATE``.
+
+Resends for retransmissions are spaced, so that the parent's answer to a copy of the partial finds no upward
+job of the entry while the children keep retransmitting. The engine counts time in units of 1,024 cycles
+from reset. A retransmission queues a resend only when no send-up or resend of the entry is queued or
+running, and only when the count has advanced by at least 2 since the last resend of the partial was queued,
+whether for a retransmission or for a notice. The first resend after the send-up is not held back. A resend
+for a retransmission therefore follows the resend before it by at least 1,025 cycles, and a parent's answer
+that reaches the engine within 1,024 cycles of its copy's queuing never meets another resend.
 
 A chunk is discarded when it times out while collecting, or when one of its packets fails after its payload
 began to land (a late length error or poison). The entry then refuses contributions (``DISCARD``), packets of
@@ -659,7 +668,10 @@ contribution takes a place at that moment, no notice is sent, and the host's los
 
 At a non-root engine, a notice taken from the parent (section 6.4) marks the partial for resend. A resend is
 queued under the half-free rule ``RESEND_DELAY`` x 16 cycles after the notice was taken, if the entry still
-serves the chunk with the partial sent up and no result from the parent landing or final. At most 16 marked
+serves the chunk with the partial sent up and no result from the parent landing or final, and the group is
+installed and not being aborted or retired. The abort of a group, and a retire once its checks have passed,
+drop every marked partial of the group, so no resend of an earlier installation follows an abort or a
+reinstall. A resend is queued for a notice whatever the spacing of section 6.4. At most 16 marked
 partials wait for their delay at once, counting the notices taken and not yet queued, and a notice that finds
 16 waiting is dropped as ``DUPLICATE``. A notice for an odd chunk sequence also counts a place for a notice of
 an even sequence decided in the same cycle, so it is dropped when it finds 15. The delay keeps a parent whose
@@ -1162,6 +1174,14 @@ lands, a contribution for the entry is dropped and counted as a duplicate, and
 no resend is queued, because the result overwrites the retained partial in
 place. The engine refuses the result under a queued job as well as a running
 one, so that no job can start between the check and the landing.
+
+A result refused in this way is brought again only by the parent's answer to
+a later copy. If every retransmission queued a resend, children that
+retransmit more often than the round trip to the parent would keep a resend
+queued or reading, and every answer would be refused. A retransmission therefore
+queues no resend while an upward job of its entry is queued or running, nor
+within two time units of the last resend (section 6.4), and the answer to the
+last copy finds the entry free of upward jobs.
 
 10.4.6 Sequence comparison
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
