@@ -158,7 +158,8 @@ Admission and the chunk tracker form two lanes. Lane k takes every operation who
 and each lane holds its half of the tracker (4,096 entries) in one RAM of 4,096 x 119 bits. An entry word holds
 the sequence, state, seen and stored bitmaps (the stored bitmap becomes the acknowledgement bitmap once the
 result is final), the chunk's count, whose valid bit also marks the chunk as charged, the captured epoch, a
-coarse start time and the mark of a partial waiting for a delayed resend. Internal operations (completion,
+coarse start time (the time of the last resend while a partial is up) and the mark of a partial waiting for a
+delayed resend. Internal operations (completion,
 release, parent's result final, discard, sweep, expire, install, abort scan, resend) run through the same lane pipeline
 as headers, so there is one read-modify-write path per entry.
 
@@ -243,16 +244,24 @@ takes the abort when eight charged chunks collect and the allocator takes a retu
 cycles of the register block and the context table gives the 96 cycles of the specification.
 
 A notice from the parent is checked like a parent's result and taken only by an entry with its partial sent
-up. It sets the entry's mark and is queued with its time in ``kin_resend_delay``, one FIFO of 16 per lane,
+up. It sets the entry's mark and is queued with its time in ``kin_resend_delay``, one queue of 16 per lane,
 with places taken at s4 so that both lanes together never hold more than 16. When ``RESEND_DELAY`` x 16
 cycles have passed, the head is offered to its lane as a resend operation, which shares the recovery
 operations' place in selection and comes after them. The operation clears the mark and queues a resend under
-the half-free rule only if the entry still serves the chunk with its partial sent up. ``track_parent_notice``
-checks the duplicate notice, the delay, and that no resend follows once the parent's result has landed.
+the half-free rule only if the entry still serves the chunk with its partial sent up and the group is active.
+While an abort (or a retire past its checks) runs, every queued mark of its group is flagged dead from the
+next cycle on, and a dead head leaves the queue without being offered. A mark decided before the abort
+reaches the queue while the abort still runs, so no mark of an earlier installation survives it.
+``track_parent_notice`` checks the duplicate notice, the delay, and that no resend follows once the parent's
+result has landed, and ``track_resend_abort`` that no mark acts after an abort and a reinstall.
 
 A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
 against the upward jobs of the four older operations still in flight, so a result never lands while an
-upward job of its entry can read the partial.
+upward job of its entry can read the partial. A retransmission queues a resend only when the same check
+finds no upward job and the time count has advanced by 2 since the start time of the entry, which the
+resend then sets to the current count. The result start of a partial sets the start time 2 behind the
+count, so the first resend is not held back. Resends therefore leave gaps of at least 1,025 cycles in which
+the parent's answer to the last copy finds no upward job (``track_resend_spacing``).
 
 Each job queue keeps two counts. The queue count (16 entries) is what completions and parents' results
 reserve at selection, so they never wait for the replicator. The place count adds the jobs handed to the

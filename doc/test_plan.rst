@@ -321,6 +321,16 @@ track_timeout_wait        Chunks time out while every discard slot is taken, wai
 track_timeout_wait_late   As track_timeout_wait with a late error waiting, which takes the freed slot first
 track_charge_places       640 first contributions on lane 0 with eight multicasts held, and twelve replays
                           asked for, each of which must be queued
+track_resend_abort        A notice marks a partial with a resend delay of 640 cycles, and the group is aborted
+                          100 cycles later, then installed again with the same epoch and start, and its chunk
+                          0 is sent up again. No resend operation or resend of the group may follow the
+                          abort's start.
+track_resend_spacing      Eight children retransmit chunk 0 of a non-root group, one retransmission a cycle,
+                          while its partial is up, and the parent answers every copy. A parent's result must
+                          be taken within 6,000 cycles.
+track_parent_child        A result and a notice from the parent's port with a child index other than
+                          ``parent_child`` are dropped as ``BAD_FIELD``, with no partial up and with the
+                          partial up, which stays unmarked and takes the parent's own result afterwards
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

@@ -354,6 +354,8 @@ module kin_chunk_control
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_resend_delay(i_resend_delay),
+      .i_abort_active(abort_active),
+      .i_abort_group (abort_group),
       .i_mark_take   (mark_take),
       .o_mark_ok     (mark_ok),
       .i_mark_valid  (mark_valid),

@@ -52,6 +52,9 @@ module kin_tracker_classify
     output logic                            o_anomaly
 );
 
+  // Time units between two resends for retransmissions
+  localparam int RESEND_SPACING = 2;
+
   logic         [MAX_CHILDREN-1:0] own;
   logic         [       SEQ_W-1:0] seq_diff;
   logic                            seq_match;
@@ -60,6 +63,7 @@ module kin_tracker_classify
   logic                            all_seen_after;
   logic                            all_stored_before;
   logic         [      TIME_W-1:0] elapsed;
+  logic                            resend_spaced;
   /* verilator lint_off UNUSEDSIGNAL */
   kin_adm_req_t                    req;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -70,6 +74,7 @@ module kin_tracker_classify
   assign seq_match         = (seq_diff == '0);
   assign seq_stale         = seq_diff[SEQ_W-1];
   assign elapsed           = i_now - i_entry.start;
+  assign resend_spaced     = (elapsed >= TIME_W'(RESEND_SPACING));
 
   assign all_seen_before   = ((i_entry.seen & i_child_mask) == i_child_mask);
   assign all_seen_after    = (((i_entry.seen | own) & i_child_mask) == i_child_mask);
@@ -152,13 +157,17 @@ module kin_tracker_classify
                 end
                 ES_DISCARD, ES_TIMED_OUT: o_reason = DROP_DISCARD;
 
-                // Retransmissions are replay requests whether or not a job is queued
+                // Retransmissions are replay requests whether or not a job is queued.
+                // The partial keeps its last resend's time in start, and the
+                // next resend waits two units, so that the parent's answer to
+                // that copy is not refused under a resend.
                 ES_PARTIAL: begin
                   o_reason = DROP_REPLAY;
-                  if (i_extra_ok[0] && !i_aborting) begin
+                  if (i_extra_ok[0] && !i_aborting && !i_up_busy && resend_spaced) begin
                     o_job_valid[0]  = 1'b1;
                     o_job_kind_up   = JOB_RESEND;
                     o_extra_take[0] = 1'b1;
+                    o_entry.start   = i_now;
                   end
                 end
                 ES_FINAL: begin
@@ -240,7 +249,9 @@ module kin_tracker_classify
             o_job_valid[1] = !i_aborting;
             o_result_final = 1'b1;
           end else begin
+            // The first resend is not held back
             o_entry.state  = ES_PARTIAL;
+            o_entry.start  = i_now - TIME_W'(RESEND_SPACING);
             o_job_valid[0] = !i_aborting;
           end
         end else begin
@@ -384,13 +395,16 @@ module kin_tracker_classify
       // -----------------------------------------------------------------------
       // Resend delay over
       // -----------------------------------------------------------------------
+      // An abort drops the group's marks, and the group check here covers a
+      // retire that is still checking
       LOP_RESEND: begin
         if (seq_match) begin
           o_entry.marked = 1'b0;
           if (i_entry.state == ES_PARTIAL && i_extra_ok[0] && !i_aborting) begin
-            o_job_valid[0]  = 1'b1;
+            o_job_valid[0]  = i_ctx_active;
             o_job_kind_up   = JOB_RESEND;
-            o_extra_take[0] = 1'b1;
+            o_extra_take[0] = i_ctx_active;
+            o_entry.start   = i_now;
           end
         end
       end

@@ -247,7 +247,7 @@ module kin_tracker_lane
       if (ctx.root) begin
         group_ok     = 1'b0;
         group_reason = DROP_UNEXPECTED;
-      end else if (req3.ext_port != ctx.parent_port) begin
+      end else if (req3.ext_port != ctx.parent_port || req3.child != ctx.parent_child) begin
         group_ok     = 1'b0;
         group_reason = DROP_BAD_FIELD;
       end

@@ -3287,6 +3287,212 @@ module tb_chunk_control;
     end
   end
 
+  // ===========================================================================
+  // Resends after an abort, under retransmissions, and the parent's child index
+  // ===========================================================================
+  int          resend_watch_group = -1;
+  int unsigned resend_watch_ops = 0;
+  int unsigned resend_watch_jobs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && resend_watch_group >= 0) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (u_dut.u_admission.o_op_valid[lane] &&
+            u_dut.u_admission.o_op[lane].op == kin_track_pkg::LOP_RESEND &&
+            u_dut.u_admission.o_op[lane].entry / 8 == resend_watch_group)
+          resend_watch_ops++;
+        if (u_dut.u_tracker.lane_job_valid[lane][0] &&
+            u_dut.u_tracker.lane_job[lane][0].kind == JOB_RESEND &&
+            u_dut.u_tracker.lane_job[lane][0].entry / 8 == resend_watch_group)
+          resend_watch_jobs++;
+      end
+    end
+  end
+
+  // The invariants start again for a group installed anew
+  task automatic forget_group(input int unsigned group);
+    string keys[$];
+    foreach (stored_once[key]) keys.push_back(key);
+    foreach (released_once[key]) keys.push_back(key);
+    foreach (keys[index]) begin
+      int unsigned entry;
+      if ($sscanf(keys[index], "%d/", entry) == 1 && entry / 8 == group) begin
+        stored_once.delete(keys[index]);
+        released_once.delete(keys[index]);
+      end
+    end
+  endtask
+
+  task automatic wait_partial_sent(input int unsigned entry);
+    int unsigned waited = 0;
+    while (resolved[entry].state != M_PARTIAL || rep_q.size() != 0) begin
+      step();
+      if (++waited > 5000) fail("partial never sent up");
+    end
+  endtask
+
+  // A notice marks the partial, and the group is aborted during the resend
+  // delay, then installed again with the same epoch and start, and its chunk
+  // 0 sent up again. The old mark must not be offered or resent.
+  task automatic test_resend_abort();
+    int unsigned group = 470;
+    int unsigned entry = group * 8;
+    int unsigned taken_at;
+    kin_adm_req_t notice;
+    resend_delay = RESEND_DELAY_W'(40);
+    hold_results = 1;
+    install(group, 2, 0, 0, 1, 0, 0);
+    groups[group].chunks = 0;
+    send_chunk(group, 0);
+    wait_partial_sent(entry);
+    notice = make_req(group, 0, ctx_table[group].parent_child, KIND_RETRY, 0, 1);
+    send(notice);
+    wait_answers();
+    if (!mark_at.exists(entry)) fail("partial not marked");
+    taken_at = mark_at[entry];
+
+    step(100);
+    resend_watch_group = group;
+    resend_watch_ops   = 0;
+    resend_watch_jobs  = 0;
+    group_command(GOP_ABORT, group);
+    if (last_status != CST_OK) fail("abort status");
+    ctx_table[group].state = GS_INVALID;
+    forget_group(group);
+    result_q = {};
+    result_q_at = {};
+    $display("abort done %0d cycles after the notice, delay %0d", cycle - taken_at, resend_delay * 16);
+    if (cycle - taken_at >= resend_delay * 16) fail("abort ended after the resend delay");
+
+    install(group, 2, 0, 0, 1, 0, 0);
+    groups[group].chunks = 0;
+    send_chunk(group, 0);
+    wait_partial_sent(entry);
+    while (cycle < taken_at + resend_delay * 16 + 200) step();
+    $display("resend operations %0d and resend jobs %0d of group %0d since its abort", resend_watch_ops,
+             resend_watch_jobs, group);
+    if (resend_watch_ops != 0) fail("a mark taken before the abort was offered after it");
+    if (resend_watch_jobs != 0) fail("a resend of an aborted group was queued");
+    resend_watch_group = -1;
+
+    hold_results = 0;
+    resend_delay = RESEND_DELAY_W'(2);
+    groups[group].chunks = 1;
+    groups[group].next_seq = 1;
+    drain(20000);
+  endtask
+
+  // Eight children retransmit chunk 0 once a cycle between them while its
+  // partial is up. The parent answers every copy, and one answer must land.
+  task automatic test_resend_spacing();
+    int unsigned group = 471;
+    int unsigned entry = group * 8;
+    int unsigned started;
+    int unsigned retransmissions = 0;
+    int unsigned refused_before;
+    hold_results = 1;
+    install(group, 8, 0, 0, 1, 0, 0);
+    groups[group].chunks = 0;
+    send_chunk(group, 0);
+    wait_partial_sent(entry);
+    // Only the copies that the retransmissions bring are answered
+    result_q = {};
+    result_q_at = {};
+    hold_results = 0;
+    refused_before = n_result_refused;
+    resend_watch_group = group;
+    resend_watch_jobs = 0;
+    started = cycle;
+    while (resolved[entry].state == M_PARTIAL) begin
+      int unsigned child = cycle % 8;
+      int unsigned stream = stream_of(child, KIND_CONTRIB);
+      if (send_q[stream].size() == 0) begin
+        send(make_req(group, 0, child, KIND_CONTRIB, groups[group].count[0], stream));
+        retransmissions++;
+      end
+      step();
+      if (cycle - started > 6000) begin
+        $display("%0d retransmissions, %0d resends, %0d parent's results refused", retransmissions,
+                 resend_watch_jobs, n_result_refused - refused_before);
+        fail("parent's result never taken while the children retransmit");
+      end
+    end
+    $display("parent's result taken %0d cycles into the retransmissions: %0d retransmissions, %0d resends, %0d results refused",
+             cycle - started, retransmissions, resend_watch_jobs, n_result_refused - refused_before);
+    if (resend_watch_jobs == 0) fail("no resend for the retransmissions");
+    resend_watch_group = -1;
+    groups[group].chunks = 1;
+    groups[group].next_seq = 1;
+    drain(20000);
+  endtask
+
+  // A result or notice from the parent's port with another child index is
+  // dropped as BAD_FIELD, with and without the partial up, and the parent's
+  // own result is taken afterwards
+  task automatic test_parent_child();
+    int unsigned group = 472;
+    int unsigned entry = group * 8;
+    int unsigned wrong;
+    int unsigned bad_before;
+    kin_adm_req_t req;
+    hold_results = 1;
+    install(group, 2, 0, 0, 1, 0, 0);
+    groups[group].chunks = 0;
+    wrong = (ctx_table[group].parent_child + 1) % 32;
+
+    bad_before = reason_count(DROP_BAD_FIELD);
+    send(make_req(group, 0, wrong, KIND_RESULT, 64, 1));
+    send(make_req(group, 0, wrong, KIND_RETRY, 0, 1));
+    wait_answers();
+    if (reason_count(DROP_BAD_FIELD) - bad_before != 2)
+      fail("result and notice with another child index not dropped as BAD_FIELD with no partial up");
+
+    send_chunk(group, 0);
+    wait_partial_sent(entry);
+    bad_before = reason_count(DROP_BAD_FIELD);
+    req = make_req(group, 0, wrong, KIND_RESULT, groups[group].count[0], 1);
+    send(req);
+    send(make_req(group, 0, wrong, KIND_RETRY, 0, 1));
+    wait_answers();
+    if (reason_count(DROP_BAD_FIELD) - bad_before != 2)
+      fail("result and notice with another child index not dropped as BAD_FIELD");
+    if (resolved[entry].state != M_PARTIAL || resolved[entry].marked)
+      fail("partial not kept after the wrong result and notice");
+
+    hold_results = 0;
+    while (resolved[entry].state != M_FINAL) begin
+      step();
+      if (cycle > WATCHDOG - 30000) fail("parent's own result never became final");
+    end
+    groups[group].chunks = 1;
+    groups[group].next_seq = 1;
+    drain(20000);
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "resend_abort") begin
+      test_resend_abort();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "resend_spacing") begin
+      test_resend_spacing();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "parent_child") begin
+      test_parent_child();
+      tests_done = 1;
+    end
+  end
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -3333,7 +3539,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

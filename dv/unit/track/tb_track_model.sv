@@ -150,7 +150,7 @@ package tb_track_model;
           if (ctx.root) begin
             group_ok = 0;
             group_reason = DROP_UNEXPECTED;
-          end else if (req.ext_port != ctx.parent_port) begin
+          end else if (req.ext_port != ctx.parent_port || req.child != ctx.parent_child) begin
             group_ok = 0;
             group_reason = DROP_BAD_FIELD;
           end
@@ -191,12 +191,15 @@ package tb_track_model;
               end
             end
             M_DISCARD, M_TIMED_OUT: out.reason = DROP_DISCARD;
-            // A replay request even when no job can be queued
+            // A replay request even when no job can be queued. A resend waits
+            // for the upward jobs of the entry and for two time units after
+            // the last resend, whose time the partial keeps in start.
             M_PARTIAL: begin
               out.reason = DROP_REPLAY;
-              if (job_room[0] && !aborting) begin
+              if (job_room[0] && !aborting && !up_busy && ((now + 8192 - view.start) % 8192) >= 2) begin
                 out.job_up = 1;
                 out.job_up_kind = JOB_RESEND;
+                view.start = now;
               end
             end
             M_FINAL: begin
@@ -252,7 +255,9 @@ package tb_track_model;
             out.job_down_kind = JOB_MULTICAST;
             out.result_final = 1;
           end else begin
+            // The first resend is not held back
             view.state = M_PARTIAL;
+            view.start = (now + 8192 - 2) % 8192;
             out.job_up = !aborting;
             out.job_up_kind = JOB_UP;
           end
@@ -336,9 +341,10 @@ package tb_track_model;
       MOP_RESEND: begin
         if (diff == 0) begin
           view.marked = 0;
-          if (view.state == M_PARTIAL && job_room[0] && !aborting) begin
+          if (view.state == M_PARTIAL && job_room[0] && !aborting && ctx.state == GS_ACTIVE) begin
             out.job_up      = 1;
             out.job_up_kind = JOB_RESEND;
+            view.start      = now;
           end
         end
       end
