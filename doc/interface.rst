@@ -936,6 +936,15 @@ also refuse the first copy of the partial for space, up to twice, and answers
 each refusal with a retry notice. A notice taken by the engine marks the
 partial, and once the resend delay has passed a resend is queued if the
 partial is still sent up with no result of the parent landing or final.
+Hosts retransmit whenever they hold no result and no copy of their own is on
+its way, so retransmissions go on while upward jobs run. A retransmission
+queues a resend only while no upward job is queued or running and the resend
+spacing has passed. The send-up sets the spacing as passed, every resend
+clears it, and it passes again only once no copy of the partial and no answer
+from the parent is on its way, which stands for a parent that answers within
+the spacing. Upward jobs start and end in queue order. Besides a
+half-overwritten partial, the run stops with an error when a parent's result
+is refused under a resend that a retransmission queued after the first.
 Egress and the hosts send only while the network, which holds four packets,
 has room.
 
@@ -1042,6 +1051,7 @@ The table below gives the last runs of the models, each with the commands of sec
 threads, memory capped at 3 GB) on an 8-core machine that other builds were loading. ``make model`` ran the
 three models one after the other at a load average of about 7. The two variants are copies of a model with
 one constant changed, run with the same commands one after the other at a load average of about 20.
+The non-root model's row is from a later ``make model``, run while a top-level testbench was compiling.
 Processor time is the verifier's user time over both threads, and wall time is its elapsed time at that load.
 
 .. list-table:: Model check results
@@ -1078,10 +1088,10 @@ Processor time is the verifier's user time over both threads, and wall time is i
      - 587 s
      - no error
    * - Non-root model
-     - 273,635
-     - 1,462,904
-     - 5.6 s
-     - 9 s
+     - 809,169
+     - 5,702,571
+     - 17 s
+     - 41 s
      - no error, liveness holds
 
 ``make model`` passed its three models within the limit of 300 s each. The two variants take about five and
@@ -1350,6 +1360,16 @@ repeats each one.
        on that chain and finds no issued entry.
      - The completing write moves the decided words of its entry to issued
        (10.4.7). ``track_complete_chain`` repeats it.
+   * - MC-7
+     - non-root (hosts retransmitting at will)
+     - A host's copy of chunk 0 arrives after the send-up and queues the
+       first resend. The parent answers the send-up, a host retransmits
+       again, and the retransmission queues a second resend, under which
+       the answer is dropped as ``DUPLICATE``. Every later copy meets the
+       same, so the chunk is never answered while the hosts retransmit.
+     - A retransmission queues no resend while an upward job of its entry
+       is queued or running, nor within two time units of the last resend
+       (6.4, 10.4.5). ``track_resend_spacing`` repeats it.
 
 MC-1, MC-4 and MC-5 were repeated on copies of the final message model with
 the rule put back, before the pool and the notices were added. MC-6 was found
@@ -1364,7 +1384,8 @@ entry holds nothing. A copy of the non-root model that queues the
 resend when the delay has passed, whatever the state of the entry, fails: the
 parent's result starts to land after the notice was taken, the resend reads
 the buffer while it is overwritten, and the parent receives a
-half-overwritten partial.
+half-overwritten partial. A copy of the final non-root model whose
+retransmissions queue a resend whenever the job queue has room fails as MC-7.
 
 10.6 Cases left out
 -------------------
@@ -1418,8 +1439,11 @@ The non-root model leaves out these cases:
   step per child.
 - The job queue is two places and a resend that finds it full is not queued.
   The half-free rule of 10.4.4 is not modelled.
-- Hosts retransmit only when nothing that would bring them the result is on
-  its way, no upward job is queued or running and no result is landing.
+- Hosts retransmit only when no copy of their own contribution and no result
+  for them is on its way, and not while the parent's result lands.
+- The length of the resend spacing. It passes in one step once no copy and no
+  answer is on its way, so a parent that answers later than the spacing is not
+  modelled.
 
 10.7 Running the models
 -----------------------

@@ -8,7 +8,9 @@
 -- up to three disturbances, each a loss, a duplicate, or a late error on the
 -- parent's result.  The parent may refuse the first copy of the partial for
 -- space up to twice and answers each refusal with a retry notice, which marks
--- the partial for a resend once the resend delay has passed.
+-- the partial for a resend once the resend delay has passed.  Hosts
+-- retransmit whenever no copy of their own contribution and no result for
+-- them is on its way, so retransmissions go on while upward jobs run.
 
 -- =============================================================================
 -- Sizes
@@ -49,9 +51,11 @@ type
   end;
 
   job_rec_t : record
-    phase : phase_t;
+    phase  : phase_t;
     -- the buffer as the job found it when it started reading
-    seen  : buffer_t;
+    seen   : buffer_t;
+    -- a resend that a retransmission queued once the spacing had passed
+    spaced : boolean;
   end;
 
 -- =============================================================================
@@ -70,6 +74,10 @@ var
   held       : array [child_t] of boolean;
   parent_got : boolean;
   marked     : boolean;
+  -- the resend spacing has passed since the last resend
+  spaced     : boolean;
+  -- no resend since the send-up
+  first      : boolean;
   refusals   : refuse_t;
   faults     : fault_t;
 
@@ -137,7 +145,19 @@ begin
   return false;
 end;
 
-procedure queue_up_job();
+function spaced_job_busy() : boolean;
+begin
+  for j : job_idx_t do
+    if job_used[j] & job[j].spaced then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- Slot 0 holds the oldest job.  Jobs start and end in queue order, as the
+-- copies of one partial leave on one port.
+procedure queue_up_job(spaced_resend : boolean);
 var placed : boolean;
 begin
   placed := false;
@@ -145,6 +165,7 @@ begin
     if !placed & !job_used[j] then
       job_used[j]    := true;
       job[j].phase   := QUEUED;
+      job[j].spaced  := spaced_resend;
       undefine job[j].seen;
       placed         := true;
     end;
@@ -175,6 +196,8 @@ begin
   end;
   parent_got := false;
   marked     := false;
+  undefine spaced;
+  undefine first;
   refusals   := REFUSALS;
   faults     := 0;
 end;
@@ -211,15 +234,22 @@ ruleset i : net_t do
       if !stored[c] then
         stored[c] := true;
         if forall d : child_t do stored[d] end then
-          -- issue, reduction and result beat 0 are one step
+          -- issue, reduction and result beat 0 are one step, and the first
+          -- resend is not held back
           state  := PARTIAL;
           buffer := HOLDS_PARTIAL;
-          queue_up_job();
+          spaced := true;
+          first  := true;
+          queue_up_job(false);
         end;
       end;
     case PARTIAL:
-      -- retransmission: resend the partial
-      queue_up_job();
+      -- retransmission: resend the partial, one at a time and spaced
+      if !up_job_busy() & spaced then
+        queue_up_job(!first);
+        spaced := false;
+        first  := false;
+      end;
     case FINAL:
       -- retransmission: replay the result to this host
       send(DOWN, TO_HOST, c, true);
@@ -263,6 +293,10 @@ ruleset i : net_t do
     if state = PARTIAL & !up_job_busy() then
       state  := OVERWRITE;
       buffer := MIXED;
+      undefine spaced;
+      undefine first;
+    elsif state = PARTIAL & spaced_job_busy() then
+      error "parent's result refused under a spaced resend";
     end;
   end;
 
@@ -302,8 +336,19 @@ rule "resend delay passes"
 ==>
   marked := false;
   if state = PARTIAL then
-    queue_up_job();
+    spaced := false;
+    first  := false;
+    queue_up_job(false);
   end;
+end;
+
+-- The spacing of resends is longer than the parent takes to answer a copy,
+-- so it passes only once no copy and no answer is on its way
+rule "resend spacing passes"
+  state = PARTIAL & !spaced & !up_job_busy() & !in_flight(UP, TO_PARENT, 0) &
+  !in_flight(DOWN, FROM_PARENT, 0)
+==>
+  spaced := true;
 end;
 
 rule "result lands clean"
@@ -322,6 +367,8 @@ rule "result fails on tlast"
 ==>
   faults := faults + 1;
   state  := DISCARD;
+  undefine spaced;
+  undefine first;
 end;
 
 rule "discard ends"
@@ -336,20 +383,26 @@ end;
 
 ruleset j : job_idx_t do
   rule "upward job starts"
-    job_used[j] & job[j].phase = QUEUED
+    job_used[j] & job[j].phase = QUEUED & (j = 0 | job[0].phase = RUNNING)
   ==>
     job[j].phase := RUNNING;
     job[j].seen  := buffer;
   end;
+end;
 
-  rule "upward job ends"
-    job_used[j] & job[j].phase = RUNNING & net_free()
-  ==>
-    -- the partial read is whole only if the buffer held it throughout
-    send(UP, TO_PARENT, 0, job[j].seen = HOLDS_PARTIAL & buffer = HOLDS_PARTIAL);
-    job_used[j] := false;
-    undefine job[j];
+rule "upward job ends"
+  job_used[0] & job[0].phase = RUNNING & net_free()
+==>
+  -- the partial read is whole only if the buffer held it throughout
+  send(UP, TO_PARENT, 0, job[0].seen = HOLDS_PARTIAL & buffer = HOLDS_PARTIAL);
+  for j : job_idx_t do
+    if j < JOB_SLOTS - 1 then
+      job_used[j] := job_used[j + 1];
+      job[j]      := job[j + 1];
+    end;
   end;
+  job_used[JOB_SLOTS - 1] := false;
+  undefine job[JOB_SLOTS - 1];
 end;
 
 ruleset c : child_t do
@@ -360,11 +413,11 @@ ruleset c : child_t do
     send(DOWN, TO_HOST, c, true);
   end;
 
-  -- A host retransmits when nothing that would bring it the result is on its way
+  -- A host retransmits while it has no result and no copy of its own on its
+  -- way, also while the engine's upward jobs run and answers are on their way
   rule "host retransmits"
     !held[c] & !multicast[c] & !in_flight(UP, TO_ENGINE, c) & !in_flight(DOWN, TO_HOST, c) &
-    !up_job_busy() & !in_flight(UP, TO_PARENT, 0) & !in_flight(DOWN, FROM_PARENT, 0) &
-    !in_flight(NOTICE, FROM_PARENT, 0) & !marked & state != OVERWRITE & net_free()
+    state != OVERWRITE & net_free()
   ==>
     send(UP, TO_ENGINE, c, true);
   end;
