@@ -345,7 +345,17 @@ the engine does.
 * A parent's result is dropped as ``DUPLICATE`` while a send-up or resend of its entry still has a
   packet to send, or sent its last beat at or after the result's first beat.
 * Release, the last acknowledgement and abort make every packet their cancelled jobs would still send
-  optional. Only the jobs of that entry or group are visited.
+  optional. Only the jobs of that entry or group are visited. An acknowledgement up is never cancelled
+  by its entry, and an abort drops every resend that a notice of the group marked.
+* A retransmission of a partial is expected to queue a resend only when no send-up or resend of its
+  entry is queued or running and the engine's time count has advanced by 2 since the last resend. The
+  model counts time in units of 1,024 cycles from the release of reset. A header within 8 cycles of a
+  unit edge, a job whose last beat left within 40 cycles after the header, or an optional resend before
+  it makes the resend optional.
+* A retransmission of a partial that the model decided before the parent's result, but whose header
+  left its credit FIFO more than 2 cycles after the result's header, reached the engine while the
+  result landed. It is a duplicate with no resend. One nearer the result's header may be either, and
+  the counters of its port are then compared loosely.
 * The model charges a chunk at its first admitted contribution and predicts a refusal, with a retry
   notice, from the accounts it holds. It also decides the charge with the slots of its frees of the
   last 1,000 cycles taken away and with its charges of headers in the last 8 cycles given back,

@@ -302,6 +302,9 @@ package kin_model_pkg;
     int           refused_count;
     bit           resend_marked;
     kin_packet    repeats[$];
+    kin_packet    partial_repeats[$];
+    longint       resend_first;
+    longint       resend_last;
     kin_packet    last_ack;
     beat_t        result[$];
     kin_job       jobs[$];
@@ -325,6 +328,9 @@ package kin_model_pkg;
       engine_done = 1'b0;
       resend_marked = 1'b0;
       repeats.delete();
+      partial_repeats.delete();
+      resend_first = -1;
+      resend_last  = -1;
       last_ack = null;
       result.delete();
       jobs.delete();
@@ -345,6 +351,9 @@ package kin_model_pkg;
       engine_done   = 1'b0;
       resend_marked = 1'b0;
       repeats.delete();
+      partial_repeats.delete();
+      resend_first = -1;
+      resend_last  = -1;
       result.delete();
     endfunction
 
@@ -439,6 +448,7 @@ package kin_model_pkg;
     // Chunk charges, claims and notices
     int             claim_time;
     int             resend_delay;
+    longint         time_origin;
     int             pool_margin;
     int             claim_group[NUM_BANKS];
     int             claim_slots[NUM_BANKS];
@@ -497,6 +507,7 @@ package kin_model_pkg;
       queue_held        = 1'b0;
       claim_time        = 64;
       resend_delay      = 16;
+      time_origin       = 0;
       pool_margin       = 0;
       foreach (claim_group[k]) begin
         claim_group[k] = -1;
@@ -737,7 +748,16 @@ package kin_model_pkg;
       group[g].valid = 1'b0;
       end_claims(g);
       cancel_group(g);
+      forget_resends(g);
       return CST_OK;
+    endfunction
+
+    // A resend marked by a notice is queued only while the group is not being
+    // aborted, so one still waiting for its delay at the abort never leaves
+    function automatic void forget_resends(input int g);
+      kin_job jobs[$];
+      jobs = group[g].open_jobs;
+      foreach (jobs[j]) if (jobs[j].kind == JOB_RESEND) forget_job(jobs[j]);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -817,8 +837,11 @@ package kin_model_pkg;
 
     // Release, completion by acknowledgement and abort cancel queued jobs.
     // Only the jobs of the entry or group are visited.
+    // An acknowledgement up is never dropped, so it survives both.
     function automatic void cancel_entry(kin_entry entry);
-      foreach (entry.jobs[j]) if (entry.jobs[j].pending != 0) make_optional(entry.jobs[j]);
+      foreach (entry.jobs[j]) begin
+        if (entry.jobs[j].pending != 0 && entry.jobs[j].kind != JOB_ACK) make_optional(entry.jobs[j]);
+      end
     endfunction
 
     function automatic void cancel_group(input int g);
@@ -835,25 +858,28 @@ package kin_model_pkg;
     function automatic void forget_group(input int g);
       kin_job jobs[$];
       jobs = group[g].open_jobs;
-      foreach (jobs[j]) begin
-        foreach (jobs[j].packets[i]) begin
-          kin_packet packet;
-          string     key;
-          packet = jobs[j].packets[i];
-          if (!packet.optional || packet.delivered) continue;
-          key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
-          if (!expected.exists(key)) continue;
-          foreach (expected[key][k]) begin
-            if (expected[key][k] == packet) begin
-              expected[key].delete(k);
-              jobs[j].pending--;
-              break;
-            end
+      foreach (jobs[j]) forget_job(jobs[j]);
+    endfunction
+
+    // The optional packets of one job that have not come are no longer expected
+    function automatic void forget_job(kin_job job);
+      foreach (job.packets[i]) begin
+        kin_packet packet;
+        string     key;
+        packet = job.packets[i];
+        if (!packet.optional || packet.delivered) continue;
+        key = key_of(packet.port, packet.hdr.kind, packet.hdr.group, packet.hdr.seq, packet.hdr.child);
+        if (!expected.exists(key)) continue;
+        foreach (expected[key][k]) begin
+          if (expected[key][k] == packet) begin
+            expected[key].delete(k);
+            job.pending--;
+            break;
           end
-          if (expected[key].size() == 0) expected.delete(key);
         end
-        if (jobs[j].pending == 0) close_job(jobs[j], 0);
+        if (expected[key].size() == 0) expected.delete(key);
       end
+      if (job.pending == 0 && job.end_cycle < 0) close_job(job, 0);
     endfunction
 
     function automatic kin_packet make_out(input int g, kin_entry entry, input int kind, input int child,
@@ -1422,6 +1448,8 @@ package kin_model_pkg;
         resend.not_before = packet.first_cycle + 16 * resend_delay;
         if (resend.optional) replays_optional++;
         expect_packet(job, resend);
+        if (!resend.optional) entry.resend_first = resend.not_before;
+        entry.resend_last = resend.not_before + RESEND_SLACK;
         return DROP_NONE;
       end
 
@@ -1442,6 +1470,7 @@ package kin_model_pkg;
         entry.epoch   = group[g].ctx.epoch;
         entry.state   = ENTRY_FINAL;
         results_final++;
+        landed_over(g, entry, packet);
         multicast(g, entry);
         send_ack(g, entry);
         return DROP_NONE;
@@ -1568,10 +1597,23 @@ package kin_model_pkg;
           return DROP_REPLAY;
         end
         ENTRY_PARTIAL: begin
+          int     spaced;
+          longint header;
           if (format != DROP_NONE) return format;
+          entry.partial_repeats.push_back(packet);
           if (queue_held) return DROP_REPLAY;
-          optional = entry.uncertain || replay_optional || !job_room(VC_CONTRIB, packet.first_cycle);
+          header = (packet.header_exit >= 0) ? packet.header_exit : packet.first_cycle;
+          spaced = resend_spaced(entry, header);
+          if (spaced == 0) begin
+            note = "no resend, an upward job or the last resend too near";
+            return DROP_REPLAY;
+          end
+          optional = spaced < 0 || entry.uncertain || replay_optional || !job_room(VC_CONTRIB, packet.first_cycle);
+          if (spaced < 0) note = "resend open, an upward job or the last resend near";
           send_up(g, entry, JOB_RESEND, optional);
+          packet.answer = entry.jobs[entry.jobs.size() - 1].packets[0];
+          if (!optional) entry.resend_first = header;
+          entry.resend_last = header;
           return DROP_REPLAY;
         end
         ENTRY_ACKED: begin
@@ -1587,6 +1629,88 @@ package kin_model_pkg;
         end
         default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;
       endcase
+    endfunction
+
+    // The model decides a retransmission at its last beat and the engine at
+    // its header, so a retransmission of the partial decided here before the
+    // parent's result may have reached the engine while the result landed,
+    // where it is a duplicate with no resend. Header exits more than two
+    // cycles apart tell the order, and a copy nearer the result or still in
+    // its FIFO may also be a replay request.
+    localparam int LAND_MARGIN = 2;
+
+    function automatic void landed_over(input int g, kin_entry entry, kin_packet result);
+      longint landing;
+      landing = (result.header_exit >= 0) ? result.header_exit : now;
+      foreach (entry.partial_repeats[i]) begin
+        kin_packet copy;
+        copy = entry.partial_repeats[i];
+        if (copy.header_exit >= 0 && copy.header_exit < landing - LAND_MARGIN) continue;
+        if (copy.answer != null && copy.answer.job != null && !copy.answer.delivered) begin
+          make_optional(copy.answer.job);
+        end
+        if (copy.outcome != int'(DROP_REPLAY)) continue;
+        relabel(copy, DROP_REPLAY, DROP_DUPLICATE);
+        copy.outcome = int'(DROP_DUPLICATE);
+        if (copy.header_exit < 0) replay(g, entry, copy.hdr.child, 1'b1);
+        if (copy.header_exit < 0 || copy.header_exit <= landing + LAND_MARGIN) maybe_replay[copy.port]++;
+      end
+      entry.partial_repeats.delete();
+    endfunction
+
+    // Resend spacing for a retransmission whose header the engine decided at
+    // cycle header: 1 queued, 0 not, -1 either. The engine's time count
+    // starts near time_origin, and its jobs stop reading before the model
+    // sees their last beat, so readings near either edge are open.
+    // resend_first and resend_last bound the queuing of the last resend,
+    // which an open resend leaves unknown.
+    localparam int TIME_UNIT    = 1024;
+    localparam int TIME_SLACK   = 8;
+    localparam int JOB_TAIL     = 40;
+    localparam int RESEND_SLACK = 16;
+
+    function automatic longint time_unit(input longint at);
+      return (at - time_origin) / TIME_UNIT;
+    endfunction
+
+    function automatic int resend_spaced(kin_entry entry, input longint header);
+      bit     open_reading;
+      bit     spaced_sure;
+      longint early;
+      longint late;
+      open_reading = 1'b0;
+      foreach (entry.jobs[j]) begin
+        kin_job    job;
+        kin_packet packet;
+        job = entry.jobs[j];
+        if (job.kind != JOB_SEND_UP && job.kind != JOB_RESEND) continue;
+        packet = job.packets[0];
+        if (job.end_cycle >= 0 && !packet.delivered) continue;
+        if (packet.not_before >= 0 && header < packet.not_before - RESEND_SLACK) continue;
+        if (packet.not_before >= 0 && header <= packet.not_before + RESEND_SLACK && !packet.delivered) begin
+          open_reading = 1'b1;
+          continue;
+        end
+        if (packet.delivered) begin
+          if (job.end_cycle < header) continue;
+          if (job.end_cycle > header + JOB_TAIL) return 0;
+          open_reading = 1'b1;
+        end else if (packet.optional || now <= header + JOB_TAIL) begin
+          open_reading = 1'b1;
+        end else begin
+          return 0;
+        end
+      end
+
+      // The first resend after the send-up is not held back
+      spaced_sure = 1'b1;
+      if (entry.resend_last >= 0) begin
+        early = time_unit(header + TIME_SLACK) - time_unit(entry.resend_first - TIME_SLACK);
+        late  = time_unit(header - TIME_SLACK) - time_unit(entry.resend_last + TIME_SLACK);
+        if (entry.resend_first >= 0 && early < 2) return 0;
+        spaced_sure = late >= 2;
+      end
+      return (open_reading || !spaced_sure) ? -1 : 1;
     endfunction
 
     function automatic bit all_set(input bit flags[MAX_CHILDREN], input int children);

@@ -491,6 +491,7 @@ module tb_kin_top;
       drv[p].done.delete();
       mon[p].received.delete();
     end
+    model.time_origin = cycle;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
