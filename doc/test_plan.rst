@@ -177,87 +177,110 @@ from a random initial state with assertions on, checks every transmitted packet 
 model, and ends by comparing every port counter, the transmit packet counters, the receive credits
 returned and, where stated, the bank accounts with the model.
 
-========================  ==============================================================================
-Test                      Case
-========================  ==============================================================================
-top_duplicate_done        Contribution and ACK repeated after every child acknowledged, replay before it
-top_discard_landing       Poison on one child's packet while another child's packet of the chunk lands
-top_replay_four           Replay of each of the four retained results, then retention of exactly four
-top_late_errors           Poison and short length on contributions and on the parent's result
-top_retire                Retire refused with BUSY while collecting (the group stays active) and while a
-                          32-beat multicast is held
-top_errlog_overflow       Twenty lookup drops, overflow flag and interrupt, pop and refill
-top_nonroot_sizes         Non-root groups of 1, 8, 9 and 32 children, resend, parent's result and ACK
-top_permutations          All 24 arrival orders of a four-child FP32 sum give the same result
-top_port_mix              Every packet on a random port, parent's results beside contributions
-top_concurrent            Two admissions to one bank, duplicate while landing, retransmission in the
-                          tree, AXI4-Lite read and write of one register in one cycle
-top_abort_multicast       Abort while a 32-beat multicast is stalled on one port after three beats
-top_reset_busy            Reset with every port busy both ways, then a header on every port in the first
-                          cycle after link-ready rises
-top_pool_share            One group's chunk charges draining the shared pool beside a reserved group and
-                          a small one, with the later contributions of every charged chunk admitted
-top_replay_half           Retransmissions while fourteen multicasts hold the result job queue get no
-                          replay, and one after the queue drains does. The same with send-ups and a
-                          resend on the contribution channel
-top_release_order         A two-child group sends chunk s + 4 as soon as each child holds result s,
-                          while sixteen acknowledged results of 32 beats are freed in its bank
-top_fair_share            FAIR_NUM set to 3, 12 and 0 (16/16) in turn. A 32-child group without a
-                          reservation charges 128 slots per chunk until refused, every decision checked
-                          against the fair share on the use before the charge, while a group within its
-                          reservation is still admitted, and its abort returns the never-written slots
-top_charge_exhaust        DM-1: forty eight-child groups start a 32-beat chunk each, so 32 chunks fill
-                          every bank and eight are refused. Every other child then sends at once with no
-                          chunk timeout, and every chunk completes through the hosts' retransmissions
-top_charge_notice         A refused first contribution, its retry notice, and the host's retransmission
-                          charged to completion once the blocking reservation is retired
-top_charge_notice_lost    A notice lost before the host, covered by the host's loss timeout
-top_charge_notice_half    A refusal while fourteen multicasts hold the result job queue, where no notice
-                          may follow, covered by the host's loss timeout
-top_charge_follow         CR-2: a contribution one cycle behind a refused charge of its entry is refused
-                          with a notice, and one two cycles behind with another count is dropped as
-                          ``COUNT``
-top_charge_pair           CR-2: two first headers of one entry in one cycle on two ports, charged once
-                          when accepted and both refused with a notice each when not
-top_charge_count          CR-4: counts that differ after the charge, of fewer beats and of the same
-                          beats, charge nothing. A refused charge fixes no count
-top_charge_claim          CR-5: a 32-child chunk needing 128 slots in every bank against six one-child
-                          groups streaming 16-beat chunks through 192 shared slots of bank 0. Their
-                          children do not acknowledge, so the stream keeps bank 0 nearly full. The large
-                          chunk is first sent while fewer than 128 shared slots are free, must be
-                          refused, and is then charged through its claim while the stream runs
-top_charge_claim_off      The same with ``CLAIM_TIME`` 0, reporting the cycles the large charge waited
-top_charge_resend         CR-7: a parent's notice, a resend not before ``RESEND_DELAY`` x 16 cycles for
-                          delays of 5 and 16, a second notice as ``DUPLICATE``, and notices that match no
-                          waiting partial
-top_charge_return         Never-written slots returned at a discard by timeout, a late error, an abort and
-                          a discard ahead of a retire, with every pool register at its idle value once the
-                          groups are gone. The retire after the discard may answer ``BUSY`` while the
-                          discarded chunk keeps a seen child, and then passes once the chunk is collected
-top_charge_registers      Reset values of ``CLAIM_TIME``, ``RESEND_DELAY`` and ``POOL_CHARGED``, read back
-                          with byte strobes and reserved bits, and ``POOL_CHARGED`` read only
-top_drop_log              Every lookup drop (reasons 5 to 14) with its counter and error log entry,
-                          the order of the group checks, two copies in one cycle where the first is
-                          refused for space, a second parent's result while the first lands, and the
-                          drops that are counted but not logged
-top_irq                   Every IRQ_STATUS bit set with every enable clear, then each enable alone,
-                          write-one-to-clear per bit, and reset values of the status registers
-top_commands              Every command and status code, the read-back of every staged field, the
-                          epoch kept by retire and moved by abort, CMD_STATUS while a command runs,
-                          and ENABLE kept when written as zero
-top_egress_stall          Both rows of the egress stall table with a result of the listed length and
-                          one beat longer, and a result passing a partial without credit on its port
-top_credit_same_cycle     Transmit credit pulses that meet beats, then exactly two beats on the last
-                          two credits of every port and channel. Receive credits reused at once while
-                          eight ports fill bank 0, with NO_CREDIT zero
-top_passthrough_nonroot   One-child non-root groups of every type and opcode with special values
-top_wide_all              Root groups of every child count from 9 to 32, with special values and with
-                          reserved header bits, header bits above 127 and header tkeep above bit 15 set
-top_release_replay        Release of a result while its replay is stalled after the header, with the
-                          result's slots still allocated until the replay ends
-top_ops_flood             Sixteen eight-child groups of one-beat chunks, each child acknowledging
-                          result s and sending chunk s + 4 as soon as it holds result s
-========================  ==============================================================================
+============================  ==============================================================================
+Test                          Case
+============================  ==============================================================================
+top_duplicate_done            Contribution and ACK repeated after every child acknowledged, replay before it
+top_discard_landing           Poison on one child's packet while another child's packet of the chunk lands
+top_replay_four               Replay of each of the four retained results, then retention of exactly four
+top_late_errors               Poison and short length on contributions and on the parent's result
+top_retire                    Retire refused with BUSY while collecting (the group stays active) and while a
+                              32-beat multicast is held
+top_errlog_overflow           Twenty lookup drops, overflow flag and interrupt, pop and refill
+top_nonroot_sizes             Non-root groups of 1, 8, 9 and 32 children, resend, parent's result and ACK
+top_permutations              All 24 arrival orders of a four-child FP32 sum give the same result
+top_port_mix                  Every packet on a random port, parent's results beside contributions
+top_concurrent                Two admissions to one bank, duplicate while landing, retransmission in the
+                              tree, AXI4-Lite read and write of one register in one cycle
+top_abort_multicast           Abort while a 32-beat multicast is stalled on one port after three beats
+top_reset_busy                Reset with every port busy both ways, then a header on every port in the first
+                              cycle after link-ready rises
+top_pool_share                One group's chunk charges draining the shared pool beside a reserved group and
+                              a small one, with the later contributions of every charged chunk admitted
+top_replay_half               Retransmissions while fourteen multicasts hold the result job queue get no
+                              replay, and one after the queue drains does. The same with send-ups and a
+                              resend on the contribution channel
+top_release_order             A two-child group sends chunk s + 4 as soon as each child holds result s,
+                              while sixteen acknowledged results of 32 beats are freed in its bank
+top_fair_share                FAIR_NUM set to 3, 12 and 0 (16/16) in turn. A 32-child group without a
+                              reservation charges 128 slots per chunk until refused, every decision checked
+                              against the fair share on the use before the charge, while a group within its
+                              reservation is still admitted, and its abort returns the never-written slots
+top_charge_exhaust            DM-1: forty eight-child groups start a 32-beat chunk each, so 32 chunks fill
+                              every bank and eight are refused. Every other child then sends at once with no
+                              chunk timeout, and every chunk completes through the hosts' retransmissions
+top_charge_notice             A refused first contribution, its retry notice, and the host's retransmission
+                              charged to completion once the blocking reservation is retired
+top_charge_notice_lost        A notice lost before the host, covered by the host's loss timeout
+top_charge_notice_half        A refusal while fourteen multicasts hold the result job queue, where no notice
+                              may follow, covered by the host's loss timeout
+top_charge_follow             CR-2: a contribution one cycle behind a refused charge of its entry is refused
+                              with a notice, and one two cycles behind with another count is dropped as
+                              ``COUNT``
+top_charge_pair               CR-2: two first headers of one entry in one cycle on two ports, charged once
+                              when accepted and both refused with a notice each when not
+top_charge_count              CR-4: counts that differ after the charge, of fewer beats and of the same
+                              beats, charge nothing. A refused charge fixes no count
+top_charge_claim              CR-5: a 32-child chunk needing 128 slots in every bank against six one-child
+                              groups streaming 16-beat chunks through 192 shared slots of bank 0. Their
+                              children do not acknowledge, so the stream keeps bank 0 nearly full. The large
+                              chunk is first sent while fewer than 128 shared slots are free, must be
+                              refused, and is then charged through its claim while the stream runs
+top_charge_claim_off          The same with ``CLAIM_TIME`` 0, reporting the cycles the large charge waited
+top_charge_resend             CR-7: a parent's notice, a resend not before ``RESEND_DELAY`` x 16 cycles for
+                              delays of 5 and 16, a second notice as ``DUPLICATE``, and notices that match no
+                              waiting partial
+top_charge_return             Never-written slots returned at a discard by timeout, a late error, an abort and
+                              a discard ahead of a retire, with every pool register at its idle value once the
+                              groups are gone. The retire after the discard may answer ``BUSY`` while the
+                              discarded chunk keeps a seen child, and then passes once the chunk is collected
+top_charge_registers          Reset values of ``CLAIM_TIME``, ``RESEND_DELAY`` and ``POOL_CHARGED``, read back
+                              with byte strobes and reserved bits, and ``POOL_CHARGED`` read only
+top_drop_log                  Every lookup drop (reasons 5 to 14) with its counter and error log entry,
+                              the order of the group checks, two copies in one cycle where the first is
+                              refused for space, a second parent's result while the first lands, and the
+                              drops that are counted but not logged
+top_irq                       Every IRQ_STATUS bit set with every enable clear, then each enable alone,
+                              write-one-to-clear per bit, and reset values of the status registers
+top_commands                  Every command and status code, the read-back of every staged field, the
+                              epoch kept by retire and moved by abort, CMD_STATUS while a command runs,
+                              and ENABLE kept when written as zero
+top_egress_stall              Both rows of the egress stall table with a result of the listed length and
+                              one beat longer, and a result passing a partial without credit on its port
+top_credit_same_cycle         Transmit credit pulses that meet beats, then exactly two beats on the last
+                              two credits of every port and channel. Receive credits reused at once while
+                              eight ports fill bank 0, with NO_CREDIT zero
+top_passthrough_nonroot       One-child non-root groups of every type and opcode with special values
+top_wide_all                  Root groups of every child count from 9 to 32, with special values and with
+                              reserved header bits, header bits above 127 and header tkeep above bit 15 set
+top_release_replay            Release of a result while its replay is stalled after the header, with the
+                              result's slots still allocated until the replay ends
+top_ops_flood                 Sixteen eight-child groups of one-beat chunks, each child acknowledging
+                              result s and sending chunk s + 4 as soon as it holds result s
+top_result_backpressure       Eighteen one-child root groups without a reservation, chunks of 1 to 32
+                              beats, every result on port 0 with tready high one cycle in four and 8 credits
+                              per channel. Children keep the window and acknowledge on receipt. Every
+                              acknowledgement and release is taken, no packet is ``UNEXPECTED`` or
+                              ``OVERRUN``, every chunk is answered and ``POOL_CHARGED`` is 0 at idle
+top_result_backpressure_long  The same with groups of 1 to 4 children, 30 chunks, 2 credits per channel
+                              and every port ready half the time
+top_result_copy_once          Root groups of 1 to 4 children with every port ready and 2 credits per
+                              channel. No child receives a result more often than it sent the contribution
+top_ack_up_cancel             Six non-root groups of 1 to 8 children and 32-beat chunks, the parent
+                              answering each partial 0 to 4 cycles after its last beat while the children
+                              acknowledge at once. Exactly one acknowledgement up for every result taken
+top_abort_resend              A partial marked by a notice with ``RESEND_DELAY`` 40, the group aborted
+                              100 cycles later, then another group on the freed slots, and a reinstall
+                              that sends the same chunk up while the mark waits. Nothing with the old
+                              epoch leaves after the abort starts, and the new partial is sent once
+top_resend_storm              A 32-child non-root chunk of 32 beats whose children retransmit every 800
+                              cycles, one every 25 cycles, with the parent's first result 1,000 cycles
+                              after the partial and one 5 cycles after every later copy. The chunk must
+                              be answered within 15,000 cycles of the partial
+top_parent_child_index        A parent's result and notice with child index ``parent_child`` + 1 are
+                              ``BAD_FIELD`` with and without the partial up, the partial stays, and the
+                              parent's own result is taken after them
+============================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is
 discarded or aborted, because it decides each outcome when the packet ends. Those tests give the

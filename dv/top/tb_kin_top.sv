@@ -832,6 +832,7 @@ module tb_kin_top;
   `include "tb_kin_top_stress.svh"
   `include "tb_kin_top_cases.svh"
   `include "tb_kin_top_features.svh"
+  `include "tb_kin_top_hazards.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -925,6 +926,14 @@ module tb_kin_top;
   `KIN_TOP_TEST("skew_lag",        test_throughput(3))
   `KIN_TOP_TEST("throughput32",    test_throughput(4))
   `KIN_TOP_TEST("stress",          test_stress())
+
+  `KIN_TOP_TEST("result_backpressure",      test_result_backpressure(1'b0))
+  `KIN_TOP_TEST("result_backpressure_long", test_result_backpressure(1'b1))
+  `KIN_TOP_TEST("result_copy_once",         test_result_copy_once())
+  `KIN_TOP_TEST("ack_up_cancel",            test_ack_up_cancel())
+  `KIN_TOP_TEST("abort_resend",             test_abort_resend())
+  `KIN_TOP_TEST("resend_storm",             test_resend_storm())
+  `KIN_TOP_TEST("parent_child_index",       test_parent_child_index())
 
 `undef KIN_TOP_TEST
 

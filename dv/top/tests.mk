@@ -80,6 +80,16 @@ $(eval $(call kin_test,top_charge_resend,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+te
 $(eval $(call kin_test,top_charge_return,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=charge_return,176,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_charge_registers,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=charge_registers,177,$(TOP_VFLAGS)))
 
+# Results under transmit backpressure, acknowledgements up, resends across an
+# abort and under retransmissions, and the child index of the parent's packets
+$(eval $(call kin_test,top_result_backpressure,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_backpressure,180,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_result_backpressure_long,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_backpressure_long,181,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_result_copy_once,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_copy_once,182,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_ack_up_cancel,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_up_cancel,183,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_abort_resend,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=abort_resend,184,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_resend_storm,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=resend_storm,185,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_parent_child_index,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=parent_child_index,186,$(TOP_VFLAGS)))
+
 # Measurements, each printing its figure and its loss account. The
 # throughput, 32-child and skew targets are measured with hosts that
 # acknowledge every result on receipt.

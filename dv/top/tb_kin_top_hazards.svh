@@ -1,0 +1,549 @@
+// =============================================================================
+// tb_kin_top_hazards.svh : result, acknowledgement and resend hazards
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Windowed children and a prompt parent
+// -----------------------------------------------------------------------------
+// Every child sends chunk s through the hosts once it holds result s - 4, and
+// the hosts acknowledge each result on receipt. At a non-root group the parent
+// answers the first copy of each partial between hz_parent_min and
+// hz_parent_max cycles after its last beat.
+localparam int HZ_GROUPS = 18;
+
+int          hz_groups;
+int          hz_id[HZ_GROUPS];
+int          hz_start[HZ_GROUPS];
+int          hz_count[HZ_GROUPS][$];
+int          hz_next[HZ_GROUPS][MAX_CHILDREN];
+int          hz_index[int];
+int          hz_chunks;
+int          hz_parent_min;
+int          hz_parent_max;
+int          hz_copies[string];
+int          hz_results[string];
+int          hz_acks_up[string];
+bit          hz_answered[string];
+host_timer_t hz_parent_q[$];
+
+function automatic int hz_seq(input int i, input int n);
+  return (hz_start[i] + n) & 16'hFFFF;
+endfunction
+
+function automatic string hz_chunk_key(input int g, input int seq);
+  return $sformatf("%0d/%0d", g, seq);
+endfunction
+
+// Installs the groups of one run and clears its state
+task automatic hz_install(input int first, input int groups, input int chunks, input int min_children,
+                          input int max_children, input bit root, input int reserve, input int min_beats,
+                          input int max_beats);
+  hz_groups = groups;
+  hz_chunks = chunks;
+  hz_index.delete();
+  hz_copies.delete();
+  hz_results.delete();
+  hz_acks_up.delete();
+  hz_answered.delete();
+  hz_parent_q.delete();
+  for (int i = 0; i < groups; i++) begin
+    kin_context ctx;
+    int         dtype;
+    dtype       = (i % 2 == 0) ? DT_FP32 : DT_INT32;
+    hz_id[i]    = first + i;
+    hz_start[i] = $urandom_range(65535);
+    ctx         = root_context($urandom_range(max_children, min_children), OP_SUM, dtype, 1 + i, hz_start[i],
+                               reserve);
+    if (!root) begin
+      ctx.root         = 1'b0;
+      ctx.parent_port  = 50;
+      ctx.parent_child = i % MAX_CHILDREN;
+    end
+    install(hz_id[i], ctx, CST_OK);
+    hz_index[hz_id[i]] = i;
+    hz_count[i].delete();
+    for (int n = 0; n < chunks; n++) hz_count[i].push_back(random_count(dtype, $urandom_range(max_beats, min_beats)));
+    for (int c = 0; c < MAX_CHILDREN; c++) hz_next[i][c] = 0;
+  end
+endtask
+
+// Copies sent by the children, results and acknowledgements sent by the
+// engine, and the parent's answers to the partials
+function automatic void hz_watch();
+  while (engine_in.size() != 0) begin
+    kin_packet packet;
+    packet = engine_in.pop_front();
+    void'(engine_in_outcome.pop_front());
+    if (packet.hdr.kind == KIND_CONTRIB) hz_copies[host_key(packet.hdr.group, packet.hdr.seq, packet.hdr.child)]++;
+  end
+  while (engine_out.size() != 0) begin
+    kin_packet packet;
+    int        g;
+    string     key;
+    packet = engine_out.pop_front();
+    g      = packet.hdr.group;
+    key    = hz_chunk_key(g, packet.hdr.seq);
+    if (packet.hdr.kind == KIND_RESULT) hz_results[host_key(g, packet.hdr.seq, packet.hdr.child)]++;
+    if (packet.hdr.kind == KIND_ACK) hz_acks_up[key]++;
+    if (packet.hdr.kind == KIND_CONTRIB && hz_index.exists(g) && !hz_answered.exists(key)) begin
+      int i;
+      int n;
+      i = hz_index[g];
+      n = 16'(int'(packet.hdr.seq) - hz_start[i]);
+      hz_answered[key] = 1'b1;
+      hz_parent_q.push_back('{parent_result(g, packet.hdr.seq, hz_count[i][n]),
+                              packet.last_cycle + $urandom_range(hz_parent_max, hz_parent_min)});
+    end
+  end
+  for (int k = 0; k < hz_parent_q.size(); k++) begin
+    if (hz_parent_q[k].due > cycle) continue;
+    send(hz_parent_q[k].packet);
+    hz_parent_q.delete(k);
+    k--;
+  end
+endfunction
+
+// Next chunk of every child whose window is open
+function automatic bit hz_step();
+  bit moved;
+  moved = 1'b0;
+  for (int i = 0; i < hz_groups; i++) begin
+    int g;
+    g = hz_id[i];
+    for (int c = 0; c < model.group[g].ctx.children; c++) begin
+      int n;
+      n = hz_next[i][c];
+      if (n >= hz_chunks) continue;
+      if (n >= CHUNK_WINDOW && !host_received(g, hz_seq(i, n - CHUNK_WINDOW), c)) continue;
+      host_contribute(contribution(g, hz_seq(i, n), c, hz_count[i][n]));
+      hz_next[i][c]++;
+      moved = 1'b1;
+    end
+  end
+  return moved;
+endfunction
+
+function automatic bit hz_all_held();
+  for (int i = 0; i < hz_groups; i++) begin
+    for (int c = 0; c < model.group[hz_id[i]].ctx.children; c++) begin
+      if (hz_next[i][c] < hz_chunks) return 1'b0;
+      for (int n = hz_chunks - CHUNK_WINDOW; n < hz_chunks; n++) begin
+        if (n >= 0 && !host_received(hz_id[i], hz_seq(i, n), c)) return 1'b0;
+      end
+    end
+  end
+  return 1'b1;
+endfunction
+
+// Children still waiting, each with the first result it lacks
+function automatic string hz_waiting();
+  string text;
+  int    shown;
+  text  = "";
+  shown = 0;
+  for (int i = 0; i < hz_groups; i++) begin
+    for (int c = 0; c < model.group[hz_id[i]].ctx.children; c++) begin
+      for (int n = 0; n < hz_next[i][c]; n++) begin
+        if (host_received(hz_id[i], hz_seq(i, n), c)) continue;
+        if (shown < 8) text = {text, $sformatf(" [group %0d child %0d chunk %0d sent, no result]", hz_id[i], c,
+                                               hz_seq(i, n))};
+        shown++;
+        break;
+      end
+    end
+  end
+  return $sformatf("%0d children waiting:%s", shown, text);
+endfunction
+
+// Runs until every child holds every result, failing when nothing moves for
+// stall_limit cycles
+task automatic hz_run(input int stall_limit);
+  longint last_progress;
+  longint last_results;
+  traffic_hooks = 1'b1;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  last_progress = cycle;
+  last_results  = results_seen;
+  forever begin
+    @(negedge clk);
+    hz_watch();
+    if (hz_step()) last_progress = cycle;
+    if (results_seen != last_results) begin
+      last_results  = results_seen;
+      last_progress = cycle;
+    end
+    if (cycle % 64 == 0 && hz_all_held()) break;
+    if (cycle - last_progress > stall_limit) begin
+      kin_fail($sformatf("no result for %0d cycles, %s, model missing:%s", stall_limit, hz_waiting(),
+                         model.missing()));
+    end
+  end
+  $display("windowed run: every child holds all %0d results at cycle %0d", hz_chunks, cycle);
+endtask
+
+task automatic hz_read_counts(output longint totals[NUM_DROP_REASONS]);
+  logic [31:0] value;
+  foreach (totals[r]) totals[r] = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int r = 0; r < NUM_DROP_REASONS; r++) begin
+      host.port_count(p, r, value);
+      totals[r] += value;
+    end
+  end
+endtask
+
+// Checks at the end of a windowed run: every chunk answered, result copies
+// only to retransmitting children, one acknowledgement up per result taken,
+// no acknowledgement or contribution of the window dropped, and every slot
+// returned
+task automatic hz_finish();
+  longint totals[NUM_DROP_REASONS];
+  int     copies_twice;
+  drain();
+  hz_watch();
+  traffic_hooks = 1'b0;
+  copies_twice  = 0;
+  for (int i = 0; i < hz_groups; i++) begin
+    int g;
+    g = hz_id[i];
+    for (int n = 0; n < hz_chunks; n++) begin
+      int seq;
+      seq = hz_seq(i, n);
+      for (int c = 0; c < model.group[g].ctx.children; c++) begin
+        string key;
+        int    got;
+        int    sent;
+        key  = host_key(g, seq, c);
+        got  = hz_results.exists(key) ? hz_results[key] : 0;
+        sent = hz_copies.exists(key) ? hz_copies[key] : 0;
+        if (got == 0) kin_fail($sformatf("child %0d of group %0d never received result %0d", c, g, seq));
+        if (got > sent) begin
+          kin_fail($sformatf("child %0d of group %0d received result %0d %0d times and sent its contribution %0d times",
+                             c, g, seq, got, sent));
+        end
+        if (got > 1) copies_twice++;
+      end
+      if (!model.group[g].ctx.root) begin
+        int ups;
+        ups = hz_acks_up.exists(hz_chunk_key(g, seq)) ? hz_acks_up[hz_chunk_key(g, seq)] : 0;
+        if (ups != 1) kin_fail($sformatf("%0d acknowledgements to the parent for result %0d of group %0d", ups, seq, g));
+      end
+    end
+  end
+  hz_read_counts(totals);
+  $display("windowed run: %0d results answered a retransmission, %0d notices, %0d retransmissions after a notice, %0d after a loss timeout",
+           copies_twice, host_notices, host_retransmissions, host_loss_retransmissions);
+  $display("windowed run: accepted %0d, NO_SPACE %0d, DUPLICATE %0d, REPLAY %0d, UNEXPECTED %0d, OVERRUN %0d",
+           totals[DROP_NONE], totals[DROP_NO_SPACE], totals[DROP_DUPLICATE], totals[DROP_REPLAY],
+           totals[DROP_UNEXPECTED], totals[DROP_OVERRUN]);
+
+  // Each child acknowledges a result it holds before it sends the chunk that
+  // releases it, so no acknowledgement is unexpected and no chunk overruns
+  if (totals[DROP_UNEXPECTED] != 0) kin_fail($sformatf("%0d packets dropped as UNEXPECTED", totals[DROP_UNEXPECTED]));
+  if (totals[DROP_OVERRUN] != 0) kin_fail($sformatf("%0d contributions dropped as OVERRUN", totals[DROP_OVERRUN]));
+  check_counters();
+  check_errlog();
+  check_pools_model();
+  for (int k = 0; k < NUM_BANKS; k++) begin
+    int avail;
+    int unfilled;
+    int free_slots;
+    int charged;
+    host.pool(k, avail, unfilled, free_slots, charged);
+    if (charged != 0) kin_fail($sformatf("POOL_CHARGED[%0d] = %0d at idle with every result acknowledged", k, charged));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Results under transmit backpressure
+// -----------------------------------------------------------------------------
+// Eighteen root groups of one child, no reservation, chunks of 1 to 32 beats.
+// Every result leaves on port 0, which is ready one cycle in four with 8
+// credits per channel. The long form runs groups of 1 to 4 children for 30
+// chunks on ports ready half the time with 2 credits.
+task automatic test_result_backpressure(input bit long_form);
+  int chunks;
+  chunks = long_form ? 30 : 16;
+  void'($value$plusargs("chunks=%d", chunks));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (long_form) mon[p].allotment = '{2, 2};
+    else mon[p].allotment = '{8, 8};
+  end
+  start_engine();
+  hosts_start(32, 8000);
+  hz_install(700, HZ_GROUPS, chunks, 1, long_form ? 4 : 1, 1'b1, 0, 1, 32);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    mon[p].ready_mode    = (long_form || p == 0) ? 1 : 0;
+    mon[p].ready_percent = long_form ? 50 : 25;
+  end
+  hz_run(30000);
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].ready_mode = 0;
+  hz_finish();
+endtask
+
+// Groups of 1 to 4 children with every port ready and 2 credits per channel.
+// A child receives each result once, and again only for a copy it sent again.
+task automatic test_result_copy_once();
+  int chunks;
+  chunks = 16;
+  void'($value$plusargs("chunks=%d", chunks));
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].allotment = '{2, 2};
+  start_engine();
+  hosts_start(32, 8000);
+  hz_install(720, HZ_GROUPS, chunks, 1, 4, 1'b1, 0, 1, 32);
+  hz_run(30000);
+  hz_finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Acknowledgements up while the children acknowledge at once
+// -----------------------------------------------------------------------------
+// Six non-root groups of 1 to 8 children run 12 chunks of 32 beats each. The
+// parent answers every partial 0 to 4 cycles after its last beat, so the
+// acknowledgement up waits behind the other groups' send-ups while the
+// children's acknowledgements complete the entry.
+task automatic test_ack_up_cancel();
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].allotment = '{16, 16};
+  start_engine();
+  hosts_start(32, 20000);
+  hz_parent_min = 0;
+  hz_parent_max = 4;
+  hz_install(740, 6, 12, 1, 8, 1'b0, 128, 32, 32);
+  hz_run(30000);
+  hz_finish();
+endtask
+
+// -----------------------------------------------------------------------------
+// Marked resend across an abort
+// -----------------------------------------------------------------------------
+// Any packet of the group with the epoch it had before the abort, sent after
+// the abort started
+function automatic void hz_no_old_packet(input int g, input int epoch, input longint since);
+  while (engine_out.size() != 0) begin
+    kin_packet packet;
+    packet = engine_out.pop_front();
+    if (int'(packet.hdr.group) == g && int'(packet.hdr.epoch) == epoch && packet.first_cycle >= since) begin
+      kin_fail($sformatf("packet of group %0d epoch %0d sent at cycle %0d, after its abort started at cycle %0d: %s",
+                         g, epoch, packet.first_cycle, since, packet.describe()));
+    end
+  end
+endfunction
+
+// Partial of chunk seq up and marked by a notice, then the group aborted 100
+// cycles later. Returns the cycle the notice was sent and the abort started.
+task automatic hz_mark_and_abort(input int g, input int seq, input int count, output longint noticed,
+                                 output longint aborted);
+  kin_packet notice;
+  send_chunk(g, seq, count);
+  drain();
+  notice = parent_notice(g, seq);
+  send(notice);
+  wait_sent();
+  noticed = notice.first_cycle;
+  while (cycle < noticed + 100) @(posedge clk);
+  @(negedge clk);
+  engine_out.delete();
+  aborted = cycle;
+  abort_group(g);
+endtask
+
+// RESEND_DELAY 40 holds the marked resend 640 cycles. While it waits, the
+// group is aborted and another group writes the freed slots. Then the group
+// is reinstalled, marked and aborted again, and reinstalled once more with
+// the same chunk sent up before the old mark's delay ends.
+task automatic test_abort_resend();
+  longint noticed;
+  longint aborted;
+  int     count;
+  int     seq;
+  start_engine();
+  hosts_start(32, 0);
+  program_resend_delay(40);
+  traffic_hooks = 1'b1;
+  seq   = 24;
+  count = random_count(DT_INT32, 32);
+  install(170, nonroot_context(3, OP_SUM, DT_INT32, 5, seq, 0, 50, 2), CST_OK);
+  hz_mark_and_abort(170, seq, count, noticed, aborted);
+
+  // Another group of three children on the freed slots
+  install(171, root_context(3, OP_SUM, DT_INT32, 1, 0, 0), CST_OK);
+  for (int s = 0; s < 16 && cycle < noticed + 16 * 40 + 600; s++) begin
+    send_chunk(171, s, count);
+    drain();
+    hz_no_old_packet(170, 5, aborted);
+  end
+  while (cycle < noticed + 16 * 40 + 600) @(posedge clk);
+  @(negedge clk);
+  hz_no_old_packet(170, 5, aborted);
+
+  // Reinstalled, marked and aborted, then the same chunk of the next install
+  // sent up while the mark waits
+  install(170, nonroot_context(3, OP_SUM, DT_INT32, 6, seq, 0, 50, 2), CST_OK);
+  hz_mark_and_abort(170, seq, count, noticed, aborted);
+  install(170, nonroot_context(3, OP_SUM, DT_INT32, 8, seq, 0, 50, 2), CST_OK);
+  send_chunk(170, seq, count);
+  while (cycle < noticed + 16 * 40 + 600) begin
+    @(negedge clk);
+    hz_no_old_packet(170, 6, aborted);
+  end
+  drain();
+  hz_no_old_packet(170, 6, aborted);
+  traffic_hooks = 1'b0;
+  send_wait(parent_result(170, seq, count), 200);
+  drain();
+  check_counters();
+  check_errlog();
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
+// Parent's result under sustained retransmissions
+// -----------------------------------------------------------------------------
+// A non-root group of 32 children sends a 32-beat chunk. The parent's first
+// result comes 1,000 cycles after the partial and then 5 cycles after every
+// later copy of it, while each child retransmits every 800 cycles, one every
+// 25 cycles across the children. Every copy of the parent's result carries the
+// same payload, as the parent's final result does.
+task automatic test_resend_storm();
+  kin_packet answer;
+  longint    partial_end;
+  longint    first_answer;
+  longint    limit;
+  int        g;
+  int        seq;
+  int        count;
+  int        copies;
+  int        answers;
+  int        taken;
+  int        refused;
+  g   = 175;
+  seq = 500;
+  start_engine();
+  hosts_start(32, 0);
+  install(g, nonroot_context(32, OP_SUM, DT_FP32, 9, seq, 128, 50, 4), CST_OK);
+  count  = random_count(DT_FP32, 32);
+  answer = parent_result(g, seq, count);
+  traffic_hooks = 1'b1;
+  engine_out.delete();
+  for (int c = 0; c < 32; c++) host_contribute(contribution(g, seq, c, count));
+
+  // Partial up, then the children's loss timers staggered by 25 cycles
+  partial_end = -1;
+  while (partial_end < 0) begin
+    @(negedge clk);
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind == KIND_CONTRIB && int'(packet.hdr.group) == g) partial_end = packet.last_cycle;
+    end
+    if (cycle > 20000) kin_fail("the partial was not sent up");
+  end
+  host_loss_timeout = 800;
+  for (int c = 0; c < 32; c++) host_loss_q.push_back('{host_sent[host_key(g, seq, c)], partial_end + 25 * (c + 1)});
+  engine_in.delete();
+  engine_in_outcome.delete();
+
+  // The parent answers until every child holds the result
+  first_answer = partial_end + 1000;
+  limit        = partial_end + 15000;
+  copies       = 1;
+  answers      = 0;
+  taken        = 0;
+  refused      = 0;
+  hz_parent_q.delete();
+  while (1) begin
+    bit held;
+    @(negedge clk);
+    if (cycle == first_answer) hz_parent_q.push_back('{answer.copy(), cycle});
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind != KIND_CONTRIB || int'(packet.hdr.group) != g) continue;
+      copies++;
+      if (cycle >= first_answer) hz_parent_q.push_back('{answer.copy(), packet.last_cycle + 5});
+    end
+    for (int k = 0; k < hz_parent_q.size(); k++) begin
+      if (hz_parent_q[k].due > cycle) continue;
+      send(hz_parent_q[k].packet);
+      answers++;
+      hz_parent_q.delete(k);
+      k--;
+    end
+    while (engine_in.size() != 0) begin
+      kin_packet packet;
+      kin_drop_e outcome;
+      packet  = engine_in.pop_front();
+      outcome = engine_in_outcome.pop_front();
+      if (packet.hdr.kind != KIND_RESULT) continue;
+      if (outcome == DROP_NONE) taken++;
+      if (outcome == DROP_DUPLICATE) refused++;
+    end
+    held = 1'b1;
+    for (int c = 0; c < 32; c++) if (!host_received(g, seq, c)) held = 1'b0;
+    if (held) break;
+    if (cycle > limit) begin
+      kin_fail($sformatf("chunk %0d not answered 15,000 cycles after its partial: %0d copies of the partial, %0d results from the parent, %0d dropped as DUPLICATE, %0d taken by the model, %0d retransmissions",
+                         seq, copies, answers, refused, taken, host_loss_retransmissions));
+    end
+  end
+  $display("resend storm: answered %0d cycles after the partial, %0d copies of the partial, %0d results from the parent, %0d dropped as DUPLICATE, %0d retransmissions",
+           cycle - partial_end, copies, answers, refused, host_loss_retransmissions);
+  traffic_hooks = 1'b0;
+  drain();
+  check_counters();
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
+// Child index of the parent's packets
+// -----------------------------------------------------------------------------
+// A result and a notice from the parent's port with child index
+// parent_child + 1 are BAD_FIELD, before the partial is up and while it is up.
+// The partial stays, and the parent's own result is taken after them.
+task automatic test_parent_child_index();
+  kin_packet packet;
+  longint    old_counts[$];
+  int        g;
+  int        seq;
+  int        count;
+  int        port;
+  g     = 176;
+  seq   = 60;
+  port  = seq % NUM_PORTS;
+  start_engine();
+  install(g, nonroot_context(2, OP_MAX, DT_BF16, 3, seq, 64, 50, 6), CST_OK);
+  count = random_count(DT_BF16, 4);
+  for (int up = 0; up < 2; up++) begin
+    if (up == 1) begin
+      send_chunk(g, seq, count);
+      drain();
+      check_pools_model();
+    end
+    port_counts(port, old_counts);
+    packet = parent_result(g, seq, count);
+    packet.hdr.child = 7;
+    packet.finish();
+    send_wait(packet, 200);
+    expect_raised(port, old_counts, DROP_BAD_FIELD, $sformatf("result with child index 7, partial %s",
+                                                              up ? "up" : "not up"));
+    port_counts(port, old_counts);
+    packet = parent_notice(g, seq);
+    packet.hdr.child = 7;
+    packet.finish();
+    send_wait(packet, 200);
+    expect_raised(port, old_counts, DROP_BAD_FIELD, $sformatf("notice with child index 7, partial %s",
+                                                              up ? "up" : "not up"));
+  end
+  check_pools_model();
+
+  // The partial is still up and the parent's own result is taken
+  port_counts(port, old_counts);
+  send_wait(parent_result(g, seq, count), 200);
+  expect_raised(port, old_counts, DROP_NONE, "parent's own result");
+  drain();
+  check_counters();
+  check_errlog();
+  check_pools_model();
+endtask
