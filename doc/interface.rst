@@ -481,7 +481,7 @@ Every child stored, not yet final                Dropped as ``DUPLICATE``
 Final result retained                            Retransmission: payload dropped as ``REPLAY``, result
                                                  replayed to child ``c`` alone on the result channel
 Partial sent up, parent's result not yet final   Retransmission: payload dropped as ``REPLAY``, partial
-                                                 sent to the parent again
+                                                 sent to the parent again, with resends spaced as below
 Complete, every child acknowledged               Dropped as ``DUPLICATE``
 ===============================================  ===========================================================
 
@@ -495,7 +495,8 @@ whatever its outcome, so that the release of ``s - 4`` proceeds even when a payl
 A result from the parent for chunk ``s`` is admitted only at a non-root engine whose entry serves ``s`` with
 the partial sent up and with the same count. It lands over the partial and becomes final when its ``tlast``
 checks pass. A result that finds a send-up or resend job of its entry queued or running is dropped as
-``DUPLICATE``, because the job may still read the partial, and the children's retransmissions bring it again.
+``DUPLICATE``, because the job may still read the partial, and the parent's answer to the next copy of the
+partial brings it again.
 Any other result that matches no such entry, including a repeated result after the first became final, is
 dropped as ``UNEXPECTED``, or as ``COUNT`` when only the count differs.
 
@@ -514,6 +515,14 @@ retransmission is dropped as ``REPLAY``. Its replay or resend is queued only whi
 queue of its channel is free (section 10.4.4) and the group is not being aborted. Otherwise no job is queued,
 and the child's next retransmission asks again. A second result from the parent while the first is still
 landing is dropped as ``DUPLICATE``.
+
+Resends for retransmissions are spaced, so that the parent's answer to a copy of the partial finds no upward
+job of the entry while the children keep retransmitting. The engine counts time in units of 1,024 cycles
+from reset. A retransmission queues a resend only when no send-up or resend of the entry is queued or
+running, and only when the count has advanced by at least 2 since the last resend of the partial was queued,
+whether for a retransmission or for a notice. The first resend after the send-up is not held back. A resend
+for a retransmission therefore follows the resend before it by at least 1,025 cycles, and a parent's answer
+that reaches the engine within 1,024 cycles of its copy's queuing never meets another resend.
 
 A chunk is discarded when it times out while collecting, or when one of its packets fails after its payload
 began to land (a late length error or poison). The entry then refuses contributions (``DISCARD``), packets of
@@ -669,7 +678,10 @@ contribution takes a place at that moment, no notice is sent, and the host's los
 
 At a non-root engine, a notice taken from the parent (section 6.4) marks the partial for resend. A resend is
 queued under the half-free rule ``RESEND_DELAY`` x 16 cycles after the notice was taken, if the entry still
-serves the chunk with the partial sent up and no result from the parent landing or final. At most 16 marked
+serves the chunk with the partial sent up and no result from the parent landing or final, and the group is
+installed and not being aborted or retired. The abort of a group, and a retire once its checks have passed,
+drop every marked partial of the group, so no resend of an earlier installation follows an abort or a
+reinstall. A resend is queued for a notice whatever the spacing of section 6.4. At most 16 marked
 partials wait for their delay at once, counting the notices taken and not yet queued, and a notice that finds
 16 waiting is dropped as ``DUPLICATE``. A notice for an odd chunk sequence also counts a place for a notice of
 an even sequence decided in the same cycle, so it is dropped when it finds 15. The delay keeps a parent whose
@@ -940,6 +952,15 @@ also refuse the first copy of the partial for space, up to twice, and answers
 each refusal with a retry notice. A notice taken by the engine marks the
 partial, and once the resend delay has passed a resend is queued if the
 partial is still sent up with no result of the parent landing or final.
+Hosts retransmit whenever they hold no result and no copy of their own is on
+its way, so retransmissions go on while upward jobs run. A retransmission
+queues a resend only while no upward job is queued or running and the resend
+spacing has passed. The send-up sets the spacing as passed, every resend
+clears it, and it passes again only once no copy of the partial and no answer
+from the parent is on its way, which stands for a parent that answers within
+the spacing. Upward jobs start and end in queue order. Besides a
+half-overwritten partial, the run stops with an error when a parent's result
+is refused under a resend that a retransmission queued after the first.
 Egress and the hosts send only while the network, which holds four packets,
 has room.
 
@@ -1046,6 +1067,7 @@ The table below gives the last runs of the models, each with the commands of sec
 threads, memory capped at 3 GB) on an 8-core machine that other builds were loading. ``make model`` ran the
 three models one after the other at a load average of about 7. The two variants are copies of a model with
 one constant changed, run with the same commands one after the other at a load average of about 20.
+The non-root model's row is from a later ``make model``, run while a top-level testbench was compiling.
 Processor time is the verifier's user time over both threads, and wall time is its elapsed time at that load.
 
 .. list-table:: Model check results
@@ -1082,10 +1104,10 @@ Processor time is the verifier's user time over both threads, and wall time is i
      - 587 s
      - no error
    * - Non-root model
-     - 273,635
-     - 1,462,904
-     - 5.6 s
-     - 9 s
+     - 809,169
+     - 5,702,571
+     - 17 s
+     - 41 s
      - no error, liveness holds
 
 ``make model`` passed its three models within the limit of 300 s each. The two variants take about five and
@@ -1178,6 +1200,14 @@ lands, a contribution for the entry is dropped and counted as a duplicate, and
 no resend is queued, because the result overwrites the retained partial in
 place. The engine refuses the result under a queued job as well as a running
 one, so that no job can start between the check and the landing.
+
+A result refused in this way is brought again only by the parent's answer to
+a later copy. If every retransmission queued a resend, children that
+retransmit more often than the round trip to the parent would keep a resend
+queued or reading, and every answer would be refused. A retransmission therefore
+queues no resend while an upward job of its entry is queued or running, nor
+within two time units of the last resend (section 6.4), and the answer to the
+last copy finds the entry free of upward jobs.
 
 10.4.6 Sequence comparison
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1346,6 +1376,16 @@ repeats each one.
        on that chain and finds no issued entry.
      - The completing write moves the decided words of its entry to issued
        (10.4.7). ``track_complete_chain`` repeats it.
+   * - MC-7
+     - non-root (hosts retransmitting at will)
+     - A host's copy of chunk 0 arrives after the send-up and queues the
+       first resend. The parent answers the send-up, a host retransmits
+       again, and the retransmission queues a second resend, under which
+       the answer is dropped as ``DUPLICATE``. Every later copy meets the
+       same, so the chunk is never answered while the hosts retransmit.
+     - A retransmission queues no resend while an upward job of its entry
+       is queued or running, nor within two time units of the last resend
+       (6.4, 10.4.5). ``track_resend_spacing`` repeats it.
 
 MC-1, MC-4 and MC-5 were repeated on copies of the final message model with
 the rule put back, before the pool and the notices were added. MC-6 was found
@@ -1360,7 +1400,8 @@ entry holds nothing. A copy of the non-root model that queues the
 resend when the delay has passed, whatever the state of the entry, fails: the
 parent's result starts to land after the notice was taken, the resend reads
 the buffer while it is overwritten, and the parent receives a
-half-overwritten partial.
+half-overwritten partial. A copy of the final non-root model whose
+retransmissions queue a resend whenever the job queue has room fails as MC-7.
 
 10.6 Cases left out
 -------------------
@@ -1414,8 +1455,11 @@ The non-root model leaves out these cases:
   step per child.
 - The job queue is two places and a resend that finds it full is not queued.
   The half-free rule of 10.4.4 is not modelled.
-- Hosts retransmit only when nothing that would bring them the result is on
-  its way, no upward job is queued or running and no result is landing.
+- Hosts retransmit only when no copy of their own contribution and no result
+  for them is on its way, and not while the parent's result lands.
+- The length of the resend spacing. It passes in one step once no copy and no
+  answer is on its way, so a parent that answers later than the spacing is not
+  modelled.
 
 10.7 Running the models
 -----------------------

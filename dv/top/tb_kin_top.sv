@@ -491,6 +491,7 @@ module tb_kin_top;
       drv[p].done.delete();
       mon[p].received.delete();
     end
+    model.time_origin = cycle;
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
@@ -832,6 +833,7 @@ module tb_kin_top;
   `include "tb_kin_top_cases.svh"
   `include "tb_kin_top_features.svh"
   `include "tb_kin_top_limits.svh"
+  `include "tb_kin_top_hazards.svh"
 
   // ---------------------------------------------------------------------------
   // Test selection
@@ -932,6 +934,15 @@ module tb_kin_top;
   `KIN_TOP_TEST("reset_readies",   test_reset_readies())
   `KIN_TOP_TEST("reset_one_cycle", test_reset_one_cycle())
   `KIN_TOP_TEST("install_traffic", test_install_traffic())
+
+  // Results under backpressure, acknowledgements up, resends and the parent's index
+  `KIN_TOP_TEST("result_backpressure",      test_result_backpressure(1'b0))
+  `KIN_TOP_TEST("result_backpressure_long", test_result_backpressure(1'b1))
+  `KIN_TOP_TEST("result_copy_once",         test_result_copy_once())
+  `KIN_TOP_TEST("ack_up_cancel",            test_ack_up_cancel())
+  `KIN_TOP_TEST("abort_resend",             test_abort_resend())
+  `KIN_TOP_TEST("resend_storm",             test_resend_storm())
+  `KIN_TOP_TEST("parent_child_index",       test_parent_child_index())
 
 `undef KIN_TOP_TEST
 
