@@ -826,16 +826,22 @@ changes only by an abort, and an abort writes the context as closing before it c
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
 goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 3
 cycles after result-start arrives (4 after beat 0 is written) when the port holds a credit, and never before
-beat 0 is written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
-slot already holds its context, the job is absorbed: it is accepted but never queued, and its done is given
-when the prepared job's last beat leaves, or at once if that has happened. When the slot still waits for its
-context (the lookup port is shared and can be busy), the slot is dropped and the tracker's job is queued as an
-ordinary job. A job is therefore never absorbed by a slot that its context lookup could still free without a
-done. A tracker job of another kind or entry is queued as before.
+beat 0 is written. The tracker handles the same result-start a few cycles later and sends its own job, which
+can wait in the tracker's job queue for as long as the ports stall. The job is matched to the slot by entry
+and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
+and its done is given when the prepared job's last beat leaves, or at once if that has happened. When the
+slot still waits for its context (the lookup port is shared and can be busy), the slot is dropped and the
+tracker's job is queued as an ordinary job. A job is therefore never absorbed by a slot that its context
+lookup could still free without a done. A tracker job of another kind, entry or sequence is queued as
+before. A slot can still wait for the tracker's job of an entry's earlier result when the entry's next chunk
+issues, which ``a_result_once`` allows.
 
-A cancel that matches a slot acts by the slot's state, as listed below. A cancel always follows every job
-that the tracker produced for the entry before it, and the tracker produces no job for a result-start seen
-while the group is aborting, so an armed job not yet absorbed at the cancel will never be claimed.
+A cancel by entry spares multicasts, send-ups and acknowledgements up in the tracker's job queue, in the
+replicator's queue and in the slots, so a slot whose entry completes or is released before its tracker job
+arrives still absorbs that job. A group cancel that matches a slot acts by the slot's state, as listed
+below. A group cancel always follows every job that the tracker produced for the group before it, and the
+tracker produces no job for a result-start seen while the group is aborting, so an armed job not yet
+absorbed at the cancel will never be claimed.
 
 ========================  ===============================================================================
 Slot state at the cancel  Action
@@ -851,7 +857,11 @@ A busy query matches every slot in use. The unit tests ``egress_unit`` and ``egr
 jobs with the tracker's job arriving 0 to 25 cycles after the arm or after the packets ended, with an abort
 before the arm, with an abort after the header left, with the arm before the context lookup returns, with the
 tracker's job before the lookup returns, and with the lookup returning the group closing. The slot asserts
-that any free of a slot holding an absorbed job gives its done (``a_free_owes_done``).
+that any free of a slot holding an absorbed job gives its done (``a_free_owes_done``). ``egress_prepared_late``
+cancels the entry of an armed multicast after its last packet, or while port 0 holds its first packet, and
+only then sends the tracker's job, which must be absorbed so that each child receives the result once.
+``egress_ack_up_cancel`` cancels the entries of acknowledgements up and send-ups that wait in the lane's queue
+behind a stalled port, and of an acknowledgement up pushed in the cancel cycle, and requires each to be sent.
 
 10. Control and status
 ======================

@@ -74,12 +74,14 @@ package kin_egress_pkg;
   // ---------------------------------------------------------------------------
   // Each helper reads only some fields of its arguments
   /* verilator lint_off UNUSEDSIGNAL */
+  // A cancel by entry spares multicasts, send-ups and acknowledgements up,
+  // which are never dropped. A prepared job waits to absorb its tracker job.
   function automatic logic job_matches(input kin_job_t job, input logic by_group,
                                        input logic [ENTRY_W-1:0] entry);
     if (by_group) begin
       return job.entry[ENTRY_W-1:3] == entry[ENTRY_W-1:3];
     end
-    return job.entry == entry;
+    return job.entry == entry && !(job.kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP});
   endfunction
 
   // Valid bytes of the last payload beat modulo 128

@@ -40,7 +40,7 @@ module kin_rep_prep
     output logic                       o_end_done,
     // tracker job at the lane input
     input  logic                       i_job_valid,
-    // Only kind and entry are matched, the rest is checked by assertions
+    // Only kind, entry and sequence are matched, the rest is checked by assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  kin_job_t                   i_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -70,10 +70,11 @@ module kin_rep_prep
     PS_DONE   = 3'd7
   } prep_state_e;
 
-  // The tracker's own job for a prepared result arrives about ten cycles after
-  // the arm and is absorbed, so it runs once and its done is returned once.
-  // A cancel that finds an armed job not yet absorbed means the tracker
-  // dropped or cancelled that job, so the prepared job leaves without a done.
+  // The tracker's own job for a prepared result is matched by entry and
+  // sequence and absorbed whenever it arrives, so it runs once and its done
+  // is returned once. Only a group cancel reaches a slot, and one that finds
+  // an armed job not yet absorbed means the tracker dropped or cancelled that
+  // job, so the prepared job leaves without a done.
   // A tracker job that finds its slot still without a context is not absorbed.
   // The slot is dropped instead and the job runs from the queue, because the
   // context may yet come back closing and free the slot with the done owed.
@@ -116,6 +117,7 @@ module kin_rep_prep
     for (int slot = 0; slot < DEPTH; slot++) begin
       logic busy;
       logic ctx_known;
+      logic tag_hit;
       busy = (state_r[slot] != PS_FREE);
       ctx_known        = (state_r[slot] == PS_ARMED) || (state_r[slot] == PS_RUN) ||
           (state_r[slot] == PS_ENDED);
@@ -126,9 +128,10 @@ module kin_rep_prep
           ((state_r[slot] == PS_LOOKUP) || (state_r[slot] == PS_CTX) || (state_r[slot] == PS_HELD));
       cancel_hit[slot] = i_cancel_valid && busy && (state_r[slot] != PS_DONE) &&
           job_matches(job_r[slot].job, i_cancel_group, i_cancel_entry);
-      job_hit[slot]    = i_job_valid && ctx_known && !absorbed_r[slot] && !orphan_r[slot] &&
-          (i_job.kind == KIND) && (job_r[slot].job.entry == i_job.entry);
-      yield_hit[slot]  = i_job_valid && (i_job.kind == KIND) && (job_r[slot].job.entry == i_job.entry) &&
+      tag_hit          = i_job_valid && (i_job.kind == KIND) &&
+          (job_r[slot].job.entry == i_job.entry) && (job_r[slot].job.seq == i_job.seq);
+      job_hit[slot] = tag_hit && ctx_known && !absorbed_r[slot] && !orphan_r[slot];
+      yield_hit[slot]  = tag_hit &&
           ((state_r[slot] == PS_LOOKUP) || (state_r[slot] == PS_CTX) || (state_r[slot] == PS_HELD));
       query_hit[slot] = busy && (job_r[slot].job.entry[ENTRY_W-1:3] == i_query_group);
       // An arm on a held job starts it in the same cycle
@@ -382,13 +385,16 @@ module kin_rep_prep
     a_orphan_unclaimed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_job_valid && (state_r[slot] != PS_FREE) && orphan_r[slot] |->
-        !(i_job.kind == KIND && i_job.entry == job_r[slot].job.entry));
+        !(i_job.kind == KIND && i_job.entry == job_r[slot].job.entry &&
+          i_job.seq == job_r[slot].job.seq));
 
+    // A slot can still wait for the tracker's job of an entry's earlier result
     for (genvar other = slot + 1; other < DEPTH; other++) begin : g_pair
-      a_entry_once :
+      a_result_once :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           state_r[slot] != PS_FREE && state_r[other] != PS_FREE |->
-          job_r[slot].job.entry != job_r[other].job.entry);
+          job_r[slot].job.entry != job_r[other].job.entry ||
+          job_r[slot].job.seq != job_r[other].job.seq);
     end
   end
 `endif

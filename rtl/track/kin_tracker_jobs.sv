@@ -51,9 +51,9 @@ module kin_tracker_jobs
   logic     [      OCC_W-1:0] count_r;
   // A job holds a place from its push until the replicator reports it done,
   // or until it leaves the queue cancelled. Only the half-free rule reads the
-  // places. Multicasts and send-ups wait for room in the queue alone, because
-  // the job prepared at issue may already have sent their result, and the
-  // entry's state must follow within a few cycles.
+  // places. The room of a multicast or send-up is taken when its chunk
+  // issues, because the job prepared at issue may already have sent the
+  // result, and the entry's state must follow within a few cycles.
   logic     [   PLACES_W-1:0] places_r;
 
   // Output register, counted as sent
@@ -129,13 +129,17 @@ module kin_tracker_jobs
   end
 
   // Cancel marks queued jobs only; a job already handed over is cancelled
-  // by the replicator itself and still reports done.
+  // by the replicator itself and still reports done. A cancel by entry spares
+  // multicasts, send-ups and acknowledgements up, which are never dropped,
+  // and the replicator absorbs a multicast or send-up that a prepared job
+  // has already sent.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       if (i_cancel_valid && slot_valid_r[slot] &&
           (i_cancel_group ? slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] ==
            i_cancel_entry[ENTRY_W-1-:GROUP_W] :
-           (slot_job_r[slot].entry == i_cancel_entry && slot_job_r[slot].kind != JOB_ACK_UP))) begin
+           (slot_job_r[slot].entry == i_cancel_entry &&
+            !(slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP})))) begin
         slot_cancel_r[slot] <= 1'b1;
       end
     end

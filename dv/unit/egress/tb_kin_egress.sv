@@ -310,8 +310,10 @@ module tb_kin_egress;
     endcase
   endfunction
 
+  // A cancel by entry never drops a multicast, a send-up or an acknowledgement up
   function automatic bit job_matches(input kin_job_t j, input bit by_group, input int entry);
-    return by_group ? (int'(j.entry) / 8 == entry / 8) : (int'(j.entry) == entry);
+    return by_group ? (int'(j.entry) / 8 == entry / 8) :
+        (int'(j.entry) == entry && !(j.kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP}));
   endfunction
 
   // Slots dropped for a tracker job that came before their context
@@ -330,7 +332,8 @@ module tb_kin_egress;
       int id;
       id = outstanding[lane][index];
       if (jobs[id].prepared && !jobs[id].claimed && !jobs[id].orphan &&
-          jobs[id].job.entry == j.entry && jobs[id].job.kind == j.kind) begin
+          jobs[id].job.entry == j.entry && jobs[id].job.seq == j.seq &&
+          jobs[id].job.kind == j.kind) begin
         if (jobs[id].job != j)
           fail($sformatf("tracker job for entry %0d differs from the prepared one", j.entry));
         jobs[id].claimed = 1;
@@ -1120,10 +1123,11 @@ module tb_kin_egress;
     foreach (groups[index]) begin
       ctx_table[groups[index]] = make_ctx(1, 1);
     end
-    // Job 0 is long, so it is still reading when the lane stalls
+    // Job 0 is long, so it is still reading when the lane stalls. Job 9 is a
+    // replay, which a cancel by entry removes.
     for (int index = 0; index < 14; index++) begin
-      queue_job(1, JOB_MULTICAST, groups[index], 8 * index + 1, (index == 0) ? 4096 : 256,
-                int'(DT_E4M3), 0, index % K, (index == 0) ? 32 : 2);
+      queue_job(1, (index == 9) ? JOB_REPLAY : JOB_MULTICAST, groups[index], 8 * index + 1,
+                (index == 0) ? 4096 : 256, int'(DT_E4M3), 0, index % K, (index == 0) ? 32 : 2);
     end
     wait_cycles(80);
     if (job_count != first + 14) fail("cancel step: jobs not accepted");
@@ -1131,11 +1135,14 @@ module tb_kin_egress;
     ask_busy(100 + STARTED_AHEAD - 1, 1);
     ask_busy(100 + STARTED_AHEAD, 0);
     ask_busy(200, 0);
-    // Started job 1 runs, queued jobs 9, 11 and 13 are removed, 8, 10 and 12 stay
+    // Started job 1 runs, queued jobs 9, 11 and 13 are removed, 8, 10 and 12
+    // stay, and the multicast of job 12 stays under a cancel of its entry
     cancel_q_group.push_back(0);
     cancel_q_entry.push_back(101 * 8 + 1);
     cancel_q_group.push_back(0);
     cancel_q_entry.push_back(109 * 8 + 1);
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(112 * 8 + 1);
     cancel_q_group.push_back(1);
     cancel_q_entry.push_back(111 * 8);
     wait_cycles(20);
@@ -1283,8 +1290,13 @@ module tb_kin_egress;
     set_core(16, 2, 100, 0);
     relink();
     for (int round = 0; round < 40; round++) begin
+      // Cancels by entry spare the acknowledgements up and reach the notices
+      // of groups 74 and 75 in the other lane
       for (int index = 0; index < 8; index++) begin
         queue_job(0, JOB_ACK_UP, 70 + index, 8 * round + index, 16, int'(DT_FP32), 0, 0, 0);
+        if (index inside {4, 5}) begin
+          queue_job(1, JOB_RETRY, 70 + index, 8 * round + index, 16, int'(DT_FP32), 1, 0, 0);
+        end
       end
       wait_cycles($urandom_range(2, 6));
       cancel_q_group.push_back(0);
@@ -1300,7 +1312,7 @@ module tb_kin_egress;
       if (id >= first && jobs[id].received == 0) cancelled++;
     end
     if (cancelled == 0) fail("cancel under load: no job was removed");
-    $display("step cancel under load: %0d of %0d ack jobs removed", cancelled, job_count - first);
+    $display("step cancel under load: %0d of %0d jobs removed", cancelled, job_count - first);
   endtask
 
   function automatic bit entry_in_use(input int entry);
@@ -1869,6 +1881,159 @@ module tb_kin_egress;
     $display("step back to back: multicast rounds with no idle cycle");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Acknowledgements up under cancels of their entries
+  // ---------------------------------------------------------------------------
+  // Port 2 takes nothing on VC 0 while twelve send-ups queue for it. An
+  // acknowledgement up arrives in the cycle of a cancel of its entry, a second
+  // one is cancelled while it waits in the lane's queue, and a send-up and a
+  // resend are cancelled in the queue by entry. Only the resend may be dropped.
+  task automatic step_ack_up_cancel();
+    int first;
+    first = job_count;
+    for (int group = 50; group < 65; group++) begin
+      ctx_table[group] = make_ctx(2, 0);
+    end
+    hold[2][0] = 1;
+    relink();
+    for (int index = 0; index < 12; index++) begin
+      queue_job(0, JOB_UP, 50 + index, 8 * index + 2, 256, int'(DT_FP32), 0, index % K, 2);
+    end
+    wait_cycles(60);
+    queue_job(0, JOB_ACK_UP, 62, 8 * 20 + 2, 64, int'(DT_FP32), 0, 0, 0);
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(62 * 8 + 2);
+    wait_cycles(20);
+    queue_job(0, JOB_ACK_UP, 63, 8 * 21 + 2, 64, int'(DT_FP32), 0, 0, 0);
+    queue_job(0, JOB_RESEND, 64, 8 * 22 + 2, 64, int'(DT_FP32), 0, 1, 1);
+    wait_cycles(30);
+    if (pending[0].size() != 0) fail("ack up step: jobs not accepted");
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(63 * 8 + 2);
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(64 * 8 + 2);
+    cancel_q_group.push_back(0);
+    cancel_q_entry.push_back(61 * 8 + 2);
+    wait_cycles(20);
+    hold[2][0] = 0;
+    drain();
+    check_jobs("ack up cancel");
+    for (int id = first; id < job_count; id++) begin
+      if (jobs[id].job.kind != JOB_RESEND && jobs[id].received != 1) begin
+        fail($sformatf("ack up step: job %0d of kind %0d sent %0d packets", id, jobs[id].job.kind,
+                       jobs[id].received));
+      end
+    end
+    $display("step ack up cancel: %0d jobs, acknowledgements up and send-ups kept", job_count - first);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tracker job later than its entry's cancel
+  // ---------------------------------------------------------------------------
+  // A prepared multicast to four children is armed, and its entry is cancelled
+  // (every child acknowledged) before the tracker's job arrives, either after
+  // the last packet or while port 0 holds the first one back. The late job
+  // must be absorbed, so that each child receives the result once.
+  task automatic step_prepared_late(input int count);
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int seq;
+      int entry;
+      int dtype;
+      int id;
+      bit running;
+      kin_job_t j;
+      group   = 300 + index;
+      seq     = next_seq;
+      next_seq++;
+      entry   = group * 8 + seq % 8;
+      running = (index % 2 == 1);
+      ctx_table[group] = make_ctx(4, 1);
+      dtype = $urandom_range(0, 5);
+      j.kind = JOB_MULTICAST;
+      j.entry = ENTRY_W'(entry);
+      j.seq = SEQ_W'(seq);
+      j.epoch = ctx_table[group].epoch;
+      j.count = COUNT_W'(random_count(dtype, 32));
+      j.beats = BEATS_W'(beats_of(int'(j.count), dtype));
+      j.opcode = kin_op_e'($urandom_range(0, 2));
+      j.dtype = kin_dtype_e'(dtype);
+      j.child = '0;
+      j.bank = BANK_W'($urandom_range(0, K - 1));
+      results[entry] = '{seq: seq, beats: int'(j.beats), written: 0};
+
+      @(negedge clk);
+      prep_valid = 1'b1;
+      prep = '{
+          entry: j.entry,
+          seq: j.seq,
+          count: j.count,
+          beats: j.beats,
+          opcode: j.opcode,
+          dtype: j.dtype,
+          root: 1'b1,
+          bank: j.bank
+      };
+      @(negedge clk);
+      prep_valid = 1'b0;
+      wait_cycles(12);
+      if (running) hold[0][1] = 1;
+
+      @(negedge clk);
+      arm_valid = 1'b1;
+      arm_entry = ENTRY_W'(entry);
+      results[entry].written = 1;
+      writing.push_back(entry);
+      id = job_count;
+      jobs[id] = '{
+          job: j,
+          lane: 1,
+          group: group,
+          optional: 0,
+          total: 0,
+          received: 0,
+          skipped: 0,
+          dones: 0,
+          accept_cycle: cyc,
+          done_cycle: -1,
+          wire_cycle: -1,
+          wire_beats: 0,
+          per_port: '{default: 0},
+          lost_port: -1,
+          last_wire: -1,
+          prepared: 1,
+          claimed: 0,
+          orphan: 0,
+          arm_cycle: cyc
+      };
+      expect_packets(id);
+      outstanding[1].push_back(id);
+      job_count++;
+      @(negedge clk);
+      arm_valid = 1'b0;
+
+      if (running) begin
+        while (jobs[id].wire_cycle < 0) @(posedge clk);
+      end else begin
+        while (jobs[id].received != jobs[id].total) @(posedge clk);
+      end
+      wait_cycles(10);
+      cancel_q_group.push_back(0);
+      cancel_q_entry.push_back(entry);
+      wait_cycles(15);
+      pending[1].push_back(j);
+      wait_cycles(15);
+      hold[0][1] = 0;
+      drain();
+      if (!jobs[id].claimed || jobs[id].dones != 1 || jobs[id].received != jobs[id].total) begin
+        fail($sformatf("late tracker job %0d: claimed %0b, %0d dones, %0d of %0d packets", id,
+                       jobs[id].claimed, jobs[id].dones, jobs[id].received, jobs[id].total));
+      end
+    end
+    check_jobs("prepared late");
+    $display("step prepared late: %0d tracker jobs absorbed after their entry's cancel", count);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1915,6 +2080,18 @@ module tb_kin_egress;
     wait_cycles(5);
     enable = 1'b1;
     link_ready = '1;
+
+    if ($test$plusargs("ack_up_cancel")) begin
+      step_ack_up_cancel();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("prepared_late")) begin
+      set_core(4, 6, 100, 0);
+      step_prepared_late(12);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if (back_to_back) begin
       step_back_to_back();
