@@ -266,6 +266,19 @@ the handshakes and done pulses at the block's boundary. ``track_jobs_held`` hold
 and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
 unit test checks at its end that all places have returned.
 
+A chunk takes its result start's queue entry in both job queues when the scheduler issues it, which admission
+sees from the prepared job. The result start carries the entry into its lane and never waits for the job
+queues, so its entry is final or partial a few cycles after result beat 0 whatever the replicator holds,
+and an acknowledgement or release of a result that the prepared job has sent finds the state it needs.
+Admission holds the reduction while fewer than
+6 entries of a queue are left for new takes (``ISSUE_FREE``). The scheduler can still issue 4 chunks that it
+picked before the hold reached it (``ISSUE_LEAD``), so the other takes leave 4 entries free while the hold
+has been open in the last 5 cycles. Replays and resends also leave room for both lanes' takes at selection.
+``track_start_bound`` blocks the job queues and holds result starts 300 cycles past issue, and checks that
+the chunks past issue never exceed the queue and that no result start waits more than 8 cycles.
+``track_start_blocked`` sends both acknowledgements of a root result 12 cycles after its result start
+while the multicast queue is held full, and fails when one is dropped as ``UNEXPECTED``.
+
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
@@ -322,7 +335,7 @@ queue to that bound.
 Queue                       Depth  Bound  Assertion                     Test
 ==========================  =====  =====  ============================  ==============================================
 Release, per lane           16     16     ``a_release_bound``           ``track_queues`` (result frees blocked)
-Result start, per lane      64     64     ``a_res_start_after_hold``    ``track_start_bound`` (job queues blocked)
+Result start, per lane      64     64     ``a_res_start_after_hold``    none, see below
 Parent's result, per port   16     6      ``a_final_bound``             ``track_event_bound`` (multicast queue full)
 Late error, per port        16     13     ``a_late_bound``              ``track_event_bound`` (discard slots taken)
 ==========================  =====  =====  ============================  ==============================================
@@ -333,7 +346,8 @@ the cycle of its decision, and headers wait while the sum reaches 14, so the sum
 The result start queue raises the hold at 16. The reduction sends at most 48 result starts once the hold is
 up, because it holds fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
 20 with a write-back place, plus the sequencer's setup stages). The assertion counts the starts after the
-hold rises and checks this promise at the block's input.
+hold rises and checks this promise at the block's input. Result starts wait only for selection, so no unit
+test fills the queue, and ``track_queues`` checks that it stays near empty with the job queues blocked.
 
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or

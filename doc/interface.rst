@@ -1099,8 +1099,8 @@ entries after the first four releases. Release of
 chunk s - 4 is triggered when the seen bitmap of chunk s becomes full, and
 only then. A release finds its entry serving s - 4 in state final or done.
 It advances the entry to s + 4 and clears its bitmaps and count at once,
-cancels the queued jobs of the entry, and frees the result slots when no job
-reads them.
+cancels the queued replays, resends and retry notices of the entry, and frees
+the result slots when no job reads them.
 
 10.4.2 Discard
 ~~~~~~~~~~~~~~
@@ -1116,8 +1116,8 @@ a chunk whose count was fixed by a wrong contribution collect again.
 
 A child sends one ACK for each result it accepts, and none for a duplicate
 result. When the last child acknowledges, the entry goes to done, its queued
-jobs are cancelled, and the result slots are freed when no job reads them, as
-at release. An ACK for a done entry or for an older sequence is dropped and
+jobs are cancelled as at release, and the result slots are freed when no job
+reads them. An ACK for a done entry or for an older sequence is dropped and
 counted.
 
 10.4.4 Replicator jobs
@@ -1140,12 +1140,15 @@ exceed 16 while the replicator holds jobs.
 A retry notice uses the result channel's queue and holds its place until its header is formed. It is queued
 only while at least 8 of the 16 places are free, like a replay, and is otherwise not sent.
 
-A multicast, a send-up and an acknowledgement up are never dropped. Each
-needs a free entry in its job queue, and none waits for places, because the
-job prepared at issue may already have sent the result. The entry must
-therefore reach its next state within a few cycles of result beat 0, or a
+A multicast, a send-up and an acknowledgement up are never dropped, and a
+cancel of their entry leaves them queued. Each needs a free entry in its job
+queue, and none waits for places, because the job prepared at issue may
+already have sent the result. The entry must therefore reach its next state
+within a few cycles of result beat 0, or an acknowledgement, a release or a
 parent's result that comes back quickly would find the entry still issued and
-be dropped as ``UNEXPECTED``. A replay is not queued while the multicast of
+be dropped. A chunk therefore takes the queue entry of its multicast or
+send-up when it issues, in both queues, and chunks are not issued while fewer
+than 6 entries of either queue are free. A replay is not queued while the multicast of
 the same result is still queued, or while a replay of the same result to the
 same child is queued. A replay or a resend is queued only while at least 8 of
 the 16 places are free, counting the places of the jobs admitted ahead of it

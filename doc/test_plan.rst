@@ -282,10 +282,11 @@ track_timeout_full        Four late errors in one cycle on ports 0 to 3 take eve
                           of the upper bound. Its slots are freed only after a discard ends.
 track_timeout_full_odd    The same on lane 1, where the fourth late error needs the last slot
 track_event_bound         Port 4 fills its late queue to 10 with every discard slot taken, and its final queue
-                          to 6 with the multicast queue full
-track_start_bound         Every chunk on lane 0 with the job queues blocked, and the sequencer holding 48 chunks
-                          past issue, fills the result start queue to 64
-track_replay_half         Retransmissions of a retained result queue no replay while 12 of 16 multicast places
+                          to 6 with the multicast queue filled by multicasts and the first six finals
+track_start_bound         Every chunk on lane 0 with the job queues blocked and result starts 300 cycles after
+                          issue. The chunks past issue must fill the job room without exceeding 16, and no
+                          result start may wait more than 8 cycles for selection.
+track_replay_half         Retransmissions of a retained result queue no replay while 10 of 16 multicast places
                           are taken, and one replay once the queue has drained
 track_free_reuse          One-child groups whose child sends chunk s + 4 and the acknowledgement of s together,
                           with result frees slowed to up to 200 cycles. No result of an entry may start while
@@ -321,6 +322,9 @@ track_timeout_wait        Chunks time out while every discard slot is taken, wai
 track_timeout_wait_late   As track_timeout_wait with a late error waiting, which takes the freed slot first
 track_charge_places       640 first contributions on lane 0 with eight multicasts held, and twelve replays
                           asked for, each of which must be queued
+track_start_blocked       A root result starts while the multicast queue is full of other multicasts, and both
+                          children acknowledge it 12 cycles later. Neither may be dropped, and the multicast
+                          of the completed entry must still reach the replicator.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue
@@ -463,7 +467,7 @@ track_timeout_full        track_timeout_full_lane0  A lane 0 timeout while every
 track_timeout_full_odd    track_timeout_full_lane1  A lane 1 timeout while every discard slot is taken
 track_event_bound         track_late_queue_bound    Cycles with a port's late-error queue at its bound of 10
 track_event_bound         track_final_queue_bound   Cycles with a port's final-event queue at its bound of 6
-track_start_bound         track_start_queue_full    Cycles with a lane's result start queue at its 64 places
+track_start_bound         track_issue_held          Cycles with the reduction held for the job room of issued chunks
 track_replay_half         track_replay_over_half    A ``REPLAY`` answer while more than 8 of 16 multicast places are taken
 track_replay_half         track_replay_queued       A replay job queued
 track_free_reuse          track_free_hold           Candidate cycles held while a result free of the entry is pending

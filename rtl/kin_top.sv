@@ -327,6 +327,7 @@ module kin_top
       .o_cand            (cand),
       .o_withdraw_valid  (withdraw_valid),
       .o_withdraw_entry  (withdraw_entry),
+      .i_issue_valid     (prep_valid),
       .i_res_start_valid (res_start_valid),
       .i_res_start_entry (res_start_entry),
       .i_res_done_valid  (res_done_valid),

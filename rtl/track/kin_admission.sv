@@ -19,6 +19,7 @@ module kin_admission
     output kin_adm_rsp_t [P-1:0][V-1:0] o_rsp,
     output kin_drop_event_t [1:0] o_adm_event,
     // internal events
+    input logic i_issue_valid,
     input logic i_res_start_valid,
     input logic [ENTRY_W-1:0] i_res_start_entry,
     input logic [P-1:0] i_late_valid,
@@ -193,20 +194,41 @@ module kin_admission
   localparam int EXTRA_FREE = (JOB_QUEUE_DEPTH / 2 > 3) ? JOB_QUEUE_DEPTH / 2 : 3;
   localparam int IDLE_SWEEP_FREE = 2;
 
-  logic [NUM_RES-1:0][AVAIL_W-1:0] resv_r;
-  logic [NUM_RES-1:0][AVAIL_W-1:0] avail;
-  logic [NUM_RES-1:0][AVAIL_W-1:0] depth;
-  logic [NUM_RES-1:0][AVAIL_W-1:0] used;
-  logic [        1:0][AVAIL_W-1:0] extra_avail;
-  logic [        1:0][NUM_RES-1:0] res_ok;
-  logic [        1:0][NUM_RES-1:0] take_resv;
-  logic [        1:0]              idle_sweep_ok;
-  logic [        1:0]              late_wait;
-  logic                            lane0_disc_want;
+  logic [   NUM_RES-1:0][AVAIL_W-1:0] resv_r;
+  logic [   NUM_RES-1:0][AVAIL_W-1:0] room;
+  logic [   NUM_RES-1:0][AVAIL_W-1:0] avail;
+  logic [   NUM_RES-1:0][AVAIL_W-1:0] depth;
+  logic [   NUM_RES-1:0][AVAIL_W-1:0] used;
+  logic [           1:0][AVAIL_W-1:0] extra_avail;
+  logic [           1:0][NUM_RES-1:0] res_ok;
+  logic [           1:0][NUM_RES-1:0] take_resv;
+  logic [           1:0]              idle_sweep_ok;
+  logic [           1:0]              late_wait;
+  logic                               lane0_disc_want;
+
+  // ---------------------------------------------------------------------------
+  // Job room of issued chunks
+  // ---------------------------------------------------------------------------
+  // A chunk takes its result start's room in both job queues when it issues,
+  // and the result start carries it into its lane, so that it never waits for
+  // the job queues. Up to ISSUE_LEAD chunks picked by the scheduler can still
+  // issue after the hold reaches it, so the other takes leave that many places
+  // while the hold has been open in the last ISSUE_LEAD + 1 cycles. The hold
+  // opens only with room for the other takes of the cycle before, two at
+  // selection and two at the decision stage, and for the two chunks that can
+  // be picked in its first open cycle.
+
+  logic [   AVAIL_W-1:0]              issue_resv_r;
+  logic [   AVAIL_W-1:0]              issue_resv_nxt;
+  logic                               issue_hold_r;
+  logic                               issue_hold_nxt;
+  logic [ISSUE_LEAD-2:0]              issue_open_r;
+  logic [ISSUE_LEAD-1:0]              issue_open_nxt;
+  logic [   AVAIL_W-1:0]              issue_depth_r;
 
   always_comb begin
-    depth[RES_JOB0] = AVAIL_W'(JOB_QUEUE_DEPTH);
-    depth[RES_JOB1] = AVAIL_W'(JOB_QUEUE_DEPTH);
+    depth[RES_JOB0] = issue_depth_r;
+    depth[RES_JOB1] = issue_depth_r;
     depth[RES_FREE] = AVAIL_W'(FREE_DEPTH);
     depth[RES_DISC] = AVAIL_W'(DISCARD_DEPTH);
     used[RES_JOB0]  = AVAIL_W'(i_job_count[0]);
@@ -215,8 +237,12 @@ module kin_admission
     used[RES_DISC]  = AVAIL_W'(i_discard_count);
     for (int res = 0; res < NUM_RES; res++) begin
       avail[res]     = depth[res] - used[res] - resv_r[res];
+      room[res]      = avail[res];
       res_ok[0][res] = (avail[res] >= AVAIL_W'(1)) && !avail[res][AVAIL_W-1];
       res_ok[1][res] = (avail[res] >= AVAIL_W'(2)) && !avail[res][AVAIL_W-1];
+    end
+    for (int job = 0; job < 2; job++) begin
+      room[job] = AVAIL_W'(JOB_QUEUE_DEPTH) - used[job] - resv_r[job] - issue_resv_r;
     end
     for (int lane = 0; lane < 2; lane++) begin
       idle_sweep_ok[lane] = (avail[RES_DISC] >= AVAIL_W'(IDLE_SWEEP_FREE + lane)) &&
@@ -236,12 +262,42 @@ module kin_admission
     end
 
     // Replays and resends only while half the places are free, counting the
-    // jobs that the replicator still holds
+    // jobs that the replicator still holds. They also leave room in the queue
+    // for both lanes' takes at selection, because issued chunks hold part of it.
     for (int job = 0; job < 2; job++) begin
       extra_avail[job] = AVAIL_W'(JOB_QUEUE_DEPTH) - AVAIL_W'(i_job_places[job]) - resv_r[job];
       o_extra_ok[0][job] = (extra_avail[job] >= AVAIL_W'(EXTRA_FREE)) && !extra_avail[job][AVAIL_W-1];
       o_extra_ok[1][job] = (extra_avail[job] >= AVAIL_W'(EXTRA_FREE + 1)) &&
           !extra_avail[job][AVAIL_W-1];
+      o_extra_ok[0][job] = o_extra_ok[0][job] && (avail[job] >= AVAIL_W'(3)) &&
+          !avail[job][AVAIL_W-1];
+      o_extra_ok[1][job] = o_extra_ok[1][job] && (avail[job] >= AVAIL_W'(4)) &&
+          !avail[job][AVAIL_W-1];
+    end
+  end
+
+  // The depth seen by the other takes is registered, so that the room of
+  // issued chunks adds no stage to selection
+  always_comb begin
+    issue_resv_nxt = issue_resv_r + AVAIL_W'(i_issue_valid) - AVAIL_W'(res_start_pop[0]) -
+        AVAIL_W'(res_start_pop[1]);
+    issue_hold_nxt = (room[RES_JOB0] < AVAIL_W'(ISSUE_FREE)) || room[RES_JOB0][AVAIL_W-1] ||
+        (room[RES_JOB1] < AVAIL_W'(ISSUE_FREE)) || room[RES_JOB1][AVAIL_W-1];
+    issue_open_nxt = {issue_open_r, !issue_hold_r};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_resv_r  <= '0;
+      issue_hold_r  <= 1'b0;
+      issue_open_r  <= '0;
+      issue_depth_r <= AVAIL_W'(JOB_QUEUE_DEPTH - ISSUE_LEAD);
+    end else begin
+      issue_resv_r <= issue_resv_nxt;
+      issue_hold_r <= issue_hold_nxt;
+      issue_open_r <= issue_open_nxt[ISSUE_LEAD-2:0];
+      issue_depth_r <= AVAIL_W'(JOB_QUEUE_DEPTH) - issue_resv_nxt -
+          ((!issue_hold_nxt || issue_open_nxt != '0) ? AVAIL_W'(ISSUE_LEAD) : '0);
     end
   end
 
@@ -350,8 +406,8 @@ module kin_admission
       };
       int_ops[lane][INT_RELEASE] = release_op[lane];
       int_req[lane][INT_RECOVERY] = i_rec_valid[lane];
-      int_req[lane][INT_RES_START] = res_start_valid[lane] &&
-          needs_met(int_op_needs(LOP_RES_START), res_ok[lane]);
+      // The result start's job room was taken at issue
+      int_req[lane][INT_RES_START] = res_start_valid[lane];
       int_req[lane][INT_RELEASE] = release_valid[lane] &&
           needs_met(int_op_needs(LOP_RELEASE), res_ok[lane]);
       for (int port = 0; port < P; port++) begin
@@ -487,7 +543,7 @@ module kin_admission
     end
   end
 
-  assign o_event_hold = res_start_hold_r;
+  assign o_event_hold = res_start_hold_r || issue_hold_r;
 
   // ===========================================================================
   // Decisions back to the streams
@@ -674,8 +730,12 @@ module kin_admission
 
   for (genvar res = 0; res < NUM_RES; res++) begin : g_credit
     a_credit_not_negative :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !avail[res][AVAIL_W-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !room[res][AVAIL_W-1]);
   end
+
+  a_issue_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      int'(res_start_pop[0]) + int'(res_start_pop[1]) <= int'(issue_resv_r));
 
   // A header taken and not selected at once waits in its place, and stays
   // there unchanged until selected

@@ -56,7 +56,8 @@ module kin_chunk_control
     output kin_chunk_t      [               1:0]                              o_cand,
     output logic                                                              o_withdraw_valid,
     output logic            [       ENTRY_W-1:0]                              o_withdraw_entry,
-    // sequencer
+    // scheduler and sequencer
+    input  logic                                                              i_issue_valid,
     input  logic                                                              i_res_start_valid,
     input  logic            [       ENTRY_W-1:0]                              i_res_start_entry,
     // The tracker acts at result beat 0, so the completion is not needed here
@@ -168,6 +169,7 @@ module kin_chunk_control
       .o_rsp_valid          (o_rsp_valid),
       .o_rsp                (o_rsp),
       .o_adm_event          (o_adm_event),
+      .i_issue_valid        (i_issue_valid),
       .i_res_start_valid    (i_res_start_valid),
       .i_res_start_entry    (i_res_start_entry),
       .i_late_valid         (i_late_valid),

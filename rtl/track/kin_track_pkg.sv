@@ -17,6 +17,8 @@ package kin_track_pkg;
   localparam int JOB_QUEUE_DEPTH = 16;
   localparam int JOB_SENT_DEPTH = 16;
   localparam int JOB_PLACES_W = $clog2(JOB_QUEUE_DEPTH + JOB_SENT_DEPTH + 1);
+  localparam int ISSUE_LEAD = 4;
+  localparam int ISSUE_FREE = ISSUE_LEAD + 2;
   localparam int FREE_DEPTH = 8;
   localparam int DISCARD_DEPTH = 4;
   localparam int EXPIRE_DEPTH = 16;
@@ -124,7 +126,8 @@ package kin_track_pkg;
     kin_return_t        item;
   } kin_discard_req_t;
 
-  // Operations that may leave a recovery request or jobs behind
+  // Operations that may leave a recovery request or jobs behind. A result
+  // start brings the job room that its chunk took at issue.
   function automatic logic [NUM_RES-1:0] int_op_needs(input kin_lane_op_e op);
     case (op)
       LOP_RES_START, LOP_FINAL: return NUM_RES'((1 << RES_JOB0) | (1 << RES_JOB1));

@@ -17,6 +17,7 @@ module tb_chunk_control;
   import kin_track_pkg::LOP_PORT;
   import kin_track_pkg::RELEASE_DEPTH;
   import kin_track_pkg::JOB_SENT_DEPTH;
+  import kin_track_pkg::ISSUE_FREE;
   import kin_track_pkg::RES_START_DEPTH;
   import kin_track_pkg::RES_START_HOLD;
   import kin_track_pkg::RES_START_AFTER_HOLD;
@@ -77,6 +78,7 @@ module tb_chunk_control;
   kin_chunk_t      [        1:0]                                cand;
   logic                                                         withdraw_valid;
   logic            [ENTRY_W-1:0]                                withdraw_entry;
+  logic                                                         issue_valid;
   logic                                                         res_start_valid;
   logic            [ENTRY_W-1:0]                                res_start_entry;
   logic                                                         res_done_valid;
@@ -144,6 +146,7 @@ module tb_chunk_control;
       .o_cand            (cand),
       .o_withdraw_valid  (withdraw_valid),
       .o_withdraw_entry  (withdraw_entry),
+      .i_issue_valid     (issue_valid),
       .i_res_start_valid (res_start_valid),
       .i_res_start_entry (res_start_entry),
       .i_res_done_valid  (res_done_valid),
@@ -221,6 +224,14 @@ module tb_chunk_control;
   int unsigned  n_model_finals = 0;
   int unsigned  max_release_level = 0;
   int unsigned  max_res_start = 0;
+  int unsigned  start_wait            [2];
+  int unsigned  max_start_wait = 0;
+  // A result start must bring its entry to the next state within a few
+  // cycles of result beat 0, whatever the job queues hold
+  localparam int START_WAIT_BOUND = 8;
+  int unsigned  max_past_issue = 0;
+  int unsigned  n_issue_hold = 0;
+  int unsigned  n_started = 0;
   int unsigned  n_replay_jobs = 0;
   int unsigned  n_charges = 0;
   int unsigned  n_followers = 0;
@@ -249,7 +260,6 @@ module tb_chunk_control;
   int unsigned  cover_timeout_full [2] = '{0, 0};
   int unsigned  cover_late_bound = 0;
   int unsigned  cover_final_bound = 0;
-  int unsigned  cover_start_full = 0;
   int unsigned  cover_replay_half = 0;
   int unsigned  cover_replay_queued = 0;
   int unsigned  cover_free_hold = 0;
@@ -897,6 +907,7 @@ module tb_chunk_control;
       charge_ok[lane]  = charge_d3[lane];
     end
 
+    issue_valid     = 1'b0;
     res_start_valid = 1'b0;
     res_done_valid  = 1'b0;
     if (!reduce_hold) begin
@@ -906,6 +917,7 @@ module tb_chunk_control;
         if (!seq_q[index].issued && inflight < RES_START_AFTER_HOLD &&
             (issue_lane < 0 || seq_q[index].entry % 2 == issue_lane)) begin
           seq_q[index].issued   = 1;
+          issue_valid           = 1'b1;
           seq_q[index].start_at = cycle + start_delay_min + $urandom_range(0, 20);
           seq_q[index].done_at  = seq_q[index].start_at + 22 + $urandom_range(0, 20);
           break;
@@ -917,6 +929,7 @@ module tb_chunk_control;
           !res_start_valid) begin
         res_start_valid = 1'b1;
         res_start_entry = ENTRY_W'(seq_q[index].entry);
+        n_started++;
         seq_q[index].started = 1;
         res_start_at[seq_q[index].entry] = cycle;
         // The bank keeps the new result's slots at beat 0, in place of any
@@ -1160,6 +1173,9 @@ module tb_chunk_control;
       if (level > max_release_level) max_release_level = level;
       if (u_dut.u_admission.res_start_count[lane] > max_res_start)
         max_res_start = u_dut.u_admission.res_start_count[lane];
+      start_wait[lane] = (u_dut.u_admission.res_start_valid[lane] &&
+                          !u_dut.u_admission.res_start_pop[lane]) ? start_wait[lane] + 1 : 0;
+      if (start_wait[lane] > max_start_wait) max_start_wait = start_wait[lane];
     end
     now_hist[0]   = tb_now();
     if (rst_n && u_dut.u_recovery.o_now != TIME_W'(tb_now())) fail("time base");
@@ -1316,6 +1332,12 @@ module tb_chunk_control;
     hold_last = reduce_hold;
     if (cancel_valid && cancel_group) n_cancel_group++;
     if (reduce_hold) n_hold++;
+    if (u_dut.u_admission.issue_hold_r) n_issue_hold++;
+    begin
+      int unsigned past_issue = 0;
+      foreach (seq_q[index]) past_issue += (seq_q[index].issued && !seq_q[index].started);
+      if (past_issue > max_past_issue) max_past_issue = past_issue;
+    end
     n_release_wait += u_dut.u_tracker.cand_release[0] + u_dut.u_tracker.cand_release[1];
     answer_busy = busy_query_valid && (jobs_of_group(busy_query_group) != 0);
     if (busy_query_valid) n_busy_query++;
@@ -1424,6 +1446,7 @@ module tb_chunk_control;
     adm_valid       = '0;
     late_valid      = '0;
     final_valid     = '0;
+    issue_valid     = 1'b0;
     res_start_valid = 1'b0;
     res_done_valid  = 1'b0;
     job_done_valid  = '0;
@@ -2100,8 +2123,9 @@ module tb_chunk_control;
     run_until_delivered(300000);
   endtask
 
-  // Blocked job queues fill the result start queue up to the hold, and
-  // blocked result frees fill the release queue up to its header limit.
+  // Blocked job queues hold the reduction at issue while every result start
+  // enters its lane at once, and blocked result frees fill the release queue
+  // up to its header limit.
   task automatic test_queues();
     ack_pct = 0;
     for (int index = 0; index < 48; index++) begin
@@ -2113,7 +2137,10 @@ module tb_chunk_control;
       pump_groups();
       step();
     end
-    if (max_res_start < RES_START_HOLD) fail("result start queue never reached the hold level");
+    $display("result start queue reached %0d, longest wait %0d cycles, issue held %0d cycles",
+             max_res_start, max_start_wait, n_issue_hold);
+    if (n_issue_hold == 0) fail("reduction never held for job room");
+    if (max_start_wait > START_WAIT_BOUND) fail("a result start waited for the job queues");
     job_ready_pct  = 100;
     free_ready_pct = 0;
     for (int index = 0; index < 6000; index++) begin
@@ -2132,7 +2159,8 @@ module tb_chunk_control;
   // until its queue reaches the bound. The late bound includes the events
   // whose landing registers a stop freed early.
   task automatic test_event_bound();
-    int unsigned waited;
+    int unsigned  waited;
+    kin_adm_req_t results[$];
 
     // Late errors: every discard slot held, a late error for every packet of port 4
     for (int index = 0; index < 4; index++) begin
@@ -2171,22 +2199,23 @@ module tb_chunk_control;
 
     // Parents' results held while their partials are sent up
     hold_results = 1;
-    for (int index = 0; index < 8; index++) begin
+    for (int index = 0; index < 16; index++) begin
       install(180 + index, 1, 0, 0, 1, 0, 1);
       send_chunk(180 + index, 0);
       groups[180+index].next_seq = 1;
     end
     waited = 0;
-    while (result_q.size() != 8) begin
+    while (result_q.size() != 16) begin
       step();
       if (++waited > 5000) fail("partials not sent up");
     end
 
-    // A full multicast queue holds every final event
+    // Multicasts fill the room that issue leaves, and the first finals fill
+    // the rest of the multicast queue, which then holds every final event
     job_ready_pct = 0;
-    for (int index = 0; index < 8; index++) install(190 + index, 1, 1, 0, 1, 0, 4);
+    for (int index = 0; index < 8; index++) install(200 + index, 1, 1, 0, 1, 0, 4);
     waited = 0;
-    while (u_dut.job_count[1] != 16) begin
+    while (u_dut.job_count[1] < JOB_QUEUE_DEPTH - ISSUE_FREE) begin
       pump_groups();
       step();
       if (++waited > 5000) begin
@@ -2196,12 +2225,21 @@ module tb_chunk_control;
       end
     end
 
-    // Every result arrives on port 4
-    foreach (result_q[index]) begin
-      kin_adm_req_t req = result_q[index];
-      req.port = PORT_W'(4);
+    // The first six results fill the multicast queue from port 3, and every
+    // later one arrives on port 4
+    results = result_q;
+    foreach (results[index]) begin
+      kin_adm_req_t req = results[index];
+      req.port = PORT_W'(index < 6 ? 3 : 4);
       req.vc   = 1'b1;
       send(req);
+      if (index == 5) begin
+        waited = 0;
+        while (u_dut.job_count[1] != JOB_QUEUE_DEPTH) begin
+          step();
+          if (++waited > 2000) fail("multicast queue never filled");
+        end
+      end
     end
     result_q    = {};
     result_q_at = {};
@@ -2214,10 +2252,11 @@ module tb_chunk_control;
     run_until_delivered(40000);
   endtask
 
-  // With the job queues blocked and every chunk on lane 0, the reduction holds
-  // as many chunks past issue as it may, and the start queue fills exactly.
+  // With the job queues blocked and every chunk on lane 0, the chunks past
+  // issue take the job room, the reduction is held before they can exceed
+  // it, and their result starts, 300 cycles later, enter the lane at once.
   task automatic test_start_bound();
-    int unsigned waited;
+    int unsigned started;
     ack_pct = 0;
     for (int index = 0; index < 48; index++) begin
       install(200 + index, 1 + index % 3, 1, index * 8, 1, 0, 8);
@@ -2225,14 +2264,18 @@ module tb_chunk_control;
     job_ready_pct   = 0;
     issue_lane      = 0;
     start_delay_min = 300;
-    waited = 0;
-    while (max_res_start < RES_START_DEPTH) begin
+    started         = n_started;
+    for (int index = 0; index < 6000; index++) begin
       pump_groups();
       step();
-      if (++waited > 6000) break;
     end
-    $display("start queue reached %0d of %0d", max_res_start, RES_START_DEPTH);
-    if (max_res_start != RES_START_DEPTH) fail("start queue not driven to its bound");
+    $display("chunks past issue reached %0d, job places %0d %0d, longest result start wait %0d",
+             max_past_issue, u_dut.job_places[0], u_dut.job_places[1], max_start_wait);
+    if (max_past_issue > JOB_QUEUE_DEPTH) fail("more chunks past issue than job room");
+    if (max_past_issue < JOB_QUEUE_DEPTH - ISSUE_FREE) fail("chunks past issue held below the job room");
+    if (u_dut.job_places[0] + u_dut.job_places[1] != n_started - started)
+      fail("a result start left no job or more than one");
+    if (max_start_wait > START_WAIT_BOUND) fail("a result start waited for the job queues");
     job_ready_pct   = 100;
     issue_lane      = -1;
     start_delay_min = 8;
@@ -2250,15 +2293,15 @@ module tb_chunk_control;
     run_until_delivered(20000);
     if (resolved[210*8].state != M_FINAL) fail("result not retained");
 
-    // Twelve of the sixteen multicast places taken, which leaves room for a
+    // Ten of the sixteen multicast places taken, which leaves room for a
     // replay only under a weaker rule
     job_ready_pct = 0;
     for (int index = 0; index < 3; index++) install(211 + index, 1, 1, 0, 1, 0, 4);
     waited = 0;
-    while (u_dut.job_places[1] < 12) begin
+    while (u_dut.job_places[1] < 10) begin
       pump_groups();
       step();
-      if (++waited > 5000) fail("multicasts never took 12 places");
+      if (++waited > 5000) fail("multicasts never took 10 places");
     end
     replays_before = n_replay_jobs;
     for (int index = 0; index < 4; index++) begin
@@ -2998,7 +3041,6 @@ module tb_chunk_control;
         cover_final_bound += (u_dut.u_admission.final_count[port] == FINAL_BOUND);
       end
       for (int lane = 0; lane < 2; lane++) begin
-        cover_start_full    += (u_dut.u_admission.res_start_count[lane] == RES_START_DEPTH);
         cover_replay_queued += u_dut.u_tracker.lane_job_valid[lane][1] &&
             (u_dut.u_tracker.lane_job[lane][1].kind == JOB_REPLAY);
         cover_free_hold     += u_dut.u_tracker.lane_cand_valid[lane] &&
@@ -3013,7 +3055,7 @@ module tb_chunk_control;
     $display("COVER track_timeout_full_lane1 %0d", cover_timeout_full[1]);
     $display("COVER track_late_queue_bound %0d", cover_late_bound);
     $display("COVER track_final_queue_bound %0d", cover_final_bound);
-    $display("COVER track_start_queue_full %0d", cover_start_full);
+    $display("COVER track_issue_held %0d", n_issue_hold);
     $display("COVER track_replay_over_half %0d", cover_replay_half);
     $display("COVER track_replay_queued %0d", cover_replay_queued);
     $display("COVER track_free_hold %0d", cover_free_hold);
@@ -3287,6 +3329,86 @@ module tb_chunk_control;
     end
   end
 
+  // ===========================================================================
+  // Result start under blocked job queues
+  // ===========================================================================
+  // A root chunk issues first, and its result start is held back until the
+  // multicasts of 32 other chunks have filled what the multicast queue takes.
+  // Its prepared job would have sent the result at once, so both children
+  // acknowledge 12 cycles after the result start. Both acknowledgements must
+  // be taken, and the multicast of the completed entry must still reach the
+  // replicator, where the prepared job absorbs it.
+  task automatic test_start_blocked();
+    localparam int unsigned GROUP = 230;
+    localparam int unsigned ENTRY = GROUP * 8;
+    int unsigned waited;
+    int unsigned unexpected;
+    ack_pct         = 0;
+    job_ready_pct   = 0;
+    start_delay_min = 100;
+    install(GROUP, 2, 1, 0, 1, 0, 1);
+    waited = 0;
+    forever begin
+      bit issued = 0;
+      foreach (seq_q[index]) begin
+        if (seq_q[index].entry == ENTRY && seq_q[index].issued) begin
+          seq_q[index].start_at = cycle + 100000;
+          issued = 1;
+        end
+      end
+      if (issued) break;
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("chunk never issued");
+    end
+
+    for (int index = 0; index < 8; index++) install(231 + index, 1, 1, 0, 1, 0, 4);
+    for (int index = 0; index < 1500; index++) begin
+      pump_groups();
+      step();
+    end
+    foreach (seq_q[index]) begin
+      if (seq_q[index].entry == ENTRY) seq_q[index].start_at = cycle;
+    end
+    waited = 0;
+    while (!res_start_at.exists(ENTRY)) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("result never started");
+    end
+    $display("result start with job queues %0d %0d, result start queues %0d %0d",
+             u_dut.job_count[0], u_dut.job_count[1], u_dut.u_admission.res_start_count[0],
+             u_dut.u_admission.res_start_count[1]);
+    step(12);
+    unexpected = reason_count(DROP_UNEXPECTED);
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(GROUP, 0, child, KIND_ACK, groups[GROUP].count[0], stream_of(child, KIND_ACK)));
+    end
+    wait_answers();
+    if (reason_count(DROP_UNEXPECTED) != unexpected)
+      fail("acknowledgement of a sent result dropped as unexpected");
+    if (resolved[ENTRY].state != M_DONE) fail("entry not done after both acknowledgements");
+    if (max_start_wait > START_WAIT_BOUND)
+      fail($sformatf("a result start waited %0d cycles for the job queues", max_start_wait));
+
+    job_ready_pct = 100;
+    waited = 0;
+    while (!job_taken(JOB_MULTICAST, ENTRY)) begin
+      step();
+      if (++waited > 2000) fail("multicast of the completed entry never reached the replicator");
+    end
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "start_blocked") begin
+      test_start_blocked();
+      tests_done = 1;
+    end
+  end
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
@@ -3301,6 +3423,7 @@ module tb_chunk_control;
     late_entry      = '0;
     final_valid     = '0;
     final_entry     = '0;
+    issue_valid     = 1'b0;
     res_start_valid = 1'b0;
     res_start_entry = '0;
     res_done_valid  = 1'b0;
@@ -3333,7 +3456,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "start_blocked", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

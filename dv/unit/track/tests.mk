@@ -36,3 +36,5 @@ $(eval $(call kin_test,track_abort_stop,tb_chunk_control,$(TRACK_F),$(TRACK_SRC)
 $(eval $(call kin_test,track_timeout_wait,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait,49))
 $(eval $(call kin_test,track_timeout_wait_late,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_late,50))
 $(eval $(call kin_test,track_charge_places,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=charge_places,51))
+# Result start under blocked job queues
+$(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,52))
