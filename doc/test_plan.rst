@@ -372,7 +372,7 @@ the engine does.
   by its entry, and an abort drops every resend that a notice of the group marked.
 * A retransmission of a partial is expected to queue a resend only when no send-up or resend of its
   entry is queued or running and the engine's time count has advanced by 2 since the last resend. The
-  model counts time in units of 1,024 cycles from the release of reset. A header within 8 cycles of a
+  model counts time in units of 1,024 cycles from the release of reset. A header within 16 cycles of a
   unit edge, a job whose last beat left within 40 cycles after the header, or an optional resend before
   it makes the resend optional.
 * A retransmission of a partial that the model decided before the parent's result, but whose header

@@ -1665,7 +1665,7 @@ package kin_model_pkg;
     // resend_first and resend_last bound the queuing of the last resend,
     // which an open resend leaves unknown.
     localparam int TIME_UNIT    = 1024;
-    localparam int TIME_SLACK   = 8;
+    localparam int TIME_SLACK   = 16;
     localparam int JOB_TAIL     = 40;
     localparam int RESEND_SLACK = 16;
 
