@@ -97,6 +97,7 @@ package kin_model_pkg;
     longint            not_before;
     kin_job            job;
     kin_packet         answer;
+    kin_packet         in_flight[$];
     bit                charge_open;
     int                outcome;
     beat_t             data[$];

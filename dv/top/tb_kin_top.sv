@@ -357,9 +357,32 @@ module tb_kin_top;
 
   // The engine decides a contribution at its header, so a retry notice or a
   // replay can leave before the contribution's last beat has been sent and
-  // the model has decided it. Such a packet is checked once no contribution
-  // of its chunk is in flight, and every later one waits behind it.
+  // the model has decided it. Such a packet is checked once the
+  // contributions of its chunk that were in flight when it arrived have been
+  // decided, and every later one of the chunk waits behind it. Copies that
+  // start later cannot have caused it, and children that retransmit without
+  // pause keep some copy of the chunk in flight at every cycle.
   kin_packet early_out[$];
+
+  function automatic void hold_early(kin_packet packet);
+    packet.in_flight.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      kin_packet active;
+      active = drv[p].active[VC_CONTRIB];
+      if (active != null && active.hdr.kind == KIND_CONTRIB && active.hdr.group == packet.hdr.group &&
+          active.hdr.seq == packet.hdr.seq) begin
+        packet.in_flight.push_back(active);
+      end
+    end
+    early_out.push_back(packet);
+  endfunction
+
+  function automatic bit still_in_flight(kin_packet packet);
+    foreach (packet.in_flight[i]) begin
+      for (int p = 0; p < NUM_PORTS; p++) if (drv[p].active[VC_CONTRIB] == packet.in_flight[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit contribution_in_flight(kin_packet packet);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -444,7 +467,14 @@ module tb_kin_top;
         end
       end
       for (int i = 0; i < early_out.size(); i++) begin
-        if (contribution_in_flight(early_out[i])) continue;
+        bit behind;
+        behind = 1'b0;
+        for (int k = 0; k < i; k++) begin
+          if (early_out[k].hdr.group == early_out[i].hdr.group && early_out[k].hdr.seq == early_out[i].hdr.seq) begin
+            behind = 1'b1;
+          end
+        end
+        if (behind || still_in_flight(early_out[i])) continue;
         check_engine_out(early_out[i]);
         early_out.delete(i);
         i--;
@@ -454,7 +484,7 @@ module tb_kin_top;
           kin_packet packet;
           packet = mon[p].received.pop_front();
           if (waits_behind(packet) || (!model.is_expected(packet) && contribution_in_flight(packet))) begin
-            early_out.push_back(packet);
+            hold_early(packet);
           end else begin
             check_engine_out(packet);
           end

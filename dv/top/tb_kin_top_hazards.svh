@@ -176,8 +176,11 @@ task automatic hz_run(input int stall_limit);
     end
     if (cycle % 64 == 0 && hz_all_held()) break;
     if (cycle - last_progress > stall_limit) begin
-      kin_fail($sformatf("no result for %0d cycles, %s, model missing:%s", stall_limit, hz_waiting(),
-                         model.missing()));
+      longint totals[NUM_DROP_REASONS];
+      hz_read_counts(totals);
+      kin_fail($sformatf("no result for %0d cycles, %s, drops UNEXPECTED %0d OVERRUN %0d NO_SPACE %0d, model missing:%s",
+                         stall_limit, hz_waiting(), totals[DROP_UNEXPECTED], totals[DROP_OVERRUN],
+                         totals[DROP_NO_SPACE], model.missing()));
     end
   end
   $display("windowed run: every child holds all %0d results at cycle %0d", hz_chunks, cycle);
@@ -201,7 +204,7 @@ endtask
 task automatic hz_finish();
   longint totals[NUM_DROP_REASONS];
   int     copies_twice;
-  drain();
+  drain(20000);
   hz_watch();
   traffic_hooks = 1'b0;
   copies_twice  = 0;
