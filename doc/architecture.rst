@@ -311,6 +311,19 @@ the handshakes and done pulses at the block's boundary. ``track_jobs_held`` hold
 and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
 unit test checks at its end that all places have returned.
 
+A chunk takes its result start's queue entry in both job queues when the scheduler issues it, which admission
+sees from the prepared job. The result start carries the entry into its lane and never waits for the job
+queues, so its entry is final or partial a few cycles after result beat 0 whatever the replicator holds,
+and an acknowledgement or release of a result that the prepared job has sent finds the state it needs.
+Admission holds the reduction while fewer than
+6 entries of a queue are left for new takes (``ISSUE_FREE``). The scheduler can still issue 4 chunks that it
+picked before the hold reached it (``ISSUE_LEAD``), so the other takes leave 4 entries free while the hold
+has been open in the last 5 cycles. Replays and resends also leave room for both lanes' takes at selection.
+``track_start_bound`` blocks the job queues and holds result starts 300 cycles past issue, and checks that
+the chunks past issue never exceed the queue and that no result start waits more than 8 cycles.
+``track_start_blocked`` sends both acknowledgements of a root result 12 cycles after its result start
+while the multicast queue is held full, and fails when one is dropped as ``UNEXPECTED``.
+
 Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
 lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
 discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
@@ -367,7 +380,7 @@ queue to that bound.
 Queue                       Depth  Bound  Assertion                     Test
 ==========================  =====  =====  ============================  ==============================================
 Release, per lane           16     16     ``a_release_bound``           ``track_queues`` (result frees blocked)
-Result start, per lane      64     64     ``a_res_start_after_hold``    ``track_start_bound`` (job queues blocked)
+Result start, per lane      64     64     ``a_res_start_after_hold``    none, see below
 Parent's result, per port   16     6      ``a_final_bound``             ``track_event_bound`` (multicast queue full)
 Late error, per port        16     13     ``a_late_bound``              ``track_event_bound`` (discard slots taken)
 ==========================  =====  =====  ============================  ==============================================
@@ -378,7 +391,8 @@ the cycle of its decision, and headers wait while the sum reaches 14, so the sum
 The result start queue raises the hold at 16. The reduction sends at most 48 result starts once the hold is
 up, because it holds fewer than 48 chunks between issue and result beat 0 (4 in the issue queue and at most
 20 with a write-back place, plus the sequencer's setup stages). The assertion counts the starts after the
-hold rises and checks this promise at the block's input.
+hold rises and checks this promise at the block's input. Result starts wait only for selection, so no unit
+test fills the queue, and ``track_queues`` checks that it stays near empty with the job queues blocked.
 
 The final and late bounds rest on the ports. A port raises at most one event per packet it was granted, and
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
@@ -886,16 +900,22 @@ changes only by an abort, and an abort writes the context as closing before it c
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
 goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 3
 cycles after result-start arrives (4 after beat 0 is written) when the port holds a credit, and never before
-beat 0 is written. The tracker handles the same result-start about ten cycles later and sends its own job. When the
-slot already holds its context, the job is absorbed: it is accepted but never queued, and its done is given
-when the prepared job's last beat leaves, or at once if that has happened. When the slot still waits for its
-context (the lookup port is shared and can be busy), the slot is dropped and the tracker's job is queued as an
-ordinary job. A job is therefore never absorbed by a slot that its context lookup could still free without a
-done. A tracker job of another kind or entry is queued as before.
+beat 0 is written. The tracker handles the same result-start a few cycles later and sends its own job, which
+can wait in the tracker's job queue for as long as the ports stall. The job is matched to the slot by entry
+and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
+and its done is given when the prepared job's last beat leaves, or at once if that has happened. When the
+slot still waits for its context (the lookup port is shared and can be busy), the slot is dropped and the
+tracker's job is queued as an ordinary job. A job is therefore never absorbed by a slot that its context
+lookup could still free without a done. A tracker job of another kind, entry or sequence is queued as
+before. A slot can still wait for the tracker's job of an entry's earlier result when the entry's next chunk
+issues, which ``a_result_once`` allows.
 
-A cancel that matches a slot acts by the slot's state, as listed below. A cancel always follows every job
-that the tracker produced for the entry before it, and the tracker produces no job for a result-start seen
-while the group is aborting, so an armed job not yet absorbed at the cancel will never be claimed.
+A cancel by entry spares multicasts, send-ups and acknowledgements up in the tracker's job queue, in the
+replicator's queue and in the slots, so a slot whose entry completes or is released before its tracker job
+arrives still absorbs that job. A group cancel that matches a slot acts by the slot's state, as listed
+below. A group cancel always follows every job that the tracker produced for the group before it, and the
+tracker produces no job for a result-start seen while the group is aborting, so an armed job not yet
+absorbed at the cancel will never be claimed.
 
 ========================  ===============================================================================
 Slot state at the cancel  Action
@@ -911,7 +931,11 @@ A busy query matches every slot in use. The unit tests ``egress_unit`` and ``egr
 jobs with the tracker's job arriving 0 to 25 cycles after the arm or after the packets ended, with an abort
 before the arm, with an abort after the header left, with the arm before the context lookup returns, with the
 tracker's job before the lookup returns, and with the lookup returning the group closing. The slot asserts
-that any free of a slot holding an absorbed job gives its done (``a_free_owes_done``).
+that any free of a slot holding an absorbed job gives its done (``a_free_owes_done``). ``egress_prepared_late``
+cancels the entry of an armed multicast after its last packet, or while port 0 holds its first packet, and
+only then sends the tracker's job, which must be absorbed so that each child receives the result once.
+``egress_ack_up_cancel`` cancels the entries of acknowledgements up and send-ups that wait in the lane's queue
+behind a stalled port, and of an acknowledgement up pushed in the cancel cycle, and requires each to be sent.
 
 10. Control and status
 ======================

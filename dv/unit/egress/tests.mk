@@ -14,3 +14,7 @@ $(eval $(call kin_test,egress_notice_slow_read,tb_kin_egress,$(EGRESS_TB_F),$(EG
 $(eval $(call kin_test,egress_round_length,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+round_length,45))
 # A result beat held on the bus when reset falls
 $(eval $(call kin_test,egress_reset_tvalid,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+reset_tvalid,46))
+# Acknowledgements up kept under cancels of their entries
+$(eval $(call kin_test,egress_ack_up_cancel,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+ack_up_cancel,47))
+# Tracker jobs absorbed after their entry's cancel
+$(eval $(call kin_test,egress_prepared_late,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+prepared_late,48))

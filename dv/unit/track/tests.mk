@@ -39,3 +39,5 @@ $(eval $(call kin_test,track_charge_places,tb_chunk_control,$(TRACK_F),$(TRACK_S
 $(eval $(call kin_test,track_resend_abort,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=resend_abort,52))
 $(eval $(call kin_test,track_resend_spacing,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=resend_spacing,53))
 $(eval $(call kin_test,track_parent_child,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=parent_child,54))
+# Result start under blocked job queues
+$(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,55))
