@@ -375,10 +375,11 @@ the engine does.
   model counts time in units of 1,024 cycles from the release of reset. A header within 16 cycles of a
   unit edge, a job whose last beat left within 40 cycles after the header, or an optional resend before
   it makes the resend optional.
-* A retransmission of a partial that the model decided before the parent's result, but whose header
-  left its credit FIFO more than 2 cycles after the result's header, reached the engine while the
-  result landed. It is a duplicate with no resend. One nearer the result's header may be either, and
-  the counters of its port are then compared loosely.
+* A retransmission of a partial whose header left its credit FIFO more than 2 cycles after the
+  parent's result's header, and before the result's tail did, reached the engine while the result
+  landed. It is a duplicate with no resend and no replay, whether the model decided it before or after
+  the result. One within 2 cycles of the result's header or of its tail exit, or up to 16 cycles after
+  the tail exit, may be either, and the counters of its port are then compared loosely.
 * The model charges a chunk at its first admitted contribution and predicts a refusal, with a retry
   notice, from the accounts it holds. It also decides the charge with the slots of its frees of the
   last 1,000 cycles taken away and with its charges of headers in the last 8 cycles given back,

@@ -306,6 +306,8 @@ package kin_model_pkg;
     kin_packet    partial_repeats[$];
     longint       resend_first;
     longint       resend_last;
+    longint       landing_from;
+    longint       landing_to;
     kin_packet    last_ack;
     beat_t        result[$];
     kin_job       jobs[$];
@@ -332,6 +334,8 @@ package kin_model_pkg;
       partial_repeats.delete();
       resend_first = -1;
       resend_last  = -1;
+      landing_from = -1;
+      landing_to   = -1;
       last_ack = null;
       result.delete();
       jobs.delete();
@@ -355,6 +359,8 @@ package kin_model_pkg;
       partial_repeats.delete();
       resend_first = -1;
       resend_last  = -1;
+      landing_from = -1;
+      landing_to   = -1;
       result.delete();
     endfunction
 
@@ -408,6 +414,11 @@ package kin_model_pkg;
     // Job queue places per channel, and the margin kept below the half-free
     // bound for headers of other ports that the engine saw first
     localparam int JOB_PLACES = 16;
+
+    // Cycles either side of the parent's result's header exit, and after its
+    // tail exit, within which a copy's header may have met it either way
+    localparam int LAND_MARGIN = 2;
+    localparam int LAND_TAIL   = 16;
     localparam int JOB_MARGIN = 2;
 
     // Cycles over which a free of the model may still be pending in the
@@ -1585,7 +1596,21 @@ package kin_model_pkg;
           return DROP_NONE;
         end
         ENTRY_FINAL: begin
+          longint header;
           if (format != DROP_NONE) return format;
+
+          // A copy decided after the parent's result whose header reached
+          // the engine while the result landed is a duplicate
+          header = (packet.header_exit >= 0) ? packet.header_exit : packet.first_cycle;
+          if (entry.landing_to >= 0 && header > entry.landing_from - LAND_MARGIN &&
+              header <= entry.landing_to + LAND_TAIL) begin
+            if (header <= entry.landing_from + LAND_MARGIN || header > entry.landing_to - LAND_MARGIN) begin
+              maybe_replay[packet.port]++;
+              replay(g, entry, child, 1'b1);
+            end
+            note = "retransmission while the parent's result landed";
+            return DROP_DUPLICATE;
+          end
           if (!entry.engine_done && (entry.uncertain || entry.overturned ||
                                      (entry.admitted[child] != null && entry.admitted[child].charge_open))) begin
             entry.doubtful[child].push_back(packet);
@@ -1638,11 +1663,11 @@ package kin_model_pkg;
     // where it is a duplicate with no resend. Header exits more than two
     // cycles apart tell the order, and a copy nearer the result or still in
     // its FIFO may also be a replay request.
-    localparam int LAND_MARGIN = 2;
-
     function automatic void landed_over(input int g, kin_entry entry, kin_packet result);
       longint landing;
       landing = (result.header_exit >= 0) ? result.header_exit : now;
+      entry.landing_from = landing;
+      entry.landing_to   = (result.tail_exit >= 0) ? result.tail_exit : now;
       foreach (entry.partial_repeats[i]) begin
         kin_packet copy;
         copy = entry.partial_repeats[i];
