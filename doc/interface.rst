@@ -896,6 +896,11 @@ target that measured it.
 * Unloaded, the first result beat leaves at most 48 cycles after the last beat of the last contribution,
   for groups of up to eight children.
 
+Throughput is counted per port and cycle while every port offers a beat in every cycle. A beat counts as
+accepted when the port takes it and the engine does not drop its packet, so admitted contributions and the
+acknowledgements of the hosts count. Beats stalled for credit, idle cycles and beats of dropped packets,
+contributions refused for space and retransmissions dropped as ``REPLAY`` among them, count against it.
+
 10. Protocol Model Check
 ========================
 
