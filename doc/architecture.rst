@@ -534,12 +534,6 @@ back to back, and the looked-up requests wait in a second queue of 4 until the c
 reader loads the next chain in the cycle of the last read of the current one, so back-to-back one-beat results
 are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
 
-Each stage of the read lane is passed in the cycle a request reaches it when nothing waits there. A request
-that finds the first queue empty asks for its head lookup in the cycle it arrives, an answer that finds the
-second queue empty loads the chain reader at once, and a beat read into an empty output FIFO is offered in the
-cycle it leaves its quarter. With the head table and the quarter free, beat 0 is therefore offered in the third
-cycle after the request is taken. The row reader keeps its output FIFO in the path.
-
 A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
 being written. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
@@ -585,8 +579,8 @@ ready.
 =================================================  ================================
 Case                                               Measured
 =================================================  ================================
-16 one-beat results, back to back on one lane      16 beats in 19 cycles
-16 one- and two-beat results on one lane           25 beats in 28 cycles
+16 one-beat results, back to back on one lane      16 beats in 22 cycles
+16 one- and two-beat results on one lane           25 beats in 31 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
@@ -850,7 +844,7 @@ When jobs wait, the reads of a job are issued while the jobs ahead of it in the 
 so the next header follows the last beat of a round and the job's first result beat is back before its header
 has left. The shortest rounds set the depth of the emit FIFO. A run of one-beat results takes two cycles per
 job, and six jobs cover a read latency of up to 8 cycles from the request taken by the bank to beat 0 offered,
-against 2 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
+against 5 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
 (unit) sends 400 eight-child jobs and 120 jobs of 9 to 32 children back to back, with chunks of 1 to 32 beats
 and runs of one-beat chunks, at read latencies of 5 and 8 cycles. After the first job no port and no cycle of
 the result lane is idle. With the emit FIFO of 4 jobs of the previous revision the 8-cycle case left 213 idle

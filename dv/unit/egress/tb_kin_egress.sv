@@ -1849,8 +1849,8 @@ module tb_kin_egress;
     if (failed) fail($sformatf("%s: idle beat slots in a back-to-back stream of jobs", name));
   endtask
 
-  // The bank model answers 5 or 8 cycles after it takes a request, later than
-  // the read lane with a free head table, as when the table or quarters are busy.
+  // The read lane answers 5 cycles after it takes a request when the bank's
+  // head table is free, and the slow case stands for a busy head table.
   task automatic step_back_to_back();
     int latency[2] = '{RLANE_LATENCY, RLANE_LATENCY_SLOW};
     set_core(16, 2, 100, 0);
