@@ -86,55 +86,85 @@ The options of each target are given in the test plan (Khoper-INA Test Plan, sec
 ## Measured results
 
 Each figure names the make target that measured it. "Final design" is the design as it lands, built at full
-size on the 8-core machine. Its top-level figures were measured before its last change, which merged two
-identical branches of the chunk tracker's classifier and was checked by the chunk control unit tests.
-Unit-test figures are marked so.
+size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figures are marked so.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | 64 of 66 pass on the final design; the two claim tests fail | every test passes | `make test` |
+| Directed top-level tests against the reference model | the directed and feature tests pass on the final design except the two claim tests, the four tests of results under backpressure and acknowledgements up, the result length and the install under traffic (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 fail on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
-| Unloaded latency, last contribution beat to first result beat | 43 cycles (final design) | at most 48 cycles | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
+| Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
+| Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 87.49% of beat slots (final design), with 257 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles | no figure with acknowledging hosts: the window stops at a result the reference model did not predict; 42.23% without acknowledgements (`top_throughput32_drain_ci`, final design) | at least 75% | `make test TESTS=top_throughput32_ci` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | no figure: both windows stop at a result or notice the reference model did not predict, after 673 and 420 refusals for space in their first 2,000 cycles | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
-| Back-to-back one-beat chunks | 0.11 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts before the merge | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
-| Drain after the windows, chunk timeout 0 | the eight-child window with acknowledging hosts answers all 967 started chunks 30,148 cycles after the window (`top_throughput_ack_ci`), and the 32-child window without acknowledgements all 184 in 119,812 cycles (`top_throughput32_drain_ci`); the skew drains and the others stop at the reference model | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles | no figure: the windows stop at a result the reference model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); the late-child window stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
+| Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
+| Drain after the windows, chunk timeout 0 | the eight-child window with acknowledging hosts answers all 1,008 started chunks 29,869 cycles after the window (`top_throughput_ack_ci`, final design); the other drain runs stop at a result the reference model did not predict | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
-| Chunk control and slot allocator unit tests | 31 of 31 and both allocator seeds pass | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
-| Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
-| Mutants | CI runs one row per unit; m38 survives and is waived with its reason; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants` |
-| Protocol models, two verifier threads | message model 1,737,403 states in 150 s, pipeline model 1,732,853 states in 61 s, non-root model 273,635 states in 9 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | chunk control +93 ps, a bank's crossbar block +94 ps, eight ingress ports with a crossbar block +279 ps; the slot allocator -426 ps alone and -430 ps with chunk control, whose boundary paths meet by 673 and 889 ps | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
+| Formal proofs | 26 proofs and 14 Verilator runs | every proof passes | `make formal` |
+| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
+| Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
+| Synthesis before placement, slow corner | a bank's crossbar block +98 ps with reset timed, the ingress port +426 ps, a bank +99 ps with the read lane's bypasses that the final design leaves out; chunk control +93 ps, eight ingress ports with a crossbar block +279 ps, the slot allocator -426 ps alone and -430 ps with chunk control, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 3,160 s on the revision before the last two, with other runs on the machine for its first 37 minutes; it failed only because the disk filled, so that the ingress port and context table benches could not be built | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | CI_SECONDS s on the final design | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
+Failing tests are listed with the kind of their failure, the failure line they must show and their reasons in
+`dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
-* The skew windows, the 32-child window with acknowledging hosts and most drain runs stop at a result that the
-  reference model did not predict, not traced to the model or the design, so they have no figure.
-* The eight-child window reaches 87.49% against 95%, lost to credit stalls behind heads waiting for their
-  admission decision, and its 257 refusals for space leave one chunk to the hosts' loss timeout. Two header
-  places per stream with six landing registers raised the 4,000-cycle window to 87.89% but brought 9,144
-  refusals for space into the 20,000-cycle window (81.20%), so they were taken back.
-* One-beat chunks reach 0.11 chunks per cycle against 0.25. The measurement hosts send one sequence for every
-  group in a row, and admission picks the lane by sequence parity, so one lane idles; the two lanes also take
-  result starts, releases and sweeps, which cap the rate near 0.175.
-* Skew windows refuse chunks for space in their first cycles, when every group offers four chunks at once.
-* With claims on, a 128-slot charge was not taken in 27,920 cycles against a stream of small charges
-  (`top_charge_claim`), not traced to the claim rule or the allocator.
-* Three stress seeds stop at result data that differs from the model's and the fourth fails its end checks,
-  not traced to the test or the design. The long seeds are not run.
+* The skew drain, timeout and late-child windows, the 32-child windows and most drain runs stop at a result
+  or retry notice that the reference model did not predict, not traced to the model or the design, so they
+  have no figure.
+* The results under transmit backpressure and the single copy per child (`top_result_backpressure`,
+  `top_result_backpressure_long`, `top_result_copy_once`) run to their end without a hang, an `UNEXPECTED`
+  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 or 558
+  and REPLAY for the rest, and 44 refusals for space where it allows 33. Not traced.
+* `top_ack_up_cancel` stops at a partial sent to the parent that the reference model did not predict, before
+  the acknowledgements up are counted, and `top_stress_4` stops at such a partial too. Not traced.
+* A parent's result that arrives a few cycles after the partial's last beat can be refused as `DUPLICATE`
+  while the tracker's own send-up job still waits to be absorbed by the replicator's prepared job. The
+  children's retransmissions then bring it again, but a chunk whose children do not retransmit is not
+  answered. Read lane bypasses that sent the partial three cycles sooner made `top_port_mix` hang in this
+  way, so they are not in the design.
+* Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children is
+  sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so `top_result_length`
+  and `egress_round_length` fail. Holding a round's header until its first beat met B + 1 for up to 8 children
+  but moved the first result beat 2 cycles later, past the 48-cycle latency target, so it is not in the design.
+* The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
+  share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
+  reasoned from the sweep's rules, not covered by a run of every sweep phase.
+* The eight-child window reaches 89.81% against 95%, lost to credit stalls behind heads waiting for their
+  admission decision and to the credit round trip after a blocked head, and its 161 refusals for space leave
+  chunks to the hosts' loss timeout.
+* One-beat chunks reach 0.08 chunks per cycle against 0.25. The measurement hosts send one sequence for every
+  group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
+  result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
+* Skew windows refuse chunks for space from their first cycles, when every group offers four chunks at once
+  (12,549 refusals and 536 credit-stalled slots in `top_skew_ci`).
+* With claims on, a 128-slot charge was not taken against a stream of small charges (`top_charge_claim`),
+  not traced to the claim rule or the allocator, and `top_charge_claim_off` reaches its 1,200 s limit.
+* Three stress seeds stop at result data that differs from the model's, not traced to the test or the design.
+  The long seeds are not run.
+* `top_install_traffic` stops where the reference model refuses an install from its own accounts, which
+  overcount while it follows undecided charges. The engine's install check is shown by
+  `ingress_slot_alloc_install_busy` (unit).
+* The reference model returns OK for a retire of a non-root group whose partial waits for the parent's
+  result, where the specification returns `BUSY`, and accepts an acknowledgement to the parent on any port.
+  Both were found by reading the model and not run.
 * Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
 * A retry notice is not sent when a replay on the same tracker lane takes the lane's job place in the same
   cycle, so the host's loss timeout covers that refusal.
 * Timed-out chunks that find no discard slot wait in a queue of 16 per tracker lane, and a further one is
   freed only at a later sweep visit, up to 32,768 cycles later.
 * The slot allocator fails 480 MHz before placement by 426 ps at 1,545 endpoints after two restructurings,
-  on paths from the share register and the event slots into the claims and the fairness limit.
+  on paths from the share register and the event slots into the claims and the fairness limit. That figure
+  and the chunk control figure predate this design's changes to the install check, the result start and the
+  resend rules, and were not run again.
+* Every synthesis figure other than the crossbar bank block and the ingress port was measured with reset as
+  a false path, which the synthesis timing no longer sets, and was not run again.
 * The crossbar, a bank with its crossbar block, the combiner, the full-width datapath, the store and the
   engine were not synthesized, for want of memory and time on the shared machine.
 * `make pnr` fails: the egress port's router needs about 7.5 GB and was killed three times when the machine
@@ -142,8 +172,6 @@ Failing tests are listed with their reasons in `dv/tests/known_failures.txt`.
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` took 3,160 s against 30 minutes in the last clean-clone run, whose critical path was the engine's
-  build and top-level tests (3,152 s, with `top_charge_claim_off` at its 1,200 s limit).
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
