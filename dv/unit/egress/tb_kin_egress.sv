@@ -311,6 +311,37 @@ module tb_kin_egress;
     endcase
   endfunction
 
+  // Record of a job prepared and armed here, expected on the wire
+  function automatic int record_prepared(input kin_job_t j, input int lane, input int group);
+    int id;
+    id = job_count;
+    jobs[id] = '{
+        job: j,
+        lane: lane,
+        group: group,
+        optional: 0,
+        total: 0,
+        received: 0,
+        skipped: 0,
+        dones: 0,
+        accept_cycle: cyc,
+        done_cycle: -1,
+        wire_cycle: -1,
+        wire_beats: 0,
+        per_port: '{default: 0},
+        lost_port: -1,
+        last_wire: -1,
+        prepared: 1,
+        claimed: 0,
+        orphan: 0,
+        arm_cycle: cyc
+    };
+    expect_packets(id);
+    outstanding[lane].push_back(id);
+    job_count++;
+    return id;
+  endfunction
+
   // A cancel by entry never drops a multicast, a send-up or an acknowledgement up
   function automatic bit job_matches(input kin_job_t j, input bit by_group, input int entry);
     return by_group ? (int'(j.entry) / 8 == entry / 8) :
@@ -1472,31 +1503,7 @@ module tb_kin_egress;
       writing.push_back(entry);
       id = -1;
       if (mode != 1) begin
-        id = job_count;
-        jobs[id] = '{
-            job: j,
-            lane: lane,
-            group: group,
-            optional: 0,
-            total: 0,
-            received: 0,
-            skipped: 0,
-            dones: 0,
-            accept_cycle: cyc,
-            done_cycle: -1,
-            wire_cycle: -1,
-            wire_beats: 0,
-            per_port: '{default: 0},
-            lost_port: -1,
-            last_wire: -1,
-            prepared: 1,
-            claimed: 0,
-            orphan: 0,
-            arm_cycle: cyc
-        };
-        expect_packets(id);
-        outstanding[lane].push_back(id);
-        job_count++;
+        id = record_prepared(j, lane, group);
       end
       if (early) begin
         pending[lane].push_back(j);
@@ -1981,35 +1988,10 @@ module tb_kin_egress;
   endtask
 
   task automatic round_arm(input kin_job_t j, input int group, input bit root);
-    int id;
     @(negedge clk);
     arm_valid = 1'b1;
     arm_entry = j.entry;
-    id = job_count;
-    jobs[id] = '{
-        job: j,
-        lane: int'(root),
-        group: group,
-        optional: 0,
-        total: 0,
-        received: 0,
-        skipped: 0,
-        dones: 0,
-        accept_cycle: cyc,
-        done_cycle: -1,
-        wire_cycle: -1,
-        wire_beats: 0,
-        per_port: '{default: 0},
-        lost_port: -1,
-        last_wire: -1,
-        prepared: 1,
-        claimed: 0,
-        orphan: 0,
-        arm_cycle: cyc
-    };
-    expect_packets(id);
-    outstanding[int'(root)].push_back(id);
-    job_count++;
+    void'(record_prepared(j, int'(root), group));
   endtask
 
   // Mode 0 queues jobs one at a time, mode 1 queues six result-lane jobs at
@@ -2252,31 +2234,7 @@ module tb_kin_egress;
       arm_entry = ENTRY_W'(entry);
       results[entry].written = 1;
       writing.push_back(entry);
-      id = job_count;
-      jobs[id] = '{
-          job: j,
-          lane: 1,
-          group: group,
-          optional: 0,
-          total: 0,
-          received: 0,
-          skipped: 0,
-          dones: 0,
-          accept_cycle: cyc,
-          done_cycle: -1,
-          wire_cycle: -1,
-          wire_beats: 0,
-          per_port: '{default: 0},
-          lost_port: -1,
-          last_wire: -1,
-          prepared: 1,
-          claimed: 0,
-          orphan: 0,
-          arm_cycle: cyc
-      };
-      expect_packets(id);
-      outstanding[1].push_back(id);
-      job_count++;
+      id = record_prepared(j, 1, group);
       @(negedge clk);
       arm_valid = 1'b0;
 
