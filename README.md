@@ -90,7 +90,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | the directed and feature tests pass on the final design except the two claim tests, the four tests of results under backpressure and acknowledgements up, the result length and the install under traffic (listed) | every test passes | `make test` |
+| Directed top-level tests against the reference model | 71 of 79 pass on the final design; the two claim tests, the three tests of results under backpressure, the acknowledgements up, the result length and the install under traffic fail (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 fail on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
 | Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
@@ -103,12 +103,12 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Drain after the windows, chunk timeout 0 | the eight-child window with acknowledging hosts answers all 1,008 started chunks 29,869 cycles after the window (`top_throughput_ack_ci`, final design); the other drain runs stop at a result the reference model did not predict | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
-| Formal proofs | 26 proofs and 14 Verilator runs | every proof passes | `make formal` |
+| Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | a bank's crossbar block +98 ps with reset timed, the ingress port +426 ps, a bank +99 ps with the read lane's bypasses that the final design leaves out; chunk control +93 ps, eight ingress ports with a crossbar block +279 ps, the slot allocator -426 ps alone and -430 ps with chunk control, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | CI_SECONDS s on the final design | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 1,954 s on the final design, whose critical path is the engine build and top-level tests (1,948 s, with `top_charge_claim_off` at its 1,200 s limit) | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -172,6 +172,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
+* `.ci/run` takes 1,954 s against 30 minutes, because `top_charge_claim_off` runs to its 1,200 s limit beside
+  the engine build.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
