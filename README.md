@@ -127,8 +127,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A parent's result that arrives a few cycles after the partial's last beat can be refused as `DUPLICATE`
   while the tracker's own send-up job still waits to be absorbed by the replicator's prepared job. The
   children's retransmissions then bring it again, but a chunk whose children do not retransmit is not
-  answered. Read lane bypasses that sent the partial three cycles sooner made `top_port_mix` hang in this
-  way, so they are not in the design.
+  answered. Read lane bypasses that sent the partial three cycles sooner made `top_port_mix` hang, most
+  likely in this way, so they are not in the design.
 * Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children is
   sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so `top_result_length`
   and `egress_round_length` fail. Holding a round's header until its first beat met B + 1 for up to 8 children
