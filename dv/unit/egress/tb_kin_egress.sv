@@ -311,8 +311,9 @@ module tb_kin_egress;
     endcase
   endfunction
 
-  // Record of a job prepared and armed here, expected on the wire
-  function automatic int record_prepared(input kin_job_t j, input int lane, input int group);
+  // Record of a job expected on the wire, from the tracker or prepared and
+  // armed here
+  function automatic int record_job(input kin_job_t j, input int lane, input int group, input bit prepared);
     int id;
     id = job_count;
     jobs[id] = '{
@@ -331,15 +332,19 @@ module tb_kin_egress;
         per_port: '{default: 0},
         lost_port: -1,
         last_wire: -1,
-        prepared: 1,
+        prepared: prepared,
         claimed: 0,
         orphan: 0,
-        arm_cycle: cyc
+        arm_cycle: prepared ? cyc : -1
     };
     expect_packets(id);
     outstanding[lane].push_back(id);
     job_count++;
     return id;
+  endfunction
+
+  function automatic int record_prepared(input kin_job_t j, input int lane, input int group);
+    return record_job(j, lane, group, 1'b1);
   endfunction
 
   // A cancel by entry never drops a multicast, a send-up or an acknowledgement up
@@ -412,35 +417,10 @@ module tb_kin_egress;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (job_valid[lane] && job_ready[lane]) begin
-          job_rec_t rec;
-          rec = '{
-              job: job[lane],
-              lane: lane,
-              group: int'(job[lane].entry) / 8,
-              optional: 0,
-              total: 0,
-              received: 0,
-              skipped: 0,
-              dones: 0,
-              accept_cycle: cyc,
-              done_cycle: -1,
-              wire_cycle: -1,
-              wire_beats: 0,
-              per_port: '{default: 0},
-              lost_port: -1,
-              last_wire: -1,
-              prepared: 0,
-              claimed: 0,
-              orphan: 0,
-              arm_cycle: -1
-          };
           if (claim_prepared(lane, job[lane])) begin
             // Absorbed by its prepared job, which already has a record
           end else begin
-            jobs[job_count] = rec;
-            expect_packets(job_count);
-            outstanding[lane].push_back(job_count);
-            job_count++;
+            void'(record_job(job[lane], lane, int'(job[lane].entry) / 8, 1'b0));
           end
           void'(pending[lane].pop_front());
         end
