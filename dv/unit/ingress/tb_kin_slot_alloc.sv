@@ -811,6 +811,20 @@ module tb_kin_slot_alloc;
     quiet(6);
   endtask
 
+  // Drain groups 0 to 9, check and release them, and expect an empty pool
+  task automatic drain_and_release();
+    quiet(6);
+    drain(0, 9);
+    for (int group = 0; group < 10; group++) begin
+      check_account(group, 1, 1'b0);
+      release_group(group, 1'b0);
+    end
+    quiet(6);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (avail[bank] != ACCOUNT_W'(BANK_SLOTS) || unfilled[bank] != '0) fail("pool not empty");
+    end
+  endtask
+
   function automatic int lowest_free();
     int low;
     low = BANK_SLOTS;
@@ -919,16 +933,7 @@ module tb_kin_slot_alloc;
     wait_sweep();
     install_groups(0, 9, 20);
     traffic(1500, 0, 9, 70, 60, 32);
-    quiet(6);
-    drain(0, 9);
-    for (int group = 0; group < 10; group++) begin
-      check_account(group, 1, 1'b0);
-      release_group(group, 1'b0);
-    end
-    quiet(6);
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (avail[bank] != ACCOUNT_W'(BANK_SLOTS) || unfilled[bank] != '0) fail("pool not empty");
-    end
+    drain_and_release();
     report("one-cycle reset");
   endtask
 
@@ -1225,16 +1230,7 @@ module tb_kin_slot_alloc;
     wait_sweep();
     install_groups(0, 9, 30);
     traffic(2000, 0, 9, 70, 60, 32);
-    quiet(6);
-    drain(0, 9);
-    for (int group = 0; group < 10; group++) begin
-      check_account(group, 1, 1'b0);
-      release_group(group, 1'b0);
-    end
-    quiet(6);
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (avail[bank] != ACCOUNT_W'(BANK_SLOTS) || unfilled[bank] != '0) fail("pool not empty");
-    end
+    drain_and_release();
     report("final");
 
     $display("TEST PASSED");
