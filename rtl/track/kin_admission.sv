@@ -277,12 +277,20 @@ module kin_admission
   end
 
   // The depth seen by the other takes is registered, so that the room of
-  // issued chunks adds no stage to selection
+  // issued chunks adds no stage to selection. The hold compares the queue
+  // counts, which arrive late, with a limit formed from registers alone. The
+  // depth leaves out the result starts popped in the cycle, which come late
+  // from the lane arbiters, so the room they return is seen a cycle later.
+  logic [1:0][AVAIL_W-1:0] hold_limit;
+
   always_comb begin
     issue_resv_nxt = issue_resv_r + AVAIL_W'(i_issue_valid) - AVAIL_W'(res_start_pop[0]) -
         AVAIL_W'(res_start_pop[1]);
-    issue_hold_nxt = (room[RES_JOB0] < AVAIL_W'(ISSUE_FREE)) || room[RES_JOB0][AVAIL_W-1] ||
-        (room[RES_JOB1] < AVAIL_W'(ISSUE_FREE)) || room[RES_JOB1][AVAIL_W-1];
+    for (int job = 0; job < 2; job++) begin
+      hold_limit[job] = AVAIL_W'(JOB_QUEUE_DEPTH - ISSUE_FREE) - resv_r[job] - issue_resv_r;
+    end
+    issue_hold_nxt = ($signed(used[RES_JOB0]) > $signed(hold_limit[0])) ||
+        ($signed(used[RES_JOB1]) > $signed(hold_limit[1]));
     issue_open_nxt = {issue_open_r, !issue_hold_r};
   end
 
@@ -296,7 +304,7 @@ module kin_admission
       issue_resv_r <= issue_resv_nxt;
       issue_hold_r <= issue_hold_nxt;
       issue_open_r <= issue_open_nxt[ISSUE_LEAD-2:0];
-      issue_depth_r <= AVAIL_W'(JOB_QUEUE_DEPTH) - issue_resv_nxt -
+      issue_depth_r <= AVAIL_W'(JOB_QUEUE_DEPTH) - issue_resv_r - AVAIL_W'(i_issue_valid) -
           ((!issue_hold_nxt || issue_open_nxt != '0) ? AVAIL_W'(ISSUE_LEAD) : '0);
     end
   end
