@@ -293,7 +293,11 @@ result has landed, and ``track_resend_abort`` that no mark acts after an abort a
 
 A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
 against the upward jobs of the four older operations still in flight, so a result never lands while an
-upward job of its entry can read the partial. A retransmission queues a resend only when the same check
+upward job of its entry can read the partial. A send-up that the replicator has reported served (section
+9.2) no longer counts, because it reads nothing more. The tracker's job can wait behind stalled ports long
+after its prepared job sent the partial, and a parent's result refused in that time was not brought again
+unless the children retransmitted (``top_ack_up_cancel``, ``track_served_result``).
+A retransmission queues a resend only when the same check
 finds no upward job and the time count has advanced by 2 since the start time of the entry, which the
 resend then sets to the current count. The result start of a partial sets the start time 2 behind the
 count, so the first resend is not held back. Resends therefore leave gaps of at least 1,025 cycles in which
@@ -897,7 +901,10 @@ cycles after result-start arrives (4 after beat 0 is written) when the port hold
 beat 0 is written. The tracker handles the same result-start a few cycles later and sends its own job, which
 can wait in the tracker's job queue for as long as the ports stall. The job is matched to the slot by entry
 and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
-and its done is given when the prepared job's last beat leaves, or at once if that has happened. When the
+and its done is given when the prepared job's last beat leaves, or at once if that has happened. A send-up
+slot whose emission ends before the tracker's job arrives reports its entry and sequence to the tracker as
+served, and reports it again each time the slots are visited in turn (every 4 cycles) while it waits,
+because a short result can end before the tracker's job is even queued. When the
 slot still waits for its context (the lookup port is shared and can be busy), the slot is dropped and the
 tracker's job is queued as an ordinary job. A job is therefore never absorbed by a slot that its context
 lookup could still free without a done. A tracker job of another kind, entry or sequence is queued as

@@ -371,6 +371,9 @@ track_parent_child        A result and a notice from the parent's port with a ch
 track_start_blocked       A root result starts while the multicast queue is full of other multicasts, and both
                           children acknowledge it 12 cycles later. Neither may be dropped, and the multicast
                           of the completed entry must still reach the replicator.
+track_served_result       Two non-root chunks send up while the upward lane takes no job. The replicator
+                          reports the second send-up served by its prepared job, and that chunk's parent's
+                          result must be taken, while the first chunk's is dropped as ``DUPLICATE``.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

@@ -165,6 +165,9 @@ module kin_top
   kin_prep_t                                                           prep;
   logic            [               1:0]                                job_done_valid;
   logic            [               1:0][  ENTRY_W-1:0]                 job_done_entry;
+  logic                                                                served_valid;
+  logic            [       ENTRY_W-1:0]                                served_entry;
+  logic            [         SEQ_W-1:0]                                served_seq;
   logic                                                                cancel_valid;
   logic                                                                cancel_group;
   logic            [       ENTRY_W-1:0]                                cancel_entry;
@@ -343,6 +346,9 @@ module kin_top
       .o_job             (job),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
+      .i_served_valid    (served_valid),
+      .i_served_entry    (served_entry),
+      .i_served_seq      (served_seq),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_group    (cancel_group),
       .o_cancel_entry    (cancel_entry),
@@ -437,6 +443,9 @@ module kin_top
       .i_job             (job),
       .o_job_done_valid  (job_done_valid),
       .o_job_done_entry  (job_done_entry),
+      .o_served_valid    (served_valid),
+      .o_served_entry    (served_entry),
+      .o_served_seq      (served_seq),
       .i_prep_valid      (prep_valid),
       .i_prep            (prep),
       .i_arm_valid       (res_start_valid),

@@ -38,6 +38,10 @@ module kin_rep_prep
     input  logic                       i_end_valid,
     input  logic         [  IDX_W-1:0] i_end_slot,
     output logic                       o_end_done,
+    // emission ended before the tracker's job came
+    output logic                       o_served_valid,
+    output logic         [ENTRY_W-1:0] o_served_entry,
+    output logic         [  SEQ_W-1:0] o_served_seq,
     // tracker job at the lane input
     input  logic                       i_job_valid,
     // Only kind, entry and sequence are matched, the rest is checked by assertions
@@ -311,6 +315,36 @@ module kin_rep_prep
         cancelled_r[slot] <= cancelled_nxt[slot];
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Emission ended ahead of the tracker's job
+  // ---------------------------------------------------------------------------
+  // The tracker stops counting its queued job as a reader of the result, so
+  // that a parent's result that comes back at once is not refused. A short
+  // result can end before the tracker's job is even queued, so the ended
+  // slots are reported again in turn while they wait.
+  logic [IDX_W-1:0] report_r;
+  logic             ended_now;
+  logic             report_ended;
+
+  assign ended_now = i_end_valid && state_nxt[i_end_slot] == PS_ENDED;
+  assign report_ended = state_r[report_r] == PS_ENDED && !job_hit[report_r] &&
+      !cancel_hit[report_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_r       <= '0;
+      o_served_valid <= 1'b0;
+    end else begin
+      report_r       <= (report_r == IDX_W'(DEPTH - 1)) ? '0 : report_r + IDX_W'(1);
+      o_served_valid <= ended_now || report_ended;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_served_entry <= ended_now ? job_r[i_end_slot].job.entry : job_r[report_r].job.entry;
+    o_served_seq   <= ended_now ? job_r[i_end_slot].job.seq : job_r[report_r].job.seq;
   end
 
   // ---------------------------------------------------------------------------

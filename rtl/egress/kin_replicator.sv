@@ -14,6 +14,10 @@ module kin_replicator
     input  kin_job_t        [          1:0]                i_job,
     output logic            [          1:0]                o_job_done_valid,
     output logic            [          1:0][  ENTRY_W-1:0] o_job_done_entry,
+    // send-up served by its prepared job ahead of the tracker's job
+    output logic                                           o_served_valid,
+    output logic            [  ENTRY_W-1:0]                o_served_entry,
+    output logic            [    SEQ_W-1:0]                o_served_seq,
     // jobs prepared at issue, armed when result beat 0 is written
     input  logic                                           i_prep_valid,
     input  kin_prep_t                                      i_prep,
@@ -54,6 +58,12 @@ module kin_replicator
   logic            [1:0][NUM_BANKS-1:0] lane_rbeat_valid;
   logic            [1:0][NUM_BANKS-1:0] lane_rbeat_ready;
   kin_rread_beat_t [1:0][NUM_BANKS-1:0] lane_rbeat;
+  // Only the send-up lane reports a served job
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [1:0]                served_valid;
+  logic            [1:0][  ENTRY_W-1:0] served_entry;
+  logic            [1:0][    SEQ_W-1:0] served_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Lanes
@@ -69,6 +79,9 @@ module kin_replicator
         .i_job         (i_job[lane]),
         .o_done_valid  (o_job_done_valid[lane]),
         .o_done_entry  (o_job_done_entry[lane]),
+        .o_served_valid(served_valid[lane]),
+        .o_served_entry(served_entry[lane]),
+        .o_served_seq  (served_seq[lane]),
         .i_prep_valid  (i_prep_valid && (i_prep.root == 1'(lane))),
         .i_prep        (i_prep),
         .i_arm_valid   (i_arm_valid),
@@ -102,6 +115,10 @@ module kin_replicator
       assign lane_rbeat[lane][bank]       = i_rbeat[bank][lane];
     end
   end
+
+  assign o_served_valid = served_valid[0];
+  assign o_served_entry = served_entry[0];
+  assign o_served_seq   = served_seq[0];
 
   // ---------------------------------------------------------------------------
   // Context lookup, one lane per cycle

@@ -24,6 +24,10 @@ module kin_tracker_jobs
     output kin_job_t                             o_job,
     input  logic                                 i_done_valid,
     input  logic     [ ENTRY_W-1:0]              i_done_entry,
+    // send-up whose prepared job has ended
+    input  logic                                 i_served_valid,
+    input  logic     [ ENTRY_W-1:0]              i_served_entry,
+    input  logic     [   SEQ_W-1:0]              i_served_seq,
     // cancel of queued jobs, by entry or by group
     input  logic                                 i_cancel_valid,
     input  logic                                 i_cancel_group,
@@ -45,6 +49,7 @@ module kin_tracker_jobs
   // ---------------------------------------------------------------------------
   logic     [QUEUE_DEPTH-1:0] slot_valid_r;
   logic     [QUEUE_DEPTH-1:0] slot_cancel_r;
+  logic     [QUEUE_DEPTH-1:0] slot_served_r;
   kin_job_t                   slot_job_r      [QUEUE_DEPTH];
   logic     [      PTR_W-1:0] head_r;
   logic     [      PTR_W-1:0] tail_r;
@@ -63,6 +68,7 @@ module kin_tracker_jobs
   // Jobs handed over and not yet done
   logic     [ SENT_DEPTH-1:0] sent_valid_r;
   logic     [    ENTRY_W-1:0] sent_entry_r    [ SENT_DEPTH];
+  logic     [ SENT_DEPTH-1:0] sent_served_r;
 
   logic                       head_live;
   logic                       head_pop;
@@ -71,9 +77,11 @@ module kin_tracker_jobs
   logic     [     SENT_W-1:0] sent_free_index;
   logic                       done_found;
   logic     [     SENT_W-1:0] done_index;
+  logic     [ SENT_DEPTH-1:0] entry_done;
   logic     [ SENT_DEPTH-1:0] done_match;
   logic     [            1:0] pushes;
   logic     [      PTR_W-1:0] second_tail;
+  logic     [QUEUE_DEPTH-1:0] served_hit;
 
   assign head_live   = slot_valid_r[head_r] && !slot_cancel_r[head_r];
   assign load_out    = head_live && (!out_valid_r || i_job_ready) && sent_free_found;
@@ -89,10 +97,13 @@ module kin_tracker_jobs
       .o_index(sent_free_index)
   );
 
+  // A done of the entry clears a served send-up first. Either the done is its
+  // own, or the other job ended and only stays counted a little longer.
   always_comb begin
     for (int slot = 0; slot < SENT_DEPTH; slot++) begin
-      done_match[slot] = sent_valid_r[slot] && (sent_entry_r[slot] == i_done_entry);
+      entry_done[slot] = sent_valid_r[slot] && (sent_entry_r[slot] == i_done_entry);
     end
+    done_match = ((entry_done & sent_served_r) != '0) ? (entry_done & sent_served_r) : entry_done;
   end
 
   kin_ffs #(
@@ -128,6 +139,17 @@ module kin_tracker_jobs
     end
   end
 
+  // A send-up already sent by its prepared job still waits here to be
+  // absorbed, and reads nothing more. It stops answering the upward query, or
+  // a parent's result that comes back before it reaches the replicator would
+  // be refused with no copy of the partial left to bring it again.
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      served_hit[slot] = i_served_valid && slot_valid_r[slot] && slot_job_r[slot].kind == JOB_UP &&
+          slot_job_r[slot].entry == i_served_entry && slot_job_r[slot].seq == i_served_seq;
+    end
+  end
+
   // Cancel marks queued jobs only; a job already handed over is cancelled
   // by the replicator itself and still reports done. A cancel by entry spares
   // multicasts, send-ups and acknowledgements up, which are never dropped,
@@ -143,13 +165,20 @@ module kin_tracker_jobs
         slot_cancel_r[slot] <= 1'b1;
       end
     end
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (served_hit[slot]) begin
+        slot_served_r[slot] <= 1'b1;
+      end
+    end
     if (i_push_valid[0]) begin
       slot_job_r[tail_r]    <= i_push_job[0];
       slot_cancel_r[tail_r] <= 1'b0;
+      slot_served_r[tail_r] <= 1'b0;
     end
     if (i_push_valid[1]) begin
       slot_job_r[second_tail]    <= i_push_job[1];
       slot_cancel_r[second_tail] <= 1'b0;
+      slot_served_r[second_tail] <= 1'b0;
     end
   end
 
@@ -177,8 +206,9 @@ module kin_tracker_jobs
 
   always_ff @(posedge i_clk) begin
     if (load_out) begin
-      out_job_r                     <= slot_job_r[head_r];
-      sent_entry_r[sent_free_index] <= slot_job_r[head_r].entry;
+      out_job_r                      <= slot_job_r[head_r];
+      sent_entry_r[sent_free_index]  <= slot_job_r[head_r].entry;
+      sent_served_r[sent_free_index] <= slot_served_r[head_r] || served_hit[head_r];
     end
   end
 
@@ -199,7 +229,8 @@ module kin_tracker_jobs
         o_entry_busy |= (slot_job_r[slot].entry == i_query_entry);
         o_group_busy |= (slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_query_group);
         for (int lane = 0; lane < 2; lane++) begin
-          o_lane_query_busy[lane] |= (slot_job_r[slot].entry == i_lane_query_entry[lane]);
+          o_lane_query_busy[lane] |= !slot_served_r[slot] &&
+              (slot_job_r[slot].entry == i_lane_query_entry[lane]);
         end
       end
     end
@@ -208,7 +239,8 @@ module kin_tracker_jobs
         o_entry_busy |= (sent_entry_r[slot] == i_query_entry);
         o_group_busy |= (sent_entry_r[slot][ENTRY_W-1-:GROUP_W] == i_query_group);
         for (int lane = 0; lane < 2; lane++) begin
-          o_lane_query_busy[lane] |= (sent_entry_r[slot] == i_lane_query_entry[lane]);
+          o_lane_query_busy[lane] |= !sent_served_r[slot] &&
+              (sent_entry_r[slot] == i_lane_query_entry[lane]);
         end
       end
     end

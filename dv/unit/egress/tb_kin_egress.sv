@@ -68,6 +68,9 @@ module tb_kin_egress;
   kin_prep_t                                  prep;
   logic                                       arm_valid;
   logic            [ENTRY_W-1:0]              arm_entry;
+  logic                                       served_valid;
+  logic            [ENTRY_W-1:0]              served_entry;
+  logic            [  SEQ_W-1:0]              served_seq;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -81,6 +84,9 @@ module tb_kin_egress;
       .i_job             (job),
       .o_job_done_valid  (done_valid),
       .o_job_done_entry  (done_entry),
+      .o_served_valid    (served_valid),
+      .o_served_entry    (served_entry),
+      .o_served_seq      (served_seq),
       .i_prep_valid      (prep_valid),
       .i_prep            (prep),
       .i_arm_valid       (arm_valid),
@@ -226,6 +232,8 @@ module tb_kin_egress;
     bit       claimed;       // the tracker's job for it was accepted
     bit       orphan;        // the tracker's job never comes, so no done
     int       arm_cycle;
+    int       claim_cycle;
+    int       served;        // reports that the emission ended before the claim
   } job_rec_t;
 
   typedef struct {
@@ -335,7 +343,9 @@ module tb_kin_egress;
         prepared: prepared,
         claimed: 0,
         orphan: 0,
-        arm_cycle: prepared ? cyc : -1
+        arm_cycle: prepared ? cyc : -1,
+        claim_cycle: -1,
+        served: 0
     };
     expect_packets(id);
     outstanding[lane].push_back(id);
@@ -373,12 +383,47 @@ module tb_kin_egress;
           jobs[id].job.kind == j.kind) begin
         if (jobs[id].job != j)
           fail($sformatf("tracker job for entry %0d differs from the prepared one", j.entry));
+        // A send-up whose packet has left is reported served before its claim
+        if (lane == 0 && jobs[id].total != 0 && jobs[id].received == jobs[id].total &&
+            jobs[id].served == 0 &&
+            !(served_valid && served_entry == j.entry && served_seq == j.seq))
+          fail($sformatf("send-up of entry %0d claimed after its packet with no served report",
+                         j.entry));
         jobs[id].claimed = 1;
+        jobs[id].claim_cycle = cyc;
         return 1;
       end
     end
     return 0;
   endfunction
+
+  // A served report names a prepared send-up whose tracker job has not come,
+  // and is repeated while that job stays away
+  int served_reports = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && served_valid) begin
+      int found;
+      found = -1;
+      foreach (outstanding[0][index]) begin
+        int id;
+        id = outstanding[0][index];
+        if (jobs[id].prepared && !jobs[id].orphan && jobs[id].job.kind == JOB_UP &&
+            jobs[id].job.entry == served_entry && jobs[id].job.seq == served_seq &&
+            (!jobs[id].claimed || jobs[id].claim_cycle == cyc))
+          found = id;
+      end
+      if (found < 0) begin
+        fail($sformatf("served report for entry %0d seq %0d with no waiting send-up", served_entry,
+                       served_seq));
+      end else begin
+        if (jobs[found].wire_cycle < 0)
+          fail($sformatf("send-up of entry %0d reported served before its header", served_entry));
+        jobs[found].served++;
+      end
+      served_reports++;
+    end
+  end
 
   // Notice headers formed in the result lane's emit stage, per entry. With
   // no cancels running, a notice must be reported done one cycle after its
@@ -1406,9 +1451,13 @@ module tb_kin_egress;
     int fastest;
     int modes[7];
     int yields_before;
+    int late_ups;
+    int reports_before;
     fastest = WATCHDOG_CYCLES;
     modes   = '{default: 0};
     yields_before = prep_yields;
+    late_ups = 0;
+    reports_before = served_reports;
     for (int index = 0; index < count; index++) begin
       int group;
       int seq;
@@ -1429,6 +1478,7 @@ module tb_kin_egress;
       mode  = $urandom_range(0, 6);
       early = (mode == 6) || (mode == 5 && $urandom_range(0, 1) == 1);
       modes[mode]++;
+      late_ups += (mode == 3 && !root && !early);
       ctx_table[group] = make_ctx($urandom_range(1, 12), root);
       dtype = $urandom_range(0, 5);
       j.kind = root ? JOB_MULTICAST : JOB_UP;
@@ -1530,12 +1580,18 @@ module tb_kin_egress;
       end
     end
     check_jobs("prepared");
+    if (served_reports - reports_before < late_ups) begin
+      fail($sformatf("%0d send-ups claimed after their packets, %0d served reports", late_ups,
+                     served_reports - reports_before));
+    end
     if (modes[5] + modes[6] != 0 && prep_yields == yields_before) begin
       fail("no tracker job found its prepared slot before the context");
     end
     $display("step prepared: %0d jobs, modes %0d %0d %0d %0d %0d %0d %0d, %0d slots dropped for an early tracker job",
              count, modes[0], modes[1], modes[2], modes[3], modes[4], modes[5], modes[6],
              prep_yields - yields_before);
+    $display("step prepared: %0d served reports, %0d send-ups claimed after their packets",
+             served_reports - reports_before, late_ups);
     $display(
         "measured: %0d cycles at best from result beat 0 written to the prepared header on the bus",
         fastest);

@@ -90,6 +90,9 @@ module tb_chunk_control;
   kin_job_t        [        1:0]                                job;
   logic            [        1:0]                                job_done_valid;
   logic            [        1:0][  ENTRY_W-1:0]                 job_done_entry;
+  logic                                                       served_valid;
+  logic            [  ENTRY_W-1:0]                            served_entry;
+  logic            [    SEQ_W-1:0]                            served_seq;
   logic                                                         cancel_valid;
   logic                                                         cancel_group;
   logic            [ENTRY_W-1:0]                                cancel_entry;
@@ -158,6 +161,9 @@ module tb_chunk_control;
       .o_job             (job),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
+      .i_served_valid    (served_valid),
+      .i_served_entry    (served_entry),
+      .i_served_seq      (served_seq),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_group    (cancel_group),
       .o_cancel_entry    (cancel_entry),
@@ -356,8 +362,13 @@ module tb_chunk_control;
     int unsigned entry;
     int unsigned done_at;
     bit          multicast;
+    bit          served;
   } rep_job_t;
   rep_job_t    rep_q[$];
+  // Send-ups that a prepared job has sent, and the upward lane held not ready
+  int unsigned served_q[$];
+  int unsigned served_seqs[int];
+  bit          up_held = 0;
   kin_job_t    jobs_seen[$];
   // A lane whose multicasts are taken and then held without a done
   bit          hold_done[2] = '{0, 0};
@@ -851,6 +862,8 @@ module tb_chunk_control;
           send(make_req(group, j.seq, child, KIND_ACK, j.count, stream_of(child, KIND_ACK)));
         end
       end
+    end else if (j.kind == JOB_UP && served_seqs.exists(j.entry) && served_seqs[j.entry] == j.seq) begin
+      served_seqs.delete(j.entry);
     end else if (j.kind == JOB_UP || j.kind == JOB_RESEND) begin
       kin_adm_req_t req;
       n_up++;
@@ -952,7 +965,7 @@ module tb_chunk_control;
     foreach (seq_q[index]) if (seq_q[index].issued) reduce_idle = 1'b0;
 
     for (int lane = 0; lane < 2; lane++) begin
-      job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct);
+      job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct) && !(lane == 0 && up_held);
       job_done_valid[lane] = 1'b0;
       job_done_entry[lane] = '0;
       foreach (rep_q[index]) begin
@@ -964,6 +977,13 @@ module tb_chunk_control;
           break;
         end
       end
+    end
+
+    served_valid = (served_q.size() != 0);
+    if (served_valid) begin
+      int unsigned entry = served_q.pop_front();
+      served_entry = ENTRY_W'(entry);
+      served_seq   = SEQ_W'(served_seqs[entry]);
     end
 
     for (int bank = 0; bank < K; bank++) begin
@@ -1097,7 +1117,8 @@ module tb_chunk_control;
         entry = u_dut.u_tracker.g_lane[1].u_lane.op_r[4].entry;
       end
       running_up = 0;
-      foreach (rep_q[index]) running_up |= (rep_q[index].lane == 0 && rep_q[index].entry == entry);
+      foreach (rep_q[index])
+        running_up |= (rep_q[index].lane == 0 && rep_q[index].entry == entry && !rep_q[index].served);
       if (s4_result && running_up && !up_busy_hist[lane][0])
         fail($sformatf("lane %0d: parent's result not refused under a running send-up", lane));
     end
@@ -1278,12 +1299,14 @@ module tb_chunk_control;
       if (job_valid[lane] && job_ready[lane]) begin
         kin_job_t    j;
         int unsigned done_at;
+        bit          served;
         j = job[lane];
+        served = j.kind == JOB_UP && served_seqs.exists(j.entry) && served_seqs[j.entry] == j.seq;
         if ((lane == 0) != (j.kind inside {JOB_UP, JOB_RESEND, JOB_ACK_UP}))
           fail("job on the wrong lane");
         done_at = cycle + 4 + ((early_result && lane == 0) ? 40 : $urandom_range(0, 30));
         rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
-                          multicast: j.kind == JOB_MULTICAST});
+                          multicast: j.kind == JOB_MULTICAST, served: served});
         jobs_seen.push_back(j);
         on_job(j, done_at);
       end
@@ -1450,6 +1473,7 @@ module tb_chunk_control;
     res_start_valid = 1'b0;
     res_done_valid  = 1'b0;
     job_done_valid  = '0;
+    served_valid    = 1'b0;
     free_done_valid = '0;
     grp_valid       = 1'b0;
     charge_ok       = '0;
@@ -3511,6 +3535,72 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // Two non-root chunks send up while the upward lane takes no job, so the
+  // first send-up waits at the queue output and the second in the queue. The
+  // prepared job has sent the second partial, and its parent's result comes
+  // back before the send-up reaches the replicator. It must be taken. The
+  // first send-up is not served, and its parent's result is still refused.
+  task automatic test_served_result();
+    localparam int unsigned WAITING = 473;
+    localparam int unsigned SERVED = 474;
+    int unsigned waited;
+    int unsigned none;
+    int unsigned duplicates;
+    hold_results = 1;
+    up_held      = 1;
+    install(WAITING, 2, 0, 0, 1, 0, 0);
+    install(SERVED, 2, 0, 0, 1, 0, 0);
+    groups[WAITING].chunks = 0;
+    groups[SERVED].chunks  = 0;
+
+    send_chunk(WAITING, 0);
+    waited = 0;
+    while (!(job_valid[0] && job[0].kind == JOB_UP && job[0].entry == ENTRY_W'(WAITING * 8))) begin
+      step();
+      if (++waited > 5000) fail("first send-up never offered");
+    end
+    send_chunk(SERVED, 0);
+    waited = 0;
+    while (resolved[SERVED*8].state != M_PARTIAL) begin
+      step();
+      if (++waited > 5000) fail("second chunk never sent up");
+    end
+    step(10);
+    if (!(job_valid[0] && job[0].entry == ENTRY_W'(WAITING * 8)))
+      fail("first send-up no longer at the queue output");
+
+    served_seqs[SERVED*8] = 0;
+    served_q.push_back(SERVED * 8);
+    step(4);
+    none       = reason_count(DROP_NONE);
+    duplicates = reason_count(DROP_DUPLICATE);
+    send(make_req(SERVED, 0, ctx_table[SERVED].parent_child, KIND_RESULT, groups[SERVED].count[0], 1));
+    send(make_req(WAITING, 0, ctx_table[WAITING].parent_child, KIND_RESULT, groups[WAITING].count[0],
+                  1));
+    wait_answers();
+    if (reason_count(DROP_NONE) - none != 1 || resolved[SERVED*8].state == M_PARTIAL)
+      fail("parent's result refused after its send-up was served");
+    if (reason_count(DROP_DUPLICATE) - duplicates != 1 || resolved[WAITING*8].state != M_PARTIAL)
+      fail("parent's result taken under a waiting send-up");
+
+    // The first partial is answered once its send-up is taken
+    up_held = 0;
+    result_q = {};
+    result_q_at = {};
+    hold_results = 0;
+    waited = 0;
+    while (!(resolved[SERVED*8].state inside {M_FINAL, M_DONE}) ||
+           !(resolved[WAITING*8].state inside {M_FINAL, M_DONE})) begin
+      step();
+      if (++waited > 5000) fail("parent's results never became final");
+    end
+    groups[WAITING].chunks   = 1;
+    groups[WAITING].next_seq = 1;
+    groups[SERVED].chunks    = 1;
+    groups[SERVED].next_seq  = 1;
+    drain(20000);
+  endtask
+
   // ===========================================================================
   // Result start under blocked job queues
   // ===========================================================================
@@ -3609,6 +3699,14 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "served_result") begin
+      test_served_result();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "start_blocked") begin
       test_start_blocked();
       tests_done = 1;
@@ -3638,6 +3736,9 @@ module tb_chunk_control;
     job_ready       = '0;
     job_done_valid  = '0;
     job_done_entry  = '0;
+    served_valid    = 1'b0;
+    served_entry    = '0;
+    served_seq      = '0;
     free_ready      = '0;
     free_done_valid = '0;
     free_done_entry = '0;
@@ -3662,7 +3763,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

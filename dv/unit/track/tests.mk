@@ -41,3 +41,5 @@ $(eval $(call kin_test,track_resend_spacing,tb_chunk_control,$(TRACK_F),$(TRACK_
 $(eval $(call kin_test,track_parent_child,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=parent_child,54))
 # Result start under blocked job queues
 $(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,55))
+# Parent's result behind a send-up that its prepared job has served
+$(eval $(call kin_test,track_served_result,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_result,56))
