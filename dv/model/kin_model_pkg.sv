@@ -775,11 +775,8 @@ package kin_model_pkg;
     // -------------------------------------------------------------------------
     // Replicator jobs and expected transmissions
     // -------------------------------------------------------------------------
-    // The specification names no port for an acknowledgement to the parent,
-    // so one is accepted on any port
     function automatic string key_of(input int port, input int kind, input int g, input int seq,
                                      input int child);
-      if (kind == KIND_ACK) return $sformatf("p* k%0d g%0d s%0d c%0d", kind, g, seq, child);
       return $sformatf("p%0d k%0d g%0d s%0d c%0d", port, kind, g, seq, child);
     endfunction
 

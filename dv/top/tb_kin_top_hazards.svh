@@ -550,3 +550,65 @@ task automatic test_parent_child_index();
   check_errlog();
   check_pools_model();
 endtask
+
+// -----------------------------------------------------------------------------
+// Port of the acknowledgement up
+// -----------------------------------------------------------------------------
+// A non-root group of two children runs eight chunks, one at a time, so that
+// the sequences cover every value modulo 8. Each partial and each
+// acknowledgement of the parent's result must leave on port s mod 8, toward
+// parent_port on the contribution channel.
+task automatic test_ack_up_port();
+  int g;
+  int first;
+  int parent_port;
+  int acks;
+  g           = 178;
+  first       = 100;
+  parent_port = 21;
+  start_engine();
+  install(g, nonroot_context(2, OP_MAX, DT_FP32, 2, first, 64, parent_port, 5), CST_OK);
+  traffic_hooks = 1'b1;
+  acks          = 0;
+  for (int n = 0; n < ENTRIES_PER_GROUP; n++) begin
+    int seq;
+    int count;
+    int partials;
+    int seen;
+    seq   = first + n;
+    count = random_count(DT_FP32, $urandom_range(4, 1));
+    engine_out.delete();
+    send_chunk(g, seq, count);
+    drain();
+    send_wait(parent_result(g, seq, count), 200);
+    drain();
+    for (int c = 0; c < 2; c++) send(acknowledgement(g, seq, c));
+    drain();
+    partials = 0;
+    seen     = 0;
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind != KIND_CONTRIB && packet.hdr.kind != KIND_ACK) continue;
+      if (packet.port != seq % NUM_PORTS || packet.vc != VC_CONTRIB || packet.ext_port != parent_port) begin
+        kin_fail($sformatf("packet to the parent for chunk %0d on port %0d vc %0d ext %0d, port %0d vc 0 ext %0d expected: %s",
+                           seq, packet.port, packet.vc, packet.ext_port, seq % NUM_PORTS, parent_port,
+                           packet.describe()));
+      end
+      if (packet.hdr.kind == KIND_CONTRIB) partials++;
+      else seen++;
+    end
+    if (partials != 1 || seen != 1) begin
+      kin_fail($sformatf("chunk %0d: %0d partials and %0d acknowledgements to the parent, one of each expected", seq,
+                         partials, seen));
+    end
+    acks += seen;
+  end
+  traffic_hooks = 1'b0;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  check_counters();
+  check_errlog();
+  check_pools_model();
+  $display("acknowledgement up: %0d acknowledgements, each on port s mod 8", acks);
+endtask
