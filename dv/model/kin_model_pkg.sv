@@ -726,12 +726,14 @@ package kin_model_pkg;
       return CST_OK;
     endfunction
 
-    // A retained result is busy while a job that must still send it is open
+    // A retained result is busy while a job that must still send it is open,
+    // and a partial sent up is busy until the parent's result is final
     function automatic kin_cmd_status_e retire(input int g, input int epoch);
       if (!group[g].valid) return CST_INVALID;
       if (epoch != group[g].ctx.epoch) return CST_EPOCH;
       foreach (group[g].entry[e]) begin
         if (group[g].entry[e].state == ENTRY_COLLECT && group[g].entry[e].count != 0) return CST_BUSY;
+        if (group[g].entry[e].state == ENTRY_PARTIAL) return CST_BUSY;
       end
       foreach (group[g].open_jobs[j]) if (job_required(group[g].open_jobs[j])) return CST_BUSY;
       foreach (group[g].charged[k]) if (group[g].charged[k] != 0) charge(g, k, -group[g].charged[k]);

@@ -973,6 +973,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("abort_resend",             test_abort_resend())
   `KIN_TOP_TEST("resend_storm",             test_resend_storm())
   `KIN_TOP_TEST("parent_child_index",       test_parent_child_index())
+  `KIN_TOP_TEST("retire_partial",           test_retire_partial())
   `KIN_TOP_TEST("ack_up_port",              test_ack_up_port())
 
 `undef KIN_TOP_TEST

@@ -552,6 +552,49 @@ task automatic test_parent_child_index();
 endtask
 
 // -----------------------------------------------------------------------------
+// Retire while the partial waits for the parent
+// -----------------------------------------------------------------------------
+// A non-root group of three children sends one chunk up. While the partial
+// waits for the parent's result, a retire must end with BUSY and leave the
+// group as it was: the parent's result is then taken and multicast, the
+// acknowledgement goes up, and the next retire passes.
+task automatic hz_retire_expect(input int g, input int epoch, input kin_cmd_status_e want, input string when);
+  int              status;
+  kin_cmd_status_e predicted;
+  predicted = model.retire(g, epoch);
+  host.retire(g, epoch, status);
+  if (status != int'(predicted)) begin
+    kin_fail($sformatf("retire of group %0d %s returned %0d, model %0d", g, when, status, predicted));
+  end
+  if (status != int'(want)) kin_fail($sformatf("retire of group %0d %s returned %0d, %s expected", g, when, status,
+                                               want.name()));
+endtask
+
+task automatic test_retire_partial();
+  int g;
+  int seq;
+  int count;
+  g   = 177;
+  seq = 43;
+  start_engine();
+  install(g, nonroot_context(3, OP_SUM, DT_INT32, 4, seq, 32, 50, 1), CST_OK);
+  count = random_count(DT_INT32, 8);
+  send_chunk(g, seq, count);
+  drain();
+  check_pools_model();
+  hz_retire_expect(g, 4, CST_BUSY, "with the partial up");
+
+  send_wait(parent_result(g, seq, count), 200);
+  drain();
+  for (int c = 0; c < 3; c++) send(acknowledgement(g, seq, c));
+  drain();
+  check_counters();
+  check_errlog();
+  hz_retire_expect(g, 4, CST_OK, "after the parent's result");
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
 // Port of the acknowledgement up
 // -----------------------------------------------------------------------------
 // A non-root group of two children runs eight chunks, one at a time, so that

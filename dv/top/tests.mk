@@ -90,7 +90,9 @@ $(eval $(call kin_test,top_abort_resend,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+tes
 $(eval $(call kin_test,top_resend_storm,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=resend_storm,185,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_parent_child_index,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=parent_child_index,186,$(TOP_VFLAGS)))
 
-# The port of the acknowledgement up
+# A retire while the partial waits for the parent's result, and the port of the
+# acknowledgement up
+$(eval $(call kin_test,top_retire_partial,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=retire_partial,188,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_ack_up_port,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_up_port,189,$(TOP_VFLAGS)))
 
 # Measurements, each printing its figure and its loss account. The
