@@ -434,11 +434,24 @@ package kin_model_pkg;
     localparam int CHARGE_OPEN = 64;
 
     typedef struct {
-      longint at;
-      longint header;
-      int     bank;
-      int     slots;
+      longint    at;
+      longint    header;
+      int        group;
+      int        bank;
+      int        slots;
+      kin_packet source;
     } pool_event_t;
+
+    // Installs whose check the engine may have made before or after a
+    // charge that the model decides later
+    typedef struct {
+      int     group;
+      int     banks;
+      int     reserve;
+      bit     taken;
+      longint from;
+      longint to;
+    } install_event_t;
 
     kin_group       group[NUM_GROUPS];
     int             fair_num;
@@ -468,6 +481,9 @@ package kin_model_pkg;
     longint         claims_taken;
     longint         now;
     pool_event_t    pool_events[$];
+    install_event_t install_events[$];
+    install_event_t install_pending;
+    kin_packet      flight[$];
     longint         charges_unsure;
     longint         refusals_predicted;
     longint         refusals_seen;
@@ -529,6 +545,9 @@ package kin_model_pkg;
       claims_taken       = 0;
       now                = 0;
       pool_events.delete();
+      install_events.delete();
+      flight.delete();
+      install_pending    = '{-1, 0, 0, 1'b0, -1, -1};
       charges_unsure     = 0;
       refusals_predicted = 0;
       refusals_seen      = 0;
@@ -583,10 +602,11 @@ package kin_model_pkg;
       return total;
     endfunction
 
-    function automatic void charge(input int g, input int bank, input int slots, input longint header = -1);
+    function automatic void charge(input int g, input int bank, input int slots, input longint header = -1,
+                                   kin_packet source = null);
       group[g].charged[bank] += slots;
       if (group[g].charged[bank] < 0) kin_fail($sformatf("model: group %0d bank %0d account below zero", g, bank));
-      pool_events.push_back('{now, header, bank, slots});
+      pool_events.push_back('{now, header, g, bank, slots, source});
       while (pool_events.size() != 0 && pool_events[0].at < now - 2 * FREE_SETTLE) void'(pool_events.pop_front());
     endfunction
 
@@ -597,8 +617,9 @@ package kin_model_pkg;
       return (n > bank) ? (n - bank - 1) / NUM_BANKS + 1 : 0;
     endfunction
 
-    function automatic void charge_chunk(input int g, input int beats, input int sign, input longint header = -1);
-      for (int k = 0; k < banks_used(g); k++) charge(g, k, sign * children_in(g, k) * beats, header);
+    function automatic void charge_chunk(input int g, input int beats, input int sign, input longint header = -1,
+                                         kin_packet source = null);
+      for (int k = 0; k < banks_used(g); k++) charge(g, k, sign * children_in(g, k) * beats, header, source);
     endfunction
 
     // Charged slots of chunks still collecting that no payload has written
@@ -645,14 +666,18 @@ package kin_model_pkg;
       return claim_time != 0 && claim_group[bank] >= 0 && at < claim_until[bank];
     endfunction
 
-    // Chunk charge of a first contribution whose header arrived at cycle at:
-    // 1 accepted, 0 refused, -1 uncertain
-    function automatic int decide_charge(input int g, input int beats, input longint at);
+    // Chunk charge of a first contribution whose header arrived at cycle at
+    // and left the credit FIFO at cycle exit (-1 while still in it): 1
+    // accepted, 0 refused, -1 uncertain
+    function automatic int decide_charge(input int g, input int beats, input longint at, input longint exit = -1);
       int  low[NUM_BANKS];
       int  high[NUM_BANKS];
+      int  shift[NUM_BANKS];
       bit  claim_near[NUM_BANKS];
+      bit  install_near;
       int  accepted;
       int  readings;
+      install_near = install_shift(g, exit, shift);
       foreach (low[k]) begin
         low[k]        = pool_margin;
         high[k]       = pool_margin;
@@ -665,15 +690,17 @@ package kin_model_pkg;
       end
       accepted = 0;
       readings = 0;
-      for (int reading = 0; reading < 6; reading++) begin
+      for (int reading = 0; reading < 12; reading++) begin
         bit ok;
+        if (reading >= 6 && !install_near) break;
         ok = 1'b1;
         for (int k = 0; k < banks_used(g); k++) begin
           int slack;
           int part;
           bit claim_on;
           slack    = (reading % 3 == 0) ? 0 : ((reading % 3 == 1) ? -low[k] : high[k]);
-          claim_on = claim_stands(k, at) ^ (reading >= 3 && claim_near[k]);
+          slack   += (reading >= 6) ? shift[k] : 0;
+          claim_on = claim_stands(k, at) ^ (reading % 6 >= 3 && claim_near[k]);
           if (bank_verdict(g, k, children_in(g, k) * beats, slack, claim_on, part) != 1) ok = 1'b0;
         end
         readings++;
@@ -706,15 +733,147 @@ package kin_model_pkg;
     // -------------------------------------------------------------------------
     // Commands
     // -------------------------------------------------------------------------
-    function automatic kin_cmd_status_e install(input int g, input kin_context ctx);
-      if (group[g].valid) return CST_BUSY;
+    // Slots that one contribution in flight, which the model has not yet
+    // decided, may already have charged or freed in the engine: the chunk
+    // charge of a first contribution, and the release of s - 4 by the last
+    // child seen
+    function automatic void flight_slots(kin_packet packet, input int g, input int bank, output int charged,
+                                         output int freed);
+      kin_entry entry;
+      kin_entry older;
+      int       seq;
+      bit       last_seen;
+      charged = 0;
+      freed   = 0;
+      seq     = packet.hdr.seq;
+      entry   = group[g].entry[seq % ENTRIES_PER_GROUP];
+      if (entry.seq != seq || entry.state != ENTRY_COLLECT) return;
+      if (entry.count == 0) charged = children_in(g, bank) * packet.beats();
+      last_seen = !entry.seen[packet.hdr.child];
+      for (int c = 0; c < group[g].ctx.children; c++) if (c != packet.hdr.child && !entry.seen[c]) last_seen = 1'b0;
+      older = group[g].entry[((seq - CHUNK_WINDOW) & 16'hFFFF) % ENTRIES_PER_GROUP];
+      if (!last_seen || older.seq != ((seq - CHUNK_WINDOW) & 16'hFFFF) || older.count == 0) return;
+      if (older.state == ENTRY_COLLECT) begin
+        freed = children_in(g, bank) * beats_of(older.count, group[g].ctx.dtype);
+      end else if (older.state != ENTRY_ACKED &&
+                   result_child_of(older.seq, g, group[g].ctx.children) % NUM_BANKS == bank) begin
+        freed = beats_of(older.count, group[g].ctx.dtype);
+      end
+    endfunction
+
+    // Room for a reservation in one bank as the engine may hold it at an
+    // install check: the slots not charged less every installed group's
+    // unfilled reservation. The engine may not yet have freed what the model
+    // freed lately, may have refused a charge that the model holds as
+    // uncertain, may not yet have decided a charge whose header is still in
+    // its credit FIFO, and may have decided the contributions in flight that
+    // the testbench lists in flight. The room never falls below zero, because
+    // the unfilled reservations never exceed the slots not charged.
+    function automatic void install_room(input int bank, output int low, output int high);
+      int most;
+      int least;
+      int reserved;
+      most     = 0;
+      least    = 0;
+      reserved = 0;
+      foreach (group[g]) begin
+        int up;
+        int down;
+        if (!group[g].valid || bank >= banks_used(g)) continue;
+        up   = group[g].charged[bank];
+        down = group[g].charged[bank] - open_charges(g, bank);
+        foreach (pool_events[i]) begin
+          if (pool_events[i].group != g || pool_events[i].bank != bank) continue;
+          if (pool_events[i].slots < 0 && pool_events[i].at > now - FREE_SETTLE) up -= pool_events[i].slots;
+          if (pool_events[i].slots > 0 && pool_events[i].source != null && pool_events[i].source.header_exit < 0) begin
+            down -= pool_events[i].slots;
+          end
+        end
+        foreach (flight[i]) begin
+          int charged;
+          int freed;
+          if (int'(flight[i].hdr.group) != g || flight[i].hdr.kind != KIND_CONTRIB) continue;
+          flight_slots(flight[i], g, bank, charged, freed);
+          up   += charged;
+          down -= freed;
+        end
+        if (down < 0) down = 0;
+        most     += (up > group[g].ctx.reserve) ? up : group[g].ctx.reserve;
+        least    += (down > group[g].ctx.reserve) ? down : group[g].ctx.reserve;
+        reserved += group[g].ctx.reserve;
+      end
+      low  = BANK_SLOTS - most;
+      high = BANK_SLOTS - least;
+      if (low < 0) low = 0;
+      if (high > BANK_SLOTS - reserved) high = BANK_SLOTS - reserved;
+      if (high < low) high = low;
+    endfunction
+
+    // Slots of chunk charges that the model holds while the engine may have
+    // refused them
+    function automatic int open_charges(input int g, input int bank);
+      int total;
+      total = 0;
+      foreach (group[g].entry[e]) begin
+        kin_entry entry;
+        entry = group[g].entry[e];
+        if (entry == null || entry.state != ENTRY_COLLECT || entry.count == 0 || !entry.uncertain) continue;
+        total += children_in(g, bank) * beats_of(entry.count, group[g].ctx.dtype);
+      end
+      return total;
+    endfunction
+
+    // Install check: BUSY, then BAD_ARG, then NO_SPACE. Returns -1 where the
+    // accounts allow both OK and NO_SPACE.
+    function automatic int install_check(input int g, input kin_context ctx);
+      bit open;
+      if (group[g].valid) return int'(CST_BUSY);
       if (ctx.children < 1 || ctx.children > MAX_CHILDREN || ctx.opcode > OP_MAX || ctx.dtype > DT_INT32 ||
           ctx.reserve > BANK_SLOTS || ctx.parent_child >= MAX_CHILDREN) begin
-        return CST_BAD_ARG;
+        return int'(CST_BAD_ARG);
       end
+      open = 1'b0;
       for (int k = 0; k < ((ctx.children < NUM_BANKS) ? ctx.children : NUM_BANKS); k++) begin
-        if (BANK_SLOTS - bank_charged(k) - bank_unfilled(k, g) < ctx.reserve) return CST_NO_SPACE;
+        int low;
+        int high;
+        install_room(k, low, high);
+        if (high < ctx.reserve) return int'(CST_NO_SPACE);
+        if (low < ctx.reserve) open = 1'b1;
       end
+      return open ? -1 : int'(CST_OK);
+    endfunction
+
+    // Install command from its start to the engine's answer. The engine's
+    // check falls between the two, so the outcome is open unless the check
+    // gives the same answer at both ends. Charges decided meanwhile may count
+    // the reservation. install_start returns the check at the start, and
+    // install_end the outcome the specification allows, after which the
+    // group is installed if the engine answered OK.
+    function automatic int install_start(input int g, input kin_context ctx);
+      int status;
+      status = install_check(g, ctx);
+      if (status == int'(CST_OK) || status == int'(CST_NO_SPACE) || status < 0) begin
+        install_pending = '{g, (ctx.children < NUM_BANKS) ? ctx.children : NUM_BANKS, ctx.reserve, 1'b0, now, -1};
+      end
+      return status;
+    endfunction
+
+    function automatic int install_end(input int g, input kin_context ctx, input int first, input int status);
+      install_event_t done;
+      int             allowed;
+      allowed = install_check(g, ctx);
+      if (allowed != first) allowed = -1;
+      if (install_pending.group == g) begin
+        done       = install_pending;
+        done.taken = status == int'(CST_OK);
+        done.to    = now;
+        if (done.reserve != 0) install_events.push_back(done);
+      end
+      install_pending = '{-1, 0, 0, 1'b0, -1, -1};
+      while (install_events.size() != 0 && install_events[0].to < now - 2 * FREE_SETTLE) begin
+        void'(install_events.pop_front());
+      end
+      if (status != int'(CST_OK) || group[g].valid) return allowed;
       group[g].valid = 1'b1;
       group[g].ctx   = ctx.copy();
       foreach (group[g].charged[k]) group[g].charged[k] = 0;
@@ -723,7 +882,38 @@ package kin_model_pkg;
         seq = (ctx.start_seq + e) & 16'hFFFF;
         group[g].entry[seq % ENTRIES_PER_GROUP] = new(seq);
       end
-      return CST_OK;
+      return allowed;
+    endfunction
+
+    // Shift of the shared slots still free for a charge of group g whose
+    // header left the credit FIFO at cycle exit, where the engine may have
+    // decided it on the other side of an install's check. A charge decided
+    // before the check of an install that succeeded did not count its
+    // reservation, and one decided while the check ran counted it even when
+    // the install failed. The check falls between the start and the end of
+    // the command. Returns 1 when some install is that near.
+    function automatic bit install_shift(input int g, input longint exit, output int shift[NUM_BANKS]);
+      install_event_t nearby[$];
+      bit             found;
+      foreach (shift[k]) shift[k] = 0;
+      foreach (install_events[i]) nearby.push_back(install_events[i]);
+      if (install_pending.group >= 0) nearby.push_back(install_pending);
+      found = 1'b0;
+      foreach (nearby[i]) begin
+        bit pending;
+        pending = nearby[i].to < 0;
+        if (nearby[i].group == g) continue;
+        if (nearby[i].taken && (exit < 0 || exit > nearby[i].to + CHARGE_SETTLE)) continue;
+        if (!nearby[i].taken && !pending && (exit < 0 || exit < nearby[i].from - CHARGE_SETTLE ||
+                                           exit > nearby[i].to + CHARGE_SETTLE)) continue;
+        if (pending && exit >= 0 && exit < nearby[i].from - CHARGE_SETTLE) continue;
+        for (int k = 0; k < nearby[i].banks; k++) begin
+          if (nearby[i].taken) shift[k] += unfilled(nearby[i].group, k);
+          else shift[k] -= nearby[i].reserve;
+        end
+        found = 1'b1;
+      end
+      return found;
     endfunction
 
     // A retained result is busy while a job that must still send it is open,
@@ -1195,7 +1385,7 @@ package kin_model_pkg;
         copy.outcome = int'(DROP_NONE);
         if (copy.answer != null && copy.answer.job != null) make_optional(copy.answer.job);
         if (entry.count == 0) begin
-          charge_chunk(g, copy.beats(), 1, copy.first_cycle);
+          charge_chunk(g, copy.beats(), 1, copy.first_cycle, copy);
           for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
           entry.count = copy.hdr.count;
         end
@@ -1545,7 +1735,7 @@ package kin_model_pkg;
 
           // Chunk charge at the first admitted contribution
           if (entry.count == 0) begin
-            verdict = decide_charge(g, packet.beats(), packet.first_cycle);
+            verdict = decide_charge(g, packet.beats(), packet.first_cycle, packet.header_exit);
             if (verdict == 0) begin
               take_claims(g, packet.beats(), packet.first_cycle);
               foreach (entry.refused_child[c]) entry.refused_child[c] = 1'b0;
@@ -1572,7 +1762,7 @@ package kin_model_pkg;
               if (!ambiguous) note = "chunk charge refused";
               return (format != DROP_NONE) ? format : DROP_NO_SPACE;
             end
-            charge_chunk(g, packet.beats(), 1, packet.first_cycle);
+            charge_chunk(g, packet.beats(), 1, packet.first_cycle, packet);
             for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
             entry.count        = packet.hdr.count;
             entry.charge_first = packet.first_cycle;

@@ -546,12 +546,25 @@ module tb_kin_top;
     enable_engine(8);
   endtask
 
+  // Contributions whose header the engine may have decided before the model
+  function automatic void model_flight();
+    model.flight.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (drv[p].active[VC_CONTRIB] != null) model.flight.push_back(drv[p].active[VC_CONTRIB]);
+    end
+  endfunction
+
+  // The model may leave the outcome open between OK and NO_SPACE while
+  // charges are still being decided
   task automatic install(input int g, input kin_context ctx, input int want = -1);
-    int              status;
-    kin_cmd_status_e expected;
-    expected = model.install(g, ctx);
+    int status;
+    int expected;
+    model_flight();
+    expected = model.install_start(g, ctx);
     host.install(g, ctx, status);
-    if (status != int'(expected)) begin
+    model_flight();
+    expected = model.install_end(g, ctx, expected, status);
+    if (expected >= 0 ? status != expected : status != int'(CST_OK) && status != int'(CST_NO_SPACE)) begin
       kin_fail($sformatf("install of group %0d returned status %0d, model %0d", g, status, expected));
     end
     if (want >= 0 && status != want) kin_fail($sformatf("install of group %0d status %0d, test wanted %0d", g,

@@ -489,18 +489,21 @@ task automatic install_run(input string name, input int shared, output int refus
   join_none
   refusals = 0;
   for (int k = 0; k < INSTALL_GROUPS; k++) begin
-    int              g;
-    int              status;
-    int              tries;
-    kin_context      ctx;
-    kin_cmd_status_e expected;
-    g        = 400 + k;
-    ctx      = root_context(8, $urandom_range(2), $urandom_range(5), 1, 0, 0);
-    expected = model.install(g, ctx);
-    if (expected != CST_OK) kin_fail($sformatf("model refused the install of group %0d with %0d", g, expected));
+    int         g;
+    int         status;
+    int         tries;
+    int         expected;
+    kin_context ctx;
+    g     = 400 + k;
+    ctx   = root_context(8, $urandom_range(2), $urandom_range(5), 1, 0, 0);
     tries = 0;
     do begin
+      model_flight();
+      expected = model.install_start(g, ctx);
       host.install(g, ctx, status);
+      model_flight();
+      expected = model.install_end(g, ctx, expected, status);
+      if (expected != int'(CST_OK)) kin_fail($sformatf("model refused the install of group %0d with %0d", g, expected));
       tries++;
       if (status == CST_NO_SPACE) begin
         refusals++;
