@@ -988,6 +988,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("parent_child_index",       test_parent_child_index())
   `KIN_TOP_TEST("retire_partial",           test_retire_partial())
   `KIN_TOP_TEST("ack_up_port",              test_ack_up_port())
+  `KIN_TOP_TEST("result_after_partial",     test_result_after_partial())
 
 `undef KIN_TOP_TEST
 

@@ -655,3 +655,82 @@ task automatic test_ack_up_port();
   check_pools_model();
   $display("acknowledgement up: %0d acknowledgements, each on port s mod 8", acks);
 endtask
+
+// -----------------------------------------------------------------------------
+// Parent's result just after the partial
+// -----------------------------------------------------------------------------
+// Six non-root groups of 1 to 8 children run 16 chunks of 1 to 20 beats. The
+// parent answers every partial 0 to 3 cycles after its last beat. The hosts
+// acknowledge on receipt and never retransmit, and the reservation holds
+// every chunk a group can hold, so no contribution is refused. A parent's
+// result dropped as DUPLICATE is then never brought again, so every chunk
+// must be answered exactly once, every acknowledgement up sent once, and the
+// engine may drop no more of the parent's results as DUPLICATE than the
+// model predicts.
+localparam int AFTER_GROUPS  = 6;
+localparam int AFTER_CHUNKS  = 16;
+localparam int AFTER_BEATS   = 20;
+localparam int AFTER_RESERVE = ENTRIES_PER_GROUP * AFTER_BEATS;
+localparam int AFTER_STALL   = 20000;
+
+task automatic after_duplicates(output longint engine, output longint predicted);
+  logic [31:0] value;
+  engine    = 0;
+  predicted = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    host.port_count(p, DROP_DUPLICATE, value);
+    engine    += value;
+    predicted += model.predicted[p][DROP_DUPLICATE];
+  end
+endtask
+
+task automatic test_result_after_partial();
+  longint last_progress;
+  longint last_results;
+  longint duplicates;
+  longint duplicates_model;
+  int     results_from_parent;
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].allotment = '{16, 16};
+  start_engine();
+  hosts_start(32, 0);
+  hz_parent_min = 0;
+  hz_parent_max = 3;
+  hz_install(760, AFTER_GROUPS, AFTER_CHUNKS, 1, 8, 1'b0, AFTER_RESERVE, 1, AFTER_BEATS);
+
+  // Windowed run, stopped when nothing moves
+  traffic_hooks = 1'b1;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  last_progress = cycle;
+  last_results  = results_seen;
+  forever begin
+    @(negedge clk);
+    hz_watch();
+    results_from_parent = hz_answered.size() - hz_parent_q.size();
+    if (hz_step()) last_progress = cycle;
+    if (results_seen != last_results) begin
+      last_results  = results_seen;
+      last_progress = cycle;
+    end
+    if (cycle % 64 == 0 && hz_all_held()) break;
+    if (cycle - last_progress > AFTER_STALL) begin
+      after_duplicates(duplicates, duplicates_model);
+      kin_fail($sformatf("no result for %0d cycles after %0d results from the parent, %0d dropped as DUPLICATE where the model predicts %0d, %s",
+                         AFTER_STALL, results_from_parent, duplicates, duplicates_model, hz_waiting()));
+    end
+  end
+  $display("result after partial: every child holds all %0d results at cycle %0d, %0d results from the parent",
+           AFTER_CHUNKS, cycle, results_from_parent);
+  after_duplicates(duplicates, duplicates_model);
+  if (duplicates != duplicates_model) begin
+    kin_fail($sformatf("%0d packets dropped as DUPLICATE where the model predicts %0d", duplicates, duplicates_model));
+  end
+  if (host_notices + host_retransmissions + host_loss_retransmissions != 0) begin
+    kin_fail($sformatf("%0d retry notices and %0d retransmissions, none expected with the reservation",
+                       host_notices, host_retransmissions + host_loss_retransmissions));
+  end
+  hz_finish();
+  $display("result after partial: %0d results from the parent, %0d dropped as DUPLICATE, model %0d",
+           results_from_parent, duplicates, duplicates_model);
+endtask

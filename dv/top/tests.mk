@@ -90,8 +90,10 @@ $(eval $(call kin_test,top_abort_resend,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+tes
 $(eval $(call kin_test,top_resend_storm,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=resend_storm,185,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_parent_child_index,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=parent_child_index,186,$(TOP_VFLAGS)))
 
-# A retire while the partial waits for the parent's result, and the port of the
-# acknowledgement up
+# The parent's result a few cycles after the partial's last beat with
+# children that never retransmit, a retire while the partial waits for it,
+# and the port of the acknowledgement up
+$(eval $(call kin_test,top_result_after_partial,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_after_partial,187,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_retire_partial,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=retire_partial,188,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_ack_up_port,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_up_port,189,$(TOP_VFLAGS)))
 
