@@ -1377,6 +1377,7 @@ package kin_model_pkg;
         if (entry.refusals[c].size() != 0) begin
           copy = entry.refusals[c].pop_front();
           refusals_overturned++;
+          later_than_admitted(entry, c);
         end else begin
           copy = entry.doubtful[c].pop_front();
           duplicates_overturned++;
@@ -1393,6 +1394,23 @@ package kin_model_pkg;
         admit(g, entry, copy);
       end
       return 1'b1;
+    endfunction
+
+    // Later copies of a child whose refused copy the engine admitted found
+    // the child stored or the chunk final, never refused. Each is a duplicate
+    // until the engine shows a replay for it, and its notice need not come.
+    function automatic void later_than_admitted(kin_entry entry, input int child);
+      while (entry.refusals[child].size() != 0) begin
+        kin_packet later;
+        later = entry.refusals[child].pop_front();
+        relabel(later, kin_drop_e'(later.outcome), DROP_DUPLICATE);
+        later.outcome = int'(DROP_DUPLICATE);
+        if (later.answer != null && later.answer.job != null) make_optional(later.answer.job);
+        maybe_replay[later.port]++;
+        entry.doubtful[child].push_back(later);
+        if (verbose) $display("model: cycle %0d copy %s taken as a duplicate of the admitted one", now,
+                              later.describe());
+      end
     endfunction
 
     function automatic string missing();
