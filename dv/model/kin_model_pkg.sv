@@ -1348,8 +1348,12 @@ package kin_model_pkg;
       entry = group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
       if (entry.seq != int'(packet.hdr.seq)) return 1'b0;
 
-      // Replay of a copy whose outcome was open
-      if (entry.state == ENTRY_FINAL && packet.hdr.kind == KIND_RESULT) begin
+      // Replay of a copy whose outcome was open. A replay that started before
+      // the last acknowledgement was decided runs to its end.
+      if (packet.hdr.kind == KIND_RESULT &&
+          (entry.state == ENTRY_FINAL ||
+           (entry.state == ENTRY_ACKED && entry.last_ack != null &&
+            (entry.last_ack.header_exit < 0 || packet.first_cycle <= entry.last_ack.header_exit)))) begin
         copy = null;
         if (entry.doubtful[child].size() != 0) copy = entry.doubtful[child].pop_front();
         else if (entry.tentative[child].size() != 0) copy = entry.tentative[child].pop_front();
