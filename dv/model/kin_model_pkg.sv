@@ -1348,8 +1348,12 @@ package kin_model_pkg;
       entry = group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
       if (entry.seq != int'(packet.hdr.seq)) return 1'b0;
 
-      // Replay of a copy whose outcome was open
-      if (entry.state == ENTRY_FINAL && packet.hdr.kind == KIND_RESULT) begin
+      // Replay of a copy whose outcome was open. A replay that started before
+      // the last acknowledgement was decided runs to its end.
+      if (packet.hdr.kind == KIND_RESULT &&
+          (entry.state == ENTRY_FINAL ||
+           (entry.state == ENTRY_ACKED && entry.last_ack != null &&
+            (entry.last_ack.header_exit < 0 || packet.first_cycle <= entry.last_ack.header_exit)))) begin
         copy = null;
         if (entry.doubtful[child].size() != 0) copy = entry.doubtful[child].pop_front();
         else if (entry.tentative[child].size() != 0) copy = entry.tentative[child].pop_front();
@@ -1377,6 +1381,7 @@ package kin_model_pkg;
         if (entry.refusals[c].size() != 0) begin
           copy = entry.refusals[c].pop_front();
           refusals_overturned++;
+          later_than_admitted(entry, c);
         end else begin
           copy = entry.doubtful[c].pop_front();
           duplicates_overturned++;
@@ -1393,6 +1398,23 @@ package kin_model_pkg;
         admit(g, entry, copy);
       end
       return 1'b1;
+    endfunction
+
+    // Later copies of a child whose refused copy the engine admitted found
+    // the child stored or the chunk final, never refused. Each is a duplicate
+    // until the engine shows a replay for it, and its notice need not come.
+    function automatic void later_than_admitted(kin_entry entry, input int child);
+      while (entry.refusals[child].size() != 0) begin
+        kin_packet later;
+        later = entry.refusals[child].pop_front();
+        relabel(later, kin_drop_e'(later.outcome), DROP_DUPLICATE);
+        later.outcome = int'(DROP_DUPLICATE);
+        if (later.answer != null && later.answer.job != null) make_optional(later.answer.job);
+        maybe_replay[later.port]++;
+        entry.doubtful[child].push_back(later);
+        if (verbose) $display("model: cycle %0d copy %s taken as a duplicate of the admitted one", now,
+                              later.describe());
+      end
     endfunction
 
     function automatic string missing();
