@@ -26,6 +26,7 @@ localparam int     STRESS_DECIDE       = 32;
 localparam int     STRESS_STUCK        = 20000;
 localparam int     STRESS_PAIR_WINDOW  = 8;
 localparam int     STRESS_LANDING      = 2;
+localparam int     STRESS_REORDER      = 2;
 localparam int     STRESS_NOTICE_SPAN  = 64;
 localparam int     STRESS_NOTICE_MARGIN = 2;
 localparam int     STRESS_BUDGET_WAIT  = 16;
@@ -931,6 +932,62 @@ function automatic kin_drop_e st_take_result(kin_packet packet);
   return st_force(packet, DROP_NONE, 1'b0);
 endfunction
 
+// Two headers whose decisions may have come in either order, because the
+// engine decides a header between its arrival and its exit from the FIFO
+function automatic bit st_header_near(kin_packet one, kin_packet other);
+  longint one_exit;
+  longint other_exit;
+  one_exit   = (one.header_exit >= 0) ? one.header_exit : cycle;
+  other_exit = (other.header_exit >= 0) ? other.header_exit : cycle;
+  return other.first_cycle <= one_exit + STRESS_REORDER && one.first_cycle <= other_exit + STRESS_REORDER;
+endfunction
+
+function automatic bit st_chunk_rival(kin_packet other, kin_packet packet);
+  return other != packet && (other.port != packet.port || other.vc != packet.vc) &&
+         other.hdr.group == packet.hdr.group && other.hdr.seq == packet.hdr.seq &&
+         (other.hdr.kind == KIND_CONTRIB || other.hdr.kind == KIND_RESULT) && st_header_near(other, packet);
+endfunction
+
+// The engine may find a partial busy that the model finds idle. A resend
+// that the model holds as optional may have been queued, which only its
+// packet shows later, and a retransmission or result from another stream
+// decided first may have queued a resend or landed.
+function automatic bit st_partial_contested(kin_packet packet, kin_entry entry);
+  foreach (entry.jobs[j]) begin
+    if ((entry.jobs[j].kind == JOB_SEND_UP || entry.jobs[j].kind == JOB_RESEND) && entry.jobs[j].pending != 0) begin
+      return 1'b1;
+    end
+  end
+  foreach (st_events[i]) if (!st_event_out[i] && st_chunk_rival(st_events[i], packet)) return 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0 && st_chunk_rival(drv[p].active[v], packet)) begin
+        return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit st_same_log_key(kin_packet one, kin_packet other);
+  return one.port == other.port && one.hdr.group == other.hdr.group && one.hdr.seq == other.hdr.seq &&
+         one.hdr.child == other.hdr.child;
+endfunction
+
+// A packet of the same port, group, sequence and child index, which the
+// error log cannot tell apart, received and not yet decided
+function automatic bit st_log_rival(kin_packet packet);
+  foreach (st_events[i]) begin
+    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet)) return 1'b1;
+  end
+  for (int v = 0; v < NUM_VCS; v++) begin
+    kin_packet sending;
+    sending = drv[packet.port].active[v];
+    if (sending != null && sending != packet && st_same_log_key(sending, packet)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 function automatic void st_mismatch(kin_packet packet, input string what);
   st_mismatches++;
   $display("stress: cycle %0d %s: %s (beats %0d to %0d, header out %0d)", cycle, what, packet.describe(),
@@ -985,9 +1042,10 @@ function automatic kin_drop_e st_decide(kin_packet packet);
   end
 
   // A parent's result meeting a send-up or resend, or a second result while
-  // the first lands. A result that finds the partial idle cannot be the
-  // duplicate, so a logged duplicate of the same key then belongs to a later
-  // result of the chunk, whose payload may differ.
+  // the first lands. A logged duplicate of the result's key may belong to a
+  // later result of the chunk, whose payload may differ, so the result takes
+  // it only where the model's partial is busy, or where the engine's may
+  // have been busy and no other packet of the key waits for its decision.
   if (packet.hdr.kind == KIND_RESULT && index >= 0 && model.group[g].valid && !st_root[index] &&
       model.group_check(packet.port, packet) == DROP_NONE) begin
     entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
@@ -996,7 +1054,9 @@ function automatic kin_drop_e st_decide(kin_packet packet);
         ((entry.count == int'(packet.hdr.count) && (entry.state == ENTRY_PARTIAL || entry.state == ENTRY_FINAL)) ||
          st_result_failed[index][slot] >= 0)) begin
       if ((entry.state != ENTRY_PARTIAL || st_result_failed[index][slot] >= 0 ||
-           model.partial_busy(entry, packet.first_cycle)) && st_claim_log(packet, DROP_DUPLICATE)) begin
+           model.partial_busy(entry, packet.first_cycle) ||
+           (st_partial_contested(packet, entry) && !st_log_rival(packet))) &&
+          st_claim_log(packet, DROP_DUPLICATE)) begin
         st_result_choices++;
         return st_force(packet, DROP_DUPLICATE, 1'b0);
       end
