@@ -529,6 +529,12 @@ function automatic void st_acknowledge(input int index, input int child, input i
   send(ack);
 endfunction
 
+// First payload word for the traces, which tells copies of one chunk apart
+function automatic string st_first_word(kin_packet packet);
+  if (packet.payload.size() == 0) return "";
+  return $sformatf(", word %h", packet.payload[0][31:0]);
+endfunction
+
 // -----------------------------------------------------------------------------
 // Hosts and parents, as each packet of the engine arrives
 // -----------------------------------------------------------------------------
@@ -539,8 +545,8 @@ function automatic void st_host_out(kin_packet packet);
   int slot;
   index = st_index[packet.hdr.group];
   if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
-    $display("stress: cycle %0d out %s (beats %0d to %0d)", cycle, packet.describe(), packet.first_cycle,
-             packet.last_cycle);
+    $display("stress: cycle %0d out %s (beats %0d to %0d%s)", cycle, packet.describe(), packet.first_cycle,
+             packet.last_cycle, st_first_word(packet));
   end
   if (index < 0) return;
   chunk = st_chunk_of(index, packet.hdr.seq);
@@ -975,15 +981,27 @@ function automatic bit st_same_log_key(kin_packet one, kin_packet other);
 endfunction
 
 // A packet of the same port, group, sequence and child index, which the
-// error log cannot tell apart, received and not yet decided
+// error log cannot tell apart, that arrived before the log entry the result
+// would claim was read and is not yet decided
 function automatic bit st_log_rival(kin_packet packet);
+  int     at;
+  longint read;
+  at = st_find_log(packet, DROP_DUPLICATE);
+  if (at < 0) return 1'b0;
+  read = st_log[at].last;
   foreach (st_events[i]) begin
-    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet)) return 1'b1;
+    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet) &&
+        st_events[i].first_cycle <= read) begin
+      return 1'b1;
+    end
   end
   for (int v = 0; v < NUM_VCS; v++) begin
     kin_packet sending;
     sending = drv[packet.port].active[v];
-    if (sending != null && sending != packet && st_same_log_key(sending, packet)) return 1'b1;
+    if (sending != null && drv[packet.port].beat_index[v] != 0 && sending != packet &&
+        st_same_log_key(sending, packet) && sending.first_cycle <= read) begin
+      return 1'b1;
+    end
   end
   return 1'b0;
 endfunction
@@ -1079,6 +1097,8 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     if (!st_claim_log(packet, outcome)) begin
       if (outcome == DROP_DUPLICATE && packet.hdr.kind == KIND_CONTRIB) begin
         entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+        $display("stress: cycle %0d model DROP_DUPLICATE not in the error log, taken as a replay: %s (beats %0d to %0d, header out %0d)",
+                 cycle, packet.describe(), packet.first_cycle, packet.last_cycle, packet.header_exit);
         if (entry.state == ENTRY_COLLECT && entry.seq == int'(packet.hdr.seq)) packet.header_exit = -1;
       end else begin
         st_mismatch(packet, $sformatf("model %s, not in the error log", outcome.name()));
@@ -1212,9 +1232,9 @@ function automatic void stress_dispatch();
     outcome = st_decide(packet);
     outcome_count[outcome]++;
     if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
-      $display("stress: cycle %0d in  %s%s: %s (beats %0d to %0d, header out %0d)", cycle, packet.describe(),
+      $display("stress: cycle %0d in  %s%s: %s (beats %0d to %0d, header out %0d%s)", cycle, packet.describe(),
                packet.retransmission ? " again" : "", outcome.name(), packet.first_cycle, packet.last_cycle,
-               packet.header_exit);
+               packet.header_exit, st_first_word(packet));
     end
   end
 endfunction
