@@ -26,6 +26,7 @@ localparam int     STRESS_DECIDE       = 32;
 localparam int     STRESS_STUCK        = 20000;
 localparam int     STRESS_PAIR_WINDOW  = 8;
 localparam int     STRESS_LANDING      = 2;
+localparam int     STRESS_REORDER      = 2;
 localparam int     STRESS_NOTICE_SPAN  = 64;
 localparam int     STRESS_NOTICE_MARGIN = 2;
 localparam int     STRESS_BUDGET_WAIT  = 16;
@@ -528,6 +529,12 @@ function automatic void st_acknowledge(input int index, input int child, input i
   send(ack);
 endfunction
 
+// First payload word for the traces, which tells copies of one chunk apart
+function automatic string st_first_word(kin_packet packet);
+  if (packet.payload.size() == 0) return "";
+  return $sformatf(", word %h", packet.payload[0][31:0]);
+endfunction
+
 // -----------------------------------------------------------------------------
 // Hosts and parents, as each packet of the engine arrives
 // -----------------------------------------------------------------------------
@@ -538,8 +545,8 @@ function automatic void st_host_out(kin_packet packet);
   int slot;
   index = st_index[packet.hdr.group];
   if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
-    $display("stress: cycle %0d out %s (beats %0d to %0d)", cycle, packet.describe(), packet.first_cycle,
-             packet.last_cycle);
+    $display("stress: cycle %0d out %s (beats %0d to %0d%s)", cycle, packet.describe(), packet.first_cycle,
+             packet.last_cycle, st_first_word(packet));
   end
   if (index < 0) return;
   chunk = st_chunk_of(index, packet.hdr.seq);
@@ -931,6 +938,74 @@ function automatic kin_drop_e st_take_result(kin_packet packet);
   return st_force(packet, DROP_NONE, 1'b0);
 endfunction
 
+// Two headers whose decisions may have come in either order, because the
+// engine decides a header between its arrival and its exit from the FIFO
+function automatic bit st_header_near(kin_packet one, kin_packet other);
+  longint one_exit;
+  longint other_exit;
+  one_exit   = (one.header_exit >= 0) ? one.header_exit : cycle;
+  other_exit = (other.header_exit >= 0) ? other.header_exit : cycle;
+  return other.first_cycle <= one_exit + STRESS_REORDER && one.first_cycle <= other_exit + STRESS_REORDER;
+endfunction
+
+function automatic bit st_chunk_rival(kin_packet other, kin_packet packet);
+  return other != packet && (other.port != packet.port || other.vc != packet.vc) &&
+         other.hdr.group == packet.hdr.group && other.hdr.seq == packet.hdr.seq &&
+         (other.hdr.kind == KIND_CONTRIB || other.hdr.kind == KIND_RESULT) && st_header_near(other, packet);
+endfunction
+
+// The engine may find a partial busy that the model finds idle. A resend
+// that the model holds as optional may have been queued, which only its
+// packet shows later, and a retransmission or result from another stream
+// decided first may have queued a resend or landed.
+function automatic bit st_partial_contested(kin_packet packet, kin_entry entry);
+  foreach (entry.jobs[j]) begin
+    if ((entry.jobs[j].kind == JOB_SEND_UP || entry.jobs[j].kind == JOB_RESEND) && entry.jobs[j].pending != 0) begin
+      return 1'b1;
+    end
+  end
+  foreach (st_events[i]) if (!st_event_out[i] && st_chunk_rival(st_events[i], packet)) return 1'b1;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0 && st_chunk_rival(drv[p].active[v], packet)) begin
+        return 1'b1;
+      end
+    end
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit st_same_log_key(kin_packet one, kin_packet other);
+  return one.port == other.port && one.hdr.group == other.hdr.group && one.hdr.seq == other.hdr.seq &&
+         one.hdr.child == other.hdr.child;
+endfunction
+
+// A packet of the same port, group, sequence and child index, which the
+// error log cannot tell apart, that arrived before the log entry the result
+// would claim was read and is not yet decided
+function automatic bit st_log_rival(kin_packet packet);
+  int     at;
+  longint read;
+  at = st_find_log(packet, DROP_DUPLICATE);
+  if (at < 0) return 1'b0;
+  read = st_log[at].last;
+  foreach (st_events[i]) begin
+    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet) &&
+        st_events[i].first_cycle <= read) begin
+      return 1'b1;
+    end
+  end
+  for (int v = 0; v < NUM_VCS; v++) begin
+    kin_packet sending;
+    sending = drv[packet.port].active[v];
+    if (sending != null && drv[packet.port].beat_index[v] != 0 && sending != packet &&
+        st_same_log_key(sending, packet) && sending.first_cycle <= read) begin
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
 function automatic void st_mismatch(kin_packet packet, input string what);
   st_mismatches++;
   $display("stress: cycle %0d %s: %s (beats %0d to %0d, header out %0d)", cycle, what, packet.describe(),
@@ -985,9 +1060,10 @@ function automatic kin_drop_e st_decide(kin_packet packet);
   end
 
   // A parent's result meeting a send-up or resend, or a second result while
-  // the first lands. A result that finds the partial idle cannot be the
-  // duplicate, so a logged duplicate of the same key then belongs to a later
-  // result of the chunk, whose payload may differ.
+  // the first lands. A logged duplicate of the result's key may belong to a
+  // later result of the chunk, whose payload may differ, so the result takes
+  // it only where the model's partial is busy, or where the engine's may
+  // have been busy and no other packet of the key waits for its decision.
   if (packet.hdr.kind == KIND_RESULT && index >= 0 && model.group[g].valid && !st_root[index] &&
       model.group_check(packet.port, packet) == DROP_NONE) begin
     entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
@@ -996,7 +1072,9 @@ function automatic kin_drop_e st_decide(kin_packet packet);
         ((entry.count == int'(packet.hdr.count) && (entry.state == ENTRY_PARTIAL || entry.state == ENTRY_FINAL)) ||
          st_result_failed[index][slot] >= 0)) begin
       if ((entry.state != ENTRY_PARTIAL || st_result_failed[index][slot] >= 0 ||
-           model.partial_busy(entry, packet.first_cycle)) && st_claim_log(packet, DROP_DUPLICATE)) begin
+           model.partial_busy(entry, packet.first_cycle) ||
+           (st_partial_contested(packet, entry) && !st_log_rival(packet))) &&
+          st_claim_log(packet, DROP_DUPLICATE)) begin
         st_result_choices++;
         return st_force(packet, DROP_DUPLICATE, 1'b0);
       end
@@ -1019,6 +1097,8 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     if (!st_claim_log(packet, outcome)) begin
       if (outcome == DROP_DUPLICATE && packet.hdr.kind == KIND_CONTRIB) begin
         entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+        $display("stress: cycle %0d model DROP_DUPLICATE not in the error log, taken as a replay: %s (beats %0d to %0d, header out %0d)",
+                 cycle, packet.describe(), packet.first_cycle, packet.last_cycle, packet.header_exit);
         if (entry.state == ENTRY_COLLECT && entry.seq == int'(packet.hdr.seq)) packet.header_exit = -1;
       end else begin
         st_mismatch(packet, $sformatf("model %s, not in the error log", outcome.name()));
@@ -1152,9 +1232,9 @@ function automatic void stress_dispatch();
     outcome = st_decide(packet);
     outcome_count[outcome]++;
     if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
-      $display("stress: cycle %0d in  %s%s: %s (beats %0d to %0d, header out %0d)", cycle, packet.describe(),
+      $display("stress: cycle %0d in  %s%s: %s (beats %0d to %0d, header out %0d%s)", cycle, packet.describe(),
                packet.retransmission ? " again" : "", outcome.name(), packet.first_cycle, packet.last_cycle,
-               packet.header_exit);
+               packet.header_exit, st_first_word(packet));
     end
   end
 endfunction
