@@ -1002,19 +1002,24 @@ SYN_FILELIST=rtl/kin_top.f`` with the block of the row and the flags given in th
 wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells are counted after buffering,
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
-rows were measured, and a row without it (n/m) was not run again. The row of ``kin_chunk_control`` was
-measured on this revision and that of ``kin_slot_alloc`` before its reservation check changed (section 11.3),
-both with ``SYN_MEMORY=6000 SYN_CORES=2``, and that of ``kin_xbar_bank`` on this revision, the only row with
-reset timed (section 11.1). Every other row was measured with ``i_rst_n`` as a false path. The rows of ``kin_bound_alloc_track`` and
-``kin_bound_ingress_xbar`` were measured on the RTL of this revision as merged (commit 3fc7634) with the same
-options. The row of ``kin_ingress_port`` is of the port with six contribution landing registers (section 4),
-run with ``SYN_CORES=2``. The other rows are of earlier revisions of their blocks and were not run again.
+rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc``,
+``kin_chunk_control``, ``kin_tracker``, ``kin_replicator`` and ``kin_rep_lane`` were measured on commit
+e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The row of ``kin_xbar_bank`` was
+also measured with reset timed. The rows of ``kin_bound_alloc_track`` and
+``kin_bound_ingress_xbar`` were measured on the RTL of commit 3fc7634 with the same options. The row of
+``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
+``SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
+block, and was not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Notes
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
-kin_slot_alloc          280,420    384     141,975     -426     +713     1,545    Chunk charges, see 11.3
-kin_chunk_control       207,225    128     63,221      +93      +790     0        Chunk charges, see the text
+kin_slot_alloc          285,999    384     142,529     -420     +612     1,215    Chunk charges, see 11.3
+kin_chunk_control       209,388    128     63,780      -16      +786     1        See the text
+kin_tracker             123,387    128     52,471      +71      +459     0        Part of chunk control
+kin_replicator          104,756    0       13,641      +229     +608     0        Two lanes, part of ``kin_egress``
+kin_rep_lane (0)        54,942     0       6,991       +227     +621     0        Contribution lane, ``LANE=0``
+kin_rep_lane (1)        54,919     0       6,994       +252     +612     0        Result lane, ``SYN_FLAGS=-GLANE=1``
 kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
 kin_ingress             508,597    416     118,342     +574     n/m      0        Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573     n/m      0        ``SYN_FLAGS=-GFORMATS=63``
@@ -1040,8 +1045,12 @@ buffers among them.
 ======================  =============================================  ==================================  ==========  ==========
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
-kin_slot_alloc          Event slot's copy of the decisions             ``limit_step_r`` (fairness delta)   -426        62 (25)
-kin_chunk_control       ``u_tracker.u_free.slot_r`` (free entry list)  Output ``o_cand`` (candidate)       +93         30 (16)
+kin_slot_alloc          ``share_r`` (share of the free count)          Claim valid bit (``u_claims``)      -420        62 (29)
+kin_chunk_control       Tracker's job queue count for lane 1           ``issue_depth_r`` (job room)        -16         50 (15)
+kin_tracker             ``u_free.slot_r`` (free entry list)            Output ``o_release_query_entry``    +71         32 (19)
+kin_replicator          Input ``i_arm_entry``                          Lane 1 emit FIFO entry              +229        32 (17)
+kin_rep_lane (0)        Input ``i_job``                                Emit FIFO entry                     +227        33 (16)
+kin_rep_lane (1)        Input ``i_arm_entry``                          Emit FIFO entry                     +252        31 (15)
 kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
@@ -1116,8 +1125,22 @@ the arbiter's row select and find-first-set, and the granted group's read from t
 bits of that group. The run took 17 minutes and 3.2 GB. The scheduler as first built, with the whole ready
 array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
 
-The chunk control block of the chunk charge revision meets 480 MHz by 93 ps, and by 790 ps at the fast
-corner. The run took 1,079 s, 889 s of them in the flow at a peak of 773 MB. Its worst path runs from the
+Chunk control, with the install check, the result start and the resend rules of this revision, fails 480 MHz
+by 16 ps at one endpoint with reset timed, and meets by 786 ps at the fast corner. The run took 453 s, 358 s
+of them in the flow at a peak of 767 MB. The failing path runs from the place count of the tracker's job
+queue for replicator lane 1 (``u_tracker.g_jobs[1].u_jobs``) through selection and lane 0's internal stream
+arbiter (``g_arb[0].u_int_arb``) into bit 7 of the job room that the result start takes (``issue_depth_r`` in
+``u_admission``), 50 levels with 15 buffers among them. Bits 6 and 5 of that register follow with 13 and
+25 ps, and the next endpoints are the discard slot count of ``u_recovery`` and the reservation counts, all on
+paths from the same count. Reset is not on any of the ten worst paths.
+
+The tracker alone meets by 71 ps, on a path from its free entry list (``u_free.slot_r``) to the release queue
+query output, which has the output budget (32 levels, 19 of them buffers), and by 534 ps from register to
+register. Inside chunk control that output drives the release queue's entry query, and the path was not
+reported apart there. The run took 414 s, 339 s of them in the flow at a peak of 447 MB.
+
+Before those changes, with reset as a false path, the block met 480 MHz by 93 ps, and by 790 ps at the fast
+corner. That run took 1,079 s, 889 s of them in the flow at a peak of 773 MB. Its worst path runs from the
 tracker's free entry list to the candidate output, which has the output budget, and the worst path between
 registers runs from the contribution channel's job queue count through selection into the reservation counts
 (95 ps).
@@ -1161,6 +1184,14 @@ the egress ports' output registers, which the bypass of section 9 writes straigh
 arrives at 1,059 ps (964 ps of slack). The run before, with an emit FIFO of 4 jobs, had 323,899 cells and
 385 ps of slack on a path from the tracker's job through the prepared jobs' absorb check into the emit FIFO,
 and the same input-to-output path with 397 ps of slack in a report from inputs to outputs.
+
+The replicator and its lane were run on their own on commit e30be22 with reset timed, and ``kin_egress`` was
+not run again. The replicator with its two lanes meets by 229 ps, on a path from ``i_arm_entry`` through lane
+1's prepared jobs (``u_prep``) into its emit FIFO (32 levels, 17 of them buffers), and by 697 ps from register
+to register, from lane 1's emit FIFO into the state of its prepared jobs. The run took 330 s, 126 s of them in
+the flow at a peak of 685 MB. A lane alone meets by 227 ps as the contribution lane, on a path from the job
+input through its prepared jobs into the emit FIFO, and by 252 ps as the result lane (``SYN_FLAGS=-GLANE=1``),
+from the arm entry into the emit FIFO. The two lane runs took 140 s and 114 s.
 
 The context table's worst path runs from the command copy's read row register through the command's checks
 into the write data of every copy. The register block's row is the same as on the earlier revision.
@@ -1210,6 +1241,7 @@ Step                                   Cells    Area (um2)  SS (ps)  FF (ps)  Fa
 Chunk charges as written               250,835  138,681     -564     +713     1,669    2,059      1,832 s, 1,117 MB
 Tests per variant, claims per outcome  274,827  141,376     -531     +713     1,981    2,415      2,145 s, 1,405 MB
 Stage 1 group matches a cycle ahead    280,420  141,975     -426     +713     1,545    2,380      2,023 s, 1,444 MB
+Install check, reset timed, e30be22    285,999  142,529     -420     +612     1,215    1,087      966 s, 1,481 MB
 =====================================  =======  ==========  =======  =======  =======  =========  =================
 
 The first run's worst path ran from a lane's variant select (``select_r``) through the buffers of its many loads,
@@ -1236,16 +1268,23 @@ Free count delta (``step_free_r``)          79         -138        Share registe
 Other                                       21         -158        RAM write history and ``limit_base_r``
 ==========================================  =========  ==========  ===================================================
 
-The third run, the row of section 11.2, fails by 426 ps at 1,545 endpoints. Its ten worst paths run from an
-event slot's copy of the decisions through the slot's free delta and its share products into the fairness
-limit delta (``limit_step_r``), and from the share register through lane 1's fairness test after lane 0 and
-the decision into the claims (422 ps). Its failing endpoints were not read by class. These were the two
+The third run failed by 426 ps at 1,545 endpoints. Its ten worst paths ran from an event slot's copy of the
+decisions through the slot's free delta and its share products into the fairness limit delta
+(``limit_step_r``), and from the share register through lane 1's fairness test after lane 0 and the decision
+into the claims (422 ps). Its failing endpoints were not read by class. These were the two
 attempts of this revision, so the allocator does not meet 480 MHz. The share register loads every share
 product of stage 2 through about 400 ps of buffers. Forming the share products a stage earlier, beside the
 accounts of stage 1, and giving each bank its own copy of the share register are the next steps, and were not
 tried. No further restructuring was made, because a change could not be synthesized in the time left once
 the wrappers of section 11.7 had the synthesis lock. The wrapper with chunk control fails on the same two paths,
 by 430 ps.
+
+The fourth run, the row of section 11.2, was made on commit e30be22, after the install's reservation check
+moved to the slots charged and the fairness limit was checked against the share it was loaded with, and with
+reset timed. It fails by 420 ps at 1,215 endpoints and meets by 612 ps at the fast corner. All ten of its
+worst paths run from the share register (``share_r``) into the claims' valid bits and ages (``u_claims``),
+the second of the third run's two paths, the worst through 62 levels with 29 buffers among them. Reset is on
+none of them. The fast corner's slack fell from 713 to 612 ps, which was not traced.
 
 11.4 Lane operators and datapath
 --------------------------------
