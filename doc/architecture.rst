@@ -1003,10 +1003,10 @@ wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells a
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc``,
-``kin_chunk_control``, ``kin_tracker``, ``kin_replicator`` and ``kin_rep_lane`` were measured on commit
-e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The row of ``kin_xbar_bank`` was
-also measured with reset timed. The rows of ``kin_bound_alloc_track`` and
-``kin_bound_ingress_xbar`` were measured on the RTL of commit 3fc7634 with the same options. The row of
+``kin_chunk_control``, ``kin_tracker``, ``kin_replicator``, ``kin_rep_lane`` and ``kin_bound_alloc_track``
+were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The row
+of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
+the RTL of commit 3fc7634 with the same options. The row of
 ``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
 ``SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
 block, and was not run again.
@@ -1036,7 +1036,7 @@ kin_gct                 40,706     160     49,928      +807     n/m      0
 kin_csr                 51,830     0       6,816       +877     n/m      0
 kin_egress              330,630    0       46,584      +374     n/m      0        ``SYN_STAGES`` in the text
 kin_bound_ingress_xbar  731,630    512     153,271     +279     +993     0        Eight ports and one bank's block
-kin_bound_alloc_track   483,837    512     204,841     -430     +804     1,684    Chunk charges, see 11.7
+kin_bound_alloc_track   494,298    512     206,013     -461     +518     1,139    Chunk charges, see 11.7
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 
 The worst path of each block is listed below, with its cell levels after buffering and, in parentheses, the
@@ -1276,8 +1276,8 @@ attempts of this revision, so the allocator does not meet 480 MHz. The share reg
 product of stage 2 through about 400 ps of buffers. Forming the share products a stage earlier, beside the
 accounts of stage 1, and giving each bank its own copy of the share register are the next steps, and were not
 tried. No further restructuring was made, because a change could not be synthesized in the time left once
-the wrappers of section 11.7 had the synthesis lock. The wrapper with chunk control fails on the same two paths,
-by 430 ps.
+the wrappers of section 11.7 had the synthesis lock. The wrapper with chunk control failed on the same two paths,
+by 430 ps, on commit 3fc7634.
 
 The fourth run, the row of section 11.2, was made on commit e30be22, after the install's reservation check
 moved to the slots charged and the fairness limit was checked against the share it was loaded with, and with
@@ -1646,13 +1646,14 @@ The other seven banks' grants, taken as an input, see the input budget rather th
 logic is that of bank 0 with another constant in the bank compare, so the path through bank 0 stands for them.
 ``kin_bound_bank`` was not run (section 11.5).
 
-The runs are listed below, with the flow's own time and peak memory. The allocator wrapper was run on the RTL
-of commit 3fc7634 by ``make synth SYN_TOP=kin_bound_alloc_track SYN_NAME=alloc_track
-SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="charge_ok*,acct_done*,acct_zero*,return_ready*
-charge_valid*,charge[*,return_valid*,return_item*,acct_valid*,acct_group*"``. Its flow took 4,743 s, 2,329 s
-of them in ABC, because full-size test builds used up the machine's memory for about half an hour of it, so
-the time is not comparable with the other rows. The timing step took 538 s, 377 s of them in the buffering.
-The crossbar wrapper was run on the same RTL by ``make synth SYN_TOP=kin_bound_ingress_xbar
+The runs are listed below, with the flow's own time and peak memory. The allocator wrapper was run on commit
+e30be22, with reset timed, by ``make synth SYN_TOP=kin_bound_alloc_track SYN_NAME=alloc_track
+SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_SECONDS=2100
+SYN_CROSS="charge_ok*,acct_done*,acct_zero*,return_ready*
+charge_valid*,charge[*,return_valid*,return_item*,acct_valid*,acct_group*"``. Its timing step took 235 s,
+158 s of them in the buffering. Its run on the RTL of commit 3fc7634, with reset as a false path, failed by
+430 ps at 1,684 endpoints, and its flow took 4,743 s, 2,329 s of them in ABC, because full-size test builds
+used up the machine's memory for about half an hour of it. The crossbar wrapper was run on commit 3fc7634 by ``make synth SYN_TOP=kin_bound_ingress_xbar
 SYN_NAME=ingress_xbar SYN_FILELIST=syn/bound/bound.f SYN_MEMORY=6000 SYN_CORES=2 SYN_CROSS="grant*,land_grant*
 wr_valid*"``. Its timing step took 1,340 s to the slack at both corners, 1,244 s of them in the buffering
 while the machine had no memory left. The target then failed, because the second group's pattern
@@ -1665,7 +1666,7 @@ RTL of commit 2de77fd, were 733,333 cells, 152,643 um2 and 254 ps of slack.
 Wrapper                     Total (s)  Flow               SS (ps)  FF (ps)  Failing
 ==========================  =========  =================  =======  =======  =======
 ``kin_bound_ingress_xbar``  3,662      2,292 s, 2,659 MB  +279     +993     0
-``kin_bound_alloc_track``   5,283      4,743 s, 1,728 MB  -430     +804     1,684
+``kin_bound_alloc_track``   1,482      1,245 s, 1,753 MB  -461     +518     1,139
 ==========================  =========  =================  =======  =======  =======
 
 The worst path through each boundary is listed below, with its cell levels and, in parentheses, the buffers
@@ -1678,7 +1679,7 @@ Boundary                               Start                                    
 =====================================  ==========================================  ==============================================  =======  =======
 Crossbar grant to port write ready     Bank block's staging ``wr_pos_r``           Port 1, VC 0 buffer ``next_r``                  +279     45 (20)
 Answers to chunk control               ``u_slot_alloc/o_charge_ok[0]`` register    ``u_slot_alloc/u_totals/charged_r``             +889     28 (16)
-Requests to the allocator              ``u_tracker`` lane 0 ``hit_last_r``         Account RAM read enable (bank 5 counter copy)   +673     35 (18)
+Requests to the allocator              ``u_recovery/o_return_valid`` register      ``u_slot_alloc/limit_base_r`` (fairness limit)  +5       51 (16)
 =====================================  ==========================================  ==============================================  =======  =======
 
 The crossbar run meets 480 MHz with 279 ps to spare, and by 993 ps at the fast corner. Its worst path through
@@ -1690,12 +1691,18 @@ started at port 1's beat register and ran through bank 0's compare, prefix count
 write ready (254 ps). One bank's block alone failed by 61 ps before its ranks were counted in thermometer
 codes (section 11.2), because it is given both 30 percent budgets on this path.
 
-Both boundaries between the slot allocator and chunk control meet. The worst path through the charge answer,
-the account result and the return ready runs from the answer register into the allocator's own totals, so
-every path from them into chunk control has at least 889 ps of slack. The charge requests leave chunk control
-through the tracker's classification and reach the read enable of an account RAM macro at 1,310 ps, with 673
-ps of slack. The run fails by 430 ps at 1,684 endpoints. Its ten worst paths are inside the slot allocator and
-are those of section 11.3, from the share register through lane 1's fairness test after lane 0 into the claims
-(64 levels, 29 of them buffers) and from an event slot's copy of the decisions into the fairness limit delta
-(423 ps). The failing endpoints were not read by block, so it is not known whether chunk control has failing
-endpoints of its own in this run. Alone it meets by 93 ps (section 11.2).
+Both boundaries between the slot allocator and chunk control meet on commit e30be22. The worst path through
+the charge answer, the account result and the return ready runs from the answer register into the
+allocator's own totals, arriving at 1,122 ps, so every path from them into chunk control has at least 889 ps
+of slack. The worst path through the requests starts at the never-written return of ``u_recovery`` and
+reaches the allocator's fairness limit base at 2,021 ps, with 5 ps of slack. On commit 3fc7634 the requests'
+worst path ran from the tracker's classification to the read enable of an account RAM macro, with 673 ps of
+slack.
+
+The run fails by 461 ps at 1,139 endpoints. Seven of its ten worst paths run from the reservation input
+(``i_resv_valid``, with the input budget) into the fairness limit base (``limit_base_r``), 49 levels with 15
+buffers among them on the worst. The other three, and the worst path from register to register, which fails by
+376 ps, run from the share register into the claims, as in section 11.3. Alone the allocator reported neither the
+reservation input nor the limit base among its ten worst paths. The failing endpoints were not read by
+block, so it is not known whether chunk control has failing endpoints of its own in this run. Alone it fails
+by 16 ps at one endpoint (section 11.2).
