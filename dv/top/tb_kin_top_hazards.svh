@@ -550,3 +550,187 @@ task automatic test_parent_child_index();
   check_errlog();
   check_pools_model();
 endtask
+
+// -----------------------------------------------------------------------------
+// Retire while the partial waits for the parent
+// -----------------------------------------------------------------------------
+// A non-root group of three children sends one chunk up. While the partial
+// waits for the parent's result, a retire must end with BUSY and leave the
+// group as it was: the parent's result is then taken and multicast, the
+// acknowledgement goes up, and the next retire passes.
+task automatic hz_retire_expect(input int g, input int epoch, input kin_cmd_status_e want, input string when);
+  int              status;
+  kin_cmd_status_e predicted;
+  predicted = model.retire(g, epoch);
+  host.retire(g, epoch, status);
+  if (status != int'(predicted)) begin
+    kin_fail($sformatf("retire of group %0d %s returned %0d, model %0d", g, when, status, predicted));
+  end
+  if (status != int'(want)) kin_fail($sformatf("retire of group %0d %s returned %0d, %s expected", g, when, status,
+                                               want.name()));
+endtask
+
+task automatic test_retire_partial();
+  int g;
+  int seq;
+  int count;
+  g   = 177;
+  seq = 43;
+  start_engine();
+  install(g, nonroot_context(3, OP_SUM, DT_INT32, 4, seq, 32, 50, 1), CST_OK);
+  count = random_count(DT_INT32, 8);
+  send_chunk(g, seq, count);
+  drain();
+  check_pools_model();
+  hz_retire_expect(g, 4, CST_BUSY, "with the partial up");
+
+  send_wait(parent_result(g, seq, count), 200);
+  drain();
+  for (int c = 0; c < 3; c++) send(acknowledgement(g, seq, c));
+  drain();
+  check_counters();
+  check_errlog();
+  hz_retire_expect(g, 4, CST_OK, "after the parent's result");
+  check_pools_model();
+endtask
+
+// -----------------------------------------------------------------------------
+// Port of the acknowledgement up
+// -----------------------------------------------------------------------------
+// A non-root group of two children runs eight chunks, one at a time, so that
+// the sequences cover every value modulo 8. Each partial and each
+// acknowledgement of the parent's result must leave on port s mod 8, toward
+// parent_port on the contribution channel.
+task automatic test_ack_up_port();
+  int g;
+  int first;
+  int parent_port;
+  int acks;
+  g           = 178;
+  first       = 100;
+  parent_port = 21;
+  start_engine();
+  install(g, nonroot_context(2, OP_MAX, DT_FP32, 2, first, 64, parent_port, 5), CST_OK);
+  traffic_hooks = 1'b1;
+  acks          = 0;
+  for (int n = 0; n < ENTRIES_PER_GROUP; n++) begin
+    int seq;
+    int count;
+    int partials;
+    int seen;
+    seq   = first + n;
+    count = random_count(DT_FP32, $urandom_range(4, 1));
+    engine_out.delete();
+    send_chunk(g, seq, count);
+    drain();
+    send_wait(parent_result(g, seq, count), 200);
+    drain();
+    for (int c = 0; c < 2; c++) send(acknowledgement(g, seq, c));
+    drain();
+    partials = 0;
+    seen     = 0;
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind != KIND_CONTRIB && packet.hdr.kind != KIND_ACK) continue;
+      if (packet.port != seq % NUM_PORTS || packet.vc != VC_CONTRIB || packet.ext_port != parent_port) begin
+        kin_fail($sformatf("packet to the parent for chunk %0d on port %0d vc %0d ext %0d, port %0d vc 0 ext %0d expected: %s",
+                           seq, packet.port, packet.vc, packet.ext_port, seq % NUM_PORTS, parent_port,
+                           packet.describe()));
+      end
+      if (packet.hdr.kind == KIND_CONTRIB) partials++;
+      else seen++;
+    end
+    if (partials != 1 || seen != 1) begin
+      kin_fail($sformatf("chunk %0d: %0d partials and %0d acknowledgements to the parent, one of each expected", seq,
+                         partials, seen));
+    end
+    acks += seen;
+  end
+  traffic_hooks = 1'b0;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  check_counters();
+  check_errlog();
+  check_pools_model();
+  $display("acknowledgement up: %0d acknowledgements, each on port s mod 8", acks);
+endtask
+
+// -----------------------------------------------------------------------------
+// Parent's result just after the partial
+// -----------------------------------------------------------------------------
+// Six non-root groups of 1 to 8 children run 16 chunks of 1 to 20 beats. The
+// parent answers every partial 0 to 3 cycles after its last beat. The hosts
+// acknowledge on receipt and never retransmit, and the reservation holds
+// every chunk a group can hold, so no contribution is refused. A parent's
+// result dropped as DUPLICATE is then never brought again, so every chunk
+// must be answered exactly once, every acknowledgement up sent once, and the
+// engine may drop no more of the parent's results as DUPLICATE than the
+// model predicts.
+localparam int AFTER_GROUPS  = 6;
+localparam int AFTER_CHUNKS  = 16;
+localparam int AFTER_BEATS   = 20;
+localparam int AFTER_RESERVE = ENTRIES_PER_GROUP * AFTER_BEATS;
+localparam int AFTER_STALL   = 20000;
+
+task automatic after_duplicates(output longint engine, output longint predicted);
+  logic [31:0] value;
+  engine    = 0;
+  predicted = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    host.port_count(p, DROP_DUPLICATE, value);
+    engine    += value;
+    predicted += model.predicted[p][DROP_DUPLICATE];
+  end
+endtask
+
+task automatic test_result_after_partial();
+  longint last_progress;
+  longint last_results;
+  longint duplicates;
+  longint duplicates_model;
+  int     results_from_parent;
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].allotment = '{16, 16};
+  start_engine();
+  hosts_start(32, 0);
+  hz_parent_min = 0;
+  hz_parent_max = 3;
+  hz_install(760, AFTER_GROUPS, AFTER_CHUNKS, 1, 8, 1'b0, AFTER_RESERVE, 1, AFTER_BEATS);
+
+  // Windowed run, stopped when nothing moves
+  traffic_hooks = 1'b1;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  last_progress = cycle;
+  last_results  = results_seen;
+  forever begin
+    @(negedge clk);
+    hz_watch();
+    results_from_parent = hz_answered.size() - hz_parent_q.size();
+    if (hz_step()) last_progress = cycle;
+    if (results_seen != last_results) begin
+      last_results  = results_seen;
+      last_progress = cycle;
+    end
+    if (cycle % 64 == 0 && hz_all_held()) break;
+    if (cycle - last_progress > AFTER_STALL) begin
+      after_duplicates(duplicates, duplicates_model);
+      kin_fail($sformatf("no result for %0d cycles after %0d results from the parent, %0d dropped as DUPLICATE where the model predicts %0d, %s",
+                         AFTER_STALL, results_from_parent, duplicates, duplicates_model, hz_waiting()));
+    end
+  end
+  $display("result after partial: every child holds all %0d results at cycle %0d, %0d results from the parent",
+           AFTER_CHUNKS, cycle, results_from_parent);
+  after_duplicates(duplicates, duplicates_model);
+  if (duplicates != duplicates_model) begin
+    kin_fail($sformatf("%0d packets dropped as DUPLICATE where the model predicts %0d", duplicates, duplicates_model));
+  end
+  if (host_notices + host_retransmissions + host_loss_retransmissions != 0) begin
+    kin_fail($sformatf("%0d retry notices and %0d retransmissions, none expected with the reservation",
+                       host_notices, host_retransmissions + host_loss_retransmissions));
+  end
+  hz_finish();
+  $display("result after partial: %0d results from the parent, %0d dropped as DUPLICATE, model %0d",
+           results_from_parent, duplicates, duplicates_model);
+endtask
