@@ -1203,6 +1203,36 @@ from the arm entry into the emit FIFO. The two lane runs took 140 s and 114 s.
 The context table's worst path runs from the command copy's read row register through the command's checks
 into the write data of every copy. The register block's row is the same as on the earlier revision.
 
+Commit 5e8f544 adds the report of a send-up that its prepared job has already sent (``o_served_valid`` from
+the contribution lane's prepared jobs), which the tracker's job queues take so that the queued send-up stops
+counting as a reader of the partial. Four blocks were run again on it with the options above, and the rows
+of the table stay those of commit e30be22.
+
+=================  =========  ==========  =======  =======  =======  ==========================================
+Block              Cells      Area (um2)  SS (ps)  FF (ps)  Failing  Worst path
+=================  =========  ==========  =======  =======  =======  ==========================================
+kin_rep_lane (0)   56,044     7,094       +40      +589     0        ``i_job`` into ``u_prep.o_served_entry``
+kin_replicator     106,682    13,858      -79      +588     29       ``i_job`` into lane 0 ``o_served_entry``
+kin_tracker        127,622    52,834      +119     +469     0        Lane 1 ``hit_far_r`` to ``o_charge_valid``
+kin_chunk_control  213,482    64,053      -134     +768     10       Lane 0 job queue count to ``issue_depth_r``
+=================  =========  ==========  =======  =======  =======  ==========================================
+
+The lane's new worst path runs from the job input through the prepared jobs into the served entry
+register (37 levels, 16 of them buffers), and its ten worst paths all end in that register, with 295 ps
+from register to register. In the replicator the same path, from the job input into lane 0's served entry
+register, fails by 79 ps at 29 endpoints (42 levels, 20 of them buffers), and the worst path from register to
+register, into lane 1's served entry register, has 254 ps. The job input is given the full input budget,
+although in the engine it leaves the tracker's job queue from a register (``out_job_r``). The path was not
+timed from that register, because neither a wrapper of the two blocks nor the engine was run.
+
+Chunk control fails by 134 ps at 10 endpoints, the job room bits and the reservation counts of admission, all
+on paths from the count of the tracker's job queue for lane 0 (57 levels, 16 of them buffers). Admission and the count register are the same as on commit e30be22, where the
+same kind of path failed by 16 ps from the lane 1 queue's count, and the difference was not traced. The
+tracker's free entry list path to the release query output, which the commit does not change, reads 122 ps
+where it read 71 ps. The runs of the lane, tracker, chunk control and replicator took 464, 428, 460 and
+256 s, the first with about six minutes and the second with about one minute of waiting for the synthesis
+lock, and the flow peaked at 294, 671, 747 and 525 MB.
+
 11.3 Slot allocator
 -------------------
 
