@@ -1233,6 +1233,14 @@ where it read 71 ps. The runs of the lane, tracker, chunk control and replicator
 256 s, the first with about six minutes and the second with about one minute of waiting for the synthesis
 lock, and the flow peaked at 294, 671, 747 and 525 MB.
 
+Admission then forms the issue hold from a limit of registers alone, compared with the late job queue
+counts, and leaves the result starts popped in the cycle out of the issued depth, which is lower by those
+pops for one cycle. With that change on top of the served send-up report, chunk control meets 480 MHz by
+28 ps at the slow corner and 788 ps at the fast corner (212,924 cells, 64,074 um2), on a path from the count
+of the tracker's job queue for lane 1 into a reservation count of admission (49 levels, 11 of them buffers).
+The run took 457 s, 372 s of them in the flow at a peak of 771 MB. The same change alone on commit e30be22
+gave 48 ps.
+
 11.3 Slot allocator
 -------------------
 

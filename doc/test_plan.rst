@@ -293,6 +293,14 @@ top_install_traffic           64 eight-child groups with reserve 0 installed one
                               idle group whose reservation leaves 128 slots of every bank, so that the pool
                               stays close to full. No install may end with ``NO_SPACE``, and a refused install
                               is repeated so that every refusal is counted
+top_result_after_partial      Non-root groups whose parent answers each partial 0 to 3 cycles after its last
+                              beat, with children that never retransmit and acknowledge on receipt. Every
+                              chunk is answered once, every acknowledgement up is sent once, and no parent's
+                              result is dropped as ``DUPLICATE`` where the model takes it
+top_retire_partial            A retire of a non-root group while its partial waits for the parent's result
+                              is answered ``BUSY``, and the group retires once the result is taken
+top_ack_up_port               Acknowledgements to the parent for chunks of every sequence residue leave on
+                              port s mod 8 only
 ============================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is

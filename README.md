@@ -90,23 +90,23 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | 71 of 79 pass on the final design; the two claim tests, the three tests of results under backpressure, the acknowledgements up, the result length and the install under traffic fail (listed) | every test passes | `make test` |
-| Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 fail on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
+| Directed top-level tests against the reference model | 76 of 82 pass on the final design; the two claim tests, the three tests of results under backpressure and the result length fail (listed) | every test passes | `make test` |
+| Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 run to their end and fail their end checks on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
 | Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles | no figure: the windows stop at a result the reference model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); the late-child window stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_lag_ci"` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, with the reference model of the final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
-| Drain after the windows, chunk timeout 0 | the eight-child window with acknowledging hosts answers all 1,008 started chunks 29,869 cycles after the window (`top_throughput_ack_ci`, final design); the other drain runs stop at a result the reference model did not predict | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Drain after the windows | with chunk timeout 0, every started chunk answered: 1,008 chunks 29,869 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 458 after 93,409 cycles (`top_throughput_drain_ci`), 490 after 59,922 (`top_throughput_one_port_ci`), 339 after 107,712 (`top_skew_drain_ci`) and 342 after 108,120 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 chunks are not answered (`top_throughput_timeout_ci`, `top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | a bank's crossbar block +98 ps with reset timed, the ingress port +426 ps, a bank +99 ps with the read lane's bypasses that the final design leaves out; chunk control +93 ps, eight ingress ports with a crossbar block +279 ps, the slot allocator -426 ps alone and -430 ps with chunk control, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +28 ps, the tracker +119 ps, a replicator lane +40 ps, the replicator -79 ps (29 failing endpoints), the slot allocator -420 ps (1,215) and -461 ps with chunk control (1,139); a bank's crossbar block +98 ps and the ingress port +426 ps with reset timed on earlier designs; eight ingress ports with a crossbar block +279 ps and a bank +99 ps with the read lane's bypasses that the final design leaves out, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 1,954 s on the final design, whose critical path is the engine build and top-level tests (1,948 s, with `top_charge_claim_off` at its 1,200 s limit) | within 30 minutes | `bash .ci/run` |
 
@@ -115,24 +115,38 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 Failing tests are listed with the kind of their failure, the failure line they must show and their reasons in
 `dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
-* The skew drain, timeout and late-child windows, the 32-child windows and most drain runs stop at a result
-  or retry notice that the reference model did not predict, not traced to the model or the design, so they
-  have no figure.
+* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a lone result to one child
+  that the reference model did not predict, not traced to the model or the design. The late-child skew window
+  with acknowledging hosts (`top_skew_lag_ci`) stops at a retry notice to a later child, after an earlier
+  child's charge was refused in one bank by the fair share or a claim with no notice. Both outcomes are
+  allowed, but whether that bank's refusal or the model's account of it is wrong was not traced.
+* With a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 started chunks
+  are still refused for space when the drain ends (`top_throughput_timeout_ci`, `top_skew_timeout_ci`). This
+  is inferred to be the hold that the specification allows when the chunk timeout is below the hosts' loss
+  timeout, and was not traced.
 * The results under transmit backpressure and the single copy per child (`top_result_backpressure`,
   `top_result_backpressure_long`, `top_result_copy_once`) run to their end without a hang, an `UNEXPECTED`
-  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 or 558
-  and REPLAY for the rest, and 44 refusals for space where it allows 33. Not traced.
-* `top_ack_up_cancel` stops at a partial sent to the parent that the reference model did not predict, before
-  the acknowledgements up are counted, and `top_stress_4` stops at such a partial too. Not traced.
-* A parent's result that arrives a few cycles after the partial's last beat can be refused as `DUPLICATE`
-  while the tracker's own send-up job still waits to be absorbed by the replicator's prepared job. The
-  children's retransmissions then bring it again, but a chunk whose children do not retransmit is not
-  answered. Read lane bypasses that sent the partial three cycles sooner made `top_port_mix` hang, most
-  likely in this way, so they are not in the design.
-* Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children is
-  sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so `top_result_length`
-  and `egress_round_length` fail. Holding a round's header until its first beat met B + 1 for up to 8 children
-  but moved the first result beat 2 cycles later, past the 48-cycle latency target, so it is not in the design.
+  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 to 563,
+  and 44 refusals for space where the model allows 33. Part of the difference was traced to chunk charges
+  refused with no notice under the half-free rule, which the model rated uncertain and admitted, so the
+  engine takes the loss-timeout copy where the model counts a replay. The rest was not traced.
+* A result whose entry completes, or is released, while its multicast still waits in the tracker's job queue
+  keeps its slots until that spared job reaches the replicator, which under transmit backpressure takes
+  thousands of cycles and holds the entry's next chunk.
+* The four stress seeds run to their end and fail their end checks. Each port shows a few packets accepted
+  where the model counts a duplicate or replay, a few error-log entries match no predicted packet, and a
+  POISON count is off by one. Not traced to the model or the design. The long seeds are not run.
+* A send-up that its prepared job has sent keeps its place in the tracker's job queue until the tracker's
+  job is absorbed, although it reads nothing more. This makes replays and resends wait slightly longer, and
+  was found by reading, not run.
+* Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children
+  is sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so
+  `top_result_length` and `egress_round_length` fail. Two designs were tried and left out. Holding a round's
+  header until its first beat met B + 1 for up to 8 children but moved the first result beat 2 cycles past
+  the 48-cycle latency target. Adding to it an early start of the prepared job, a first read that takes the
+  slot of result beat 0 as the chain head and a bypass of the read lane's output FIFO gave B + 1 for up to 8
+  children and 8 beats, B + 2 for 32 beats and 48 cycles of latency, but made `top_port_mix` hang with one
+  group undrained, not traced.
 * The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
   share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
   reasoned from the sweep's rules, not covered by a run of every sweep phase.
@@ -146,25 +160,18 @@ Failing tests are listed with the kind of their failure, the failure line they m
   (12,549 refusals and 536 credit-stalled slots in `top_skew_ci`).
 * With claims on, a 128-slot charge was not taken against a stream of small charges (`top_charge_claim`),
   not traced to the claim rule or the allocator, and `top_charge_claim_off` reaches its 1,200 s limit.
-* Three stress seeds stop at result data that differs from the model's, not traced to the test or the design.
-  The long seeds are not run.
-* `top_install_traffic` stops where the reference model refuses an install from its own accounts, which
-  overcount while it follows undecided charges. The engine's install check is shown by
-  `ingress_slot_alloc_install_busy` (unit).
-* The reference model returns OK for a retire of a non-root group whose partial waits for the parent's
-  result, where the specification returns `BUSY`, and accepts an acknowledgement to the parent on any port.
-  Both were found by reading the model and not run.
 * Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
 * A retry notice is not sent when a replay on the same tracker lane takes the lane's job place in the same
   cycle, so the host's loss timeout covers that refusal.
 * Timed-out chunks that find no discard slot wait in a queue of 16 per tracker lane, and a further one is
   freed only at a later sweep visit, up to 32,768 cycles later.
-* The slot allocator fails 480 MHz before placement by 426 ps at 1,545 endpoints after two restructurings,
-  on paths from the share register and the event slots into the claims and the fairness limit. That figure
-  and the chunk control figure predate this design's changes to the install check, the result start and the
-  resend rules, and were not run again.
-* Every synthesis figure other than the crossbar bank block and the ingress port was measured with reset as
-  a false path, which the synthesis timing no longer sets, and was not run again.
+* The slot allocator fails 480 MHz before placement by 420 ps at 1,215 endpoints, on paths from the share
+  register into the claims, and by 461 ps with chunk control. The replicator fails by 79 ps at 29 endpoints,
+  on paths from its job input into the served send-up report of the prepared jobs, which leaves the tracker
+  from a register in the engine, a path that was not timed.
+* The synthesis figures of the ingress ports with a crossbar block, a bank, the scheduler and the lane
+  operators were measured with reset as a false path, which the synthesis timing no longer sets, and were
+  not run again.
 * The crossbar, a bank with its crossbar block, the combiner, the full-width datapath, the store and the
   engine were not synthesized, for want of memory and time on the shared machine.
 * `make pnr` fails: the egress port's router needs about 7.5 GB and was killed three times when the machine
