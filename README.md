@@ -97,7 +97,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, with the reference model of the final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
 | Drain after the windows | with chunk timeout 0, every started chunk answered: 1,008 chunks 29,869 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 458 after 93,409 cycles (`top_throughput_drain_ci`), 490 after 59,922 (`top_throughput_one_port_ci`), 339 after 107,712 (`top_skew_drain_ci`) and 342 after 108,120 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 chunks are not answered (`top_throughput_timeout_ci`, `top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
@@ -108,7 +108,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +28 ps, the tracker +119 ps, a replicator lane +40 ps, the replicator -79 ps (29 failing endpoints), the slot allocator -420 ps (1,215) and -461 ps with chunk control (1,139); a bank's crossbar block +98 ps and the ingress port +426 ps with reset timed on earlier designs; eight ingress ports with a crossbar block +279 ps and a bank +99 ps with the read lane's bypasses that the final design leaves out, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 1,954 s on the final design, whose critical path is the engine build and top-level tests (1,948 s, with `top_charge_claim_off` at its 1,200 s limit) | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 1,893 s on the final design, whose critical path is the engine build and top-level tests (1,887 s, with `top_charge_claim_off` at its 1,200 s limit) | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -126,7 +126,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   timeout, and was not traced.
 * The results under transmit backpressure and the single copy per child (`top_result_backpressure`,
   `top_result_backpressure_long`, `top_result_copy_once`) run to their end without a hang, an `UNEXPECTED`
-  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 to 563,
+  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 or 558,
   and 44 refusals for space where the model allows 33. Part of the difference was traced to chunk charges
   refused with no notice under the half-free rule, which the model rated uncertain and admitted, so the
   engine takes the loss-timeout copy where the model counts a replay. The rest was not traced.
@@ -179,7 +179,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 1,954 s against 30 minutes, because `top_charge_claim_off` runs to its 1,200 s limit beside
+* `.ci/run` takes 1,893 s against 30 minutes, because `top_charge_claim_off` runs to its 1,200 s limit beside
   the engine build.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
