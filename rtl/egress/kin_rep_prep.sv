@@ -324,27 +324,59 @@ module kin_rep_prep
   // that a parent's result that comes back at once is not refused. A short
   // result can end before the tracker's job is even queued, so the ended
   // slots are reported again in turn while they wait.
+  // The report is chosen from registered state alone and leaves two cycles
+  // after the end, because the next state depends on the tracker's job
+  // input and did not meet timing. The last beat can be taken on the wire
+  // in that same cycle at the earliest, and the parent's answer reaches the
+  // upward query several cycles after that.
+  logic             end_valid_r;
+  logic [IDX_W-1:0] end_slot_r;
   logic [IDX_W-1:0] report_r;
-  logic             ended_now;
-  logic             report_ended;
+  logic [DEPTH-1:0] ended_vec;
+  logic             waiting_found;
+  logic [IDX_W-1:0] waiting_slot;
+  logic             fresh;
+  logic [IDX_W-1:0] report_slot;
+  logic             report_ok;
 
-  assign ended_now = i_end_valid && state_nxt[i_end_slot] == PS_ENDED;
-  assign report_ended = state_r[report_r] == PS_ENDED && !job_hit[report_r] &&
-      !cancel_hit[report_r];
+  always_comb begin
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      ended_vec[slot] = (state_r[slot] == PS_ENDED) && !orphan_r[slot];
+    end
+  end
+
+  kin_ffs_from #(
+      .N    (DEPTH),
+      .IDX_W(IDX_W)
+  ) u_report (
+      .i_vec  (ended_vec),
+      .i_start(report_r),
+      .o_found(waiting_found),
+      .o_index(waiting_slot)
+  );
+
+  assign fresh = end_valid_r && ended_vec[end_slot_r];
+  assign report_slot = fresh ? end_slot_r : waiting_slot;
+  assign report_ok = (fresh || waiting_found) && !job_hit[report_slot] && !cancel_hit[report_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      end_valid_r    <= 1'b0;
       report_r       <= '0;
       o_served_valid <= 1'b0;
     end else begin
-      report_r       <= (report_r == IDX_W'(DEPTH - 1)) ? '0 : report_r + IDX_W'(1);
-      o_served_valid <= ended_now || report_ended;
+      end_valid_r    <= i_end_valid;
+      o_served_valid <= report_ok;
+      if (!fresh && waiting_found) begin
+        report_r <= (waiting_slot == IDX_W'(DEPTH - 1)) ? '0 : waiting_slot + IDX_W'(1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_served_entry <= ended_now ? job_r[i_end_slot].job.entry : job_r[report_r].job.entry;
-    o_served_seq   <= ended_now ? job_r[i_end_slot].job.seq : job_r[report_r].job.seq;
+    end_slot_r     <= i_end_slot;
+    o_served_entry <= job_r[report_slot].job.entry;
+    o_served_seq   <= job_r[report_slot].job.seq;
   end
 
   // ---------------------------------------------------------------------------

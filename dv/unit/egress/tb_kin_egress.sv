@@ -234,6 +234,7 @@ module tb_kin_egress;
     int       arm_cycle;
     int       claim_cycle;
     int       served;        // reports that the emission ended before the claim
+    int       served_cycle;  // first of those reports
   } job_rec_t;
 
   typedef struct {
@@ -345,7 +346,8 @@ module tb_kin_egress;
         orphan: 0,
         arm_cycle: prepared ? cyc : -1,
         claim_cycle: -1,
-        served: 0
+        served: 0,
+        served_cycle: -1
     };
     expect_packets(id);
     outstanding[lane].push_back(id);
@@ -420,10 +422,28 @@ module tb_kin_egress;
         if (jobs[found].wire_cycle < 0)
           fail($sformatf("send-up of entry %0d reported served before its header", served_entry));
         jobs[found].served++;
+        if (jobs[found].served_cycle < 0) jobs[found].served_cycle = cyc;
       end
       served_reports++;
     end
   end
+
+  // The tracker takes the served report as soon as it comes, and a parent's
+  // answer to the partial can reach its upward query only some cycles after
+  // the last beat is taken on the wire. A send-up still unclaimed when its
+  // last beat leaves must therefore be reported by that cycle. Returns the
+  // cycles from the report to the last beat, or -1 when the rule does not
+  // apply.
+  function automatic int served_margin(input int id);
+    if (jobs[id].job.kind != JOB_UP || !jobs[id].prepared || jobs[id].orphan ||
+        jobs[id].total == 0 || jobs[id].received != jobs[id].total ||
+        jobs[id].claim_cycle < jobs[id].last_wire)
+      return -1;
+    if (jobs[id].served_cycle < 0 || jobs[id].served_cycle > jobs[id].last_wire)
+      fail($sformatf("send-up %0d unclaimed at its last beat (cycle %0d), first served report at %0d",
+                     id, jobs[id].last_wire, jobs[id].served_cycle));
+    return jobs[id].last_wire - jobs[id].served_cycle;
+  endfunction
 
   // Notice headers formed in the result lane's emit stage, per entry. With
   // no cancels running, a notice must be reported done one cycle after its
@@ -1577,6 +1597,7 @@ module tb_kin_egress;
         if (!jobs[id].orphan && !jobs[id].claimed) begin
           fail($sformatf("prepared job %0d never claimed", id));
         end
+        void'(served_margin(id));
       end
     end
     check_jobs("prepared");
@@ -2296,6 +2317,86 @@ module tb_kin_egress;
     $display("step prepared late: %0d tracker jobs absorbed after their entry's cancel", count);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Served report against the last beat of a short send-up
+  // ---------------------------------------------------------------------------
+  // One-beat send-ups on idle ports with tready high end their emission as
+  // early as the lane allows, and the tracker's job comes 1 to 12 cycles
+  // after the last beat. Each report must be given by the cycle of the last
+  // beat, and the closest must come within a cycle of it, so that one more
+  // cycle of report delay would fail.
+  task automatic step_served_timing(input int count);
+    int tightest;
+    int checked;
+    tightest = WATCHDOG_CYCLES;
+    checked  = 0;
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int seq;
+      int entry;
+      int dtype;
+      int id;
+      int margin;
+      kin_job_t j;
+      group = 600 + index;
+      seq   = next_seq;
+      next_seq++;
+      entry = group * 8 + seq % 8;
+      ctx_table[group] = make_ctx(1, 0);
+      dtype = $urandom_range(0, 5);
+      j.kind = JOB_UP;
+      j.entry = ENTRY_W'(entry);
+      j.seq = SEQ_W'(seq);
+      j.epoch = ctx_table[group].epoch;
+      j.count = COUNT_W'(random_count(dtype, 1));
+      j.beats = BEATS_W'(beats_of(int'(j.count), dtype));
+      j.opcode = kin_op_e'($urandom_range(0, 2));
+      j.dtype = kin_dtype_e'(dtype);
+      j.child = ctx_table[group].parent_child;
+      j.bank = BANK_W'($urandom_range(0, K - 1));
+      results[entry] = '{seq: seq, beats: int'(j.beats), written: 0};
+
+      @(negedge clk);
+      prep_valid = 1'b1;
+      prep = '{
+          entry: j.entry,
+          seq: j.seq,
+          count: j.count,
+          beats: j.beats,
+          opcode: j.opcode,
+          dtype: j.dtype,
+          root: 1'b0,
+          bank: j.bank
+      };
+      @(negedge clk);
+      prep_valid = 1'b0;
+      wait_cycles(8);
+
+      @(negedge clk);
+      arm_valid = 1'b1;
+      arm_entry = ENTRY_W'(entry);
+      results[entry].written = 1;
+      writing.push_back(entry);
+      id = record_prepared(j, 0, group);
+      @(negedge clk);
+      arm_valid = 1'b0;
+
+      while (jobs[id].received != jobs[id].total) @(posedge clk);
+      wait_cycles($urandom_range(1, 12));
+      pending[0].push_back(j);
+      drain();
+      margin = served_margin(id);
+      if (margin < 0) fail($sformatf("served timing: send-up %0d claimed before its last beat", id));
+      if (margin < tightest) tightest = margin;
+      checked++;
+    end
+    check_jobs("served timing");
+    if (tightest > 1)
+      fail($sformatf("served timing: reports at best %0d cycles before the last beat", tightest));
+    $display("step served timing: %0d send-ups, report at best %0d cycles before the last beat", checked,
+             tightest);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2363,6 +2464,12 @@ module tb_kin_egress;
       $display("TEST PASSED");
       $finish;
     end
+    if ($test$plusargs("served_timing")) begin
+      set_core(4, 6, 100, 0);
+      step_served_timing(40);
+      $display("TEST PASSED");
+      $finish;
+    end
     if ($test$plusargs("prepared_late")) begin
       set_core(4, 6, 100, 0);
       step_prepared_late(12);
@@ -2389,6 +2496,7 @@ module tb_kin_egress;
     step_cancel_load();
     set_core(4, 6, 100, 0);
     step_prepared(105);
+    step_served_timing(16);
     set_core(4, 6, 80, 0);
     step_random(random_jobs);
     step_port_depth();

@@ -18,3 +18,5 @@ $(eval $(call kin_test,egress_reset_tvalid,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS
 $(eval $(call kin_test,egress_ack_up_cancel,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+ack_up_cancel,47))
 # Tracker jobs absorbed after their entry's cancel
 $(eval $(call kin_test,egress_prepared_late,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+prepared_late,48))
+# Served reports of one-beat send-ups against their last beat on the wire
+$(eval $(call kin_test,egress_served_timing,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+served_timing,49))
