@@ -79,6 +79,10 @@ module kin_rep_prep
   // is returned once. Only a group cancel reaches a slot, and one that finds
   // an armed job not yet absorbed means the tracker dropped or cancelled that
   // job, so the prepared job leaves without a done.
+  // The tracker marks its queued jobs at the edge after a cancel, so a job it
+  // hands over in the cancel cycle reaches the lane one cycle later. A slot
+  // that has sent or is sending its packet stays open to that job for the
+  // one cycle after a group cancel (grace), or the packet would leave twice.
   // A tracker job that finds its slot still without a context is not absorbed.
   // The slot is dropped instead and the job runs from the queue, because the
   // context may yet come back closing and free the slot with the done owed.
@@ -93,6 +97,8 @@ module kin_rep_prep
   logic                     orphan_nxt   [DEPTH];
   logic                     cancelled_r  [DEPTH];
   logic                     cancelled_nxt[DEPTH];
+  logic                     grace_r      [DEPTH];
+  logic                     grace_nxt    [DEPTH];
   kin_rep_job_t             job_r        [DEPTH];
 
   logic         [DEPTH-1:0] free_vec;
@@ -134,7 +140,7 @@ module kin_rep_prep
           job_matches(job_r[slot].job, i_cancel_group, i_cancel_entry);
       tag_hit          = i_job_valid && (i_job.kind == KIND) &&
           (job_r[slot].job.entry == i_job.entry) && (job_r[slot].job.seq == i_job.seq);
-      job_hit[slot] = tag_hit && ctx_known && !absorbed_r[slot] && !orphan_r[slot];
+      job_hit[slot] = tag_hit && ctx_known && !absorbed_r[slot] && (!orphan_r[slot] || grace_r[slot]);
       yield_hit[slot]  = tag_hit &&
           ((state_r[slot] == PS_LOOKUP) || (state_r[slot] == PS_CTX) || (state_r[slot] == PS_HELD));
       query_hit[slot] = busy && (job_r[slot].job.entry[ENTRY_W-1:3] == i_query_group);
@@ -230,6 +236,7 @@ module kin_rep_prep
       absorbed_nxt[slot]  = absorbed_r[slot] || job_hit[slot];
       orphan_nxt[slot]    = orphan_r[slot];
       cancelled_nxt[slot] = cancelled_r[slot];
+      grace_nxt[slot]     = 1'b0;
 
       if (push && free_index == IDX_W'(slot)) begin
         state_nxt[slot]     = PS_LOOKUP;
@@ -262,13 +269,14 @@ module kin_rep_prep
       end
 
       if (i_end_valid && i_end_slot == IDX_W'(slot)) begin
-        state_nxt[slot] = (absorbed_nxt[slot] || orphan_r[slot] || cancel_hit[slot]) ? PS_FREE :
-            PS_ENDED;
+        state_nxt[slot] = (absorbed_nxt[slot] || orphan_r[slot]) ? PS_FREE : PS_ENDED;
       end
 
       // Absorbed after the end: the done is still owed
       if (state_r[slot] == PS_ENDED && job_hit[slot]) begin
         state_nxt[slot] = PS_DONE;
+      end else if (state_r[slot] == PS_ENDED && orphan_r[slot]) begin
+        state_nxt[slot] = PS_FREE;
       end
 
       // A slot whose lookup is in flight waits for the answer before it is
@@ -285,8 +293,20 @@ module kin_rep_prep
           PS_HELD:  state_nxt[slot] = PS_FREE;
           PS_CTX:   cancelled_nxt[slot] = 1'b1;
           PS_ARMED: state_nxt[slot] = absorbed_nxt[slot] ? PS_DONE : PS_FREE;
-          PS_RUN:   orphan_nxt[slot] = !absorbed_nxt[slot];
-          PS_ENDED: state_nxt[slot] = job_hit[slot] ? PS_DONE : PS_FREE;
+          PS_RUN: begin
+            orphan_nxt[slot] = !absorbed_nxt[slot];
+            grace_nxt[slot]  = !absorbed_nxt[slot] && !orphan_r[slot];
+          end
+          PS_ENDED: begin
+            if (job_hit[slot]) begin
+              state_nxt[slot] = PS_DONE;
+            end else if (orphan_r[slot]) begin
+              state_nxt[slot] = PS_FREE;
+            end else begin
+              orphan_nxt[slot] = 1'b1;
+              grace_nxt[slot]  = 1'b1;
+            end
+          end
           default:  ;
         endcase
       end
@@ -305,6 +325,7 @@ module kin_rep_prep
         absorbed_r[slot]  <= 1'b0;
         orphan_r[slot]    <= 1'b0;
         cancelled_r[slot] <= 1'b0;
+        grace_r[slot]     <= 1'b0;
       end
     end else begin
       for (int slot = 0; slot < DEPTH; slot++) begin
@@ -313,6 +334,7 @@ module kin_rep_prep
         absorbed_r[slot]  <= absorbed_nxt[slot];
         orphan_r[slot]    <= orphan_nxt[slot];
         cancelled_r[slot] <= cancelled_nxt[slot];
+        grace_r[slot]     <= grace_nxt[slot];
       end
     end
   end
@@ -447,10 +469,10 @@ module kin_rep_prep
         (i_end_valid && i_end_slot == IDX_W'(slot) && o_end_done) ||
         (state_r[slot] == PS_DONE && i_done_take && done_index == IDX_W'(slot)));
 
-    // An orphan is never claimed later by the tracker
+    // An orphan is claimed only in the cycle after its cancel
     a_orphan_unclaimed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_job_valid && (state_r[slot] != PS_FREE) && orphan_r[slot] |->
+        i_job_valid && (state_r[slot] != PS_FREE) && orphan_r[slot] && !grace_r[slot] |->
         !(i_job.kind == KIND && i_job.entry == job_r[slot].job.entry &&
           i_job.seq == job_r[slot].job.seq));
 

@@ -2397,6 +2397,102 @@ module tb_kin_egress;
              tightest);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Tracker job handed over in the cycle of its group's cancel
+  // ---------------------------------------------------------------------------
+  // The tracker's queue marks its jobs at the edge after a cancel, so a head
+  // job loaded into its output register in the cancel cycle reaches the lane
+  // one cycle after the cancel. Here a prepared send-up or multicast has sent
+  // its header (port held without credit) or its whole packet when its group
+  // is cancelled, and the tracker's job follows one cycle later. The job must
+  // be absorbed, so that the packet leaves once and the job has one done.
+  task automatic step_cancel_handover(input int count);
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int seq;
+      int entry;
+      int dtype;
+      int id;
+      int lane;
+      int port;
+      bit root;
+      bit running;
+      kin_job_t j;
+      group   = 700 + index;
+      seq     = next_seq;
+      next_seq++;
+      entry   = group * 8 + seq % 8;
+      root    = (index % 4 >= 2);
+      running = (index % 2 == 1);
+      lane    = root ? 1 : 0;
+      port    = root ? 0 : seq % P;
+      ctx_table[group] = make_ctx(root ? 4 : 1, root);
+      dtype = $urandom_range(0, 5);
+      j.kind = root ? JOB_MULTICAST : JOB_UP;
+      j.entry = ENTRY_W'(entry);
+      j.seq = SEQ_W'(seq);
+      j.epoch = ctx_table[group].epoch;
+      j.count = running ? COUNT_W'(8 * 128 / elem_bytes(dtype)) : COUNT_W'(random_count(dtype, 4));
+      j.beats = BEATS_W'(beats_of(int'(j.count), dtype));
+      j.opcode = kin_op_e'($urandom_range(0, 2));
+      j.dtype = kin_dtype_e'(dtype);
+      j.child = root ? '0 : ctx_table[group].parent_child;
+      j.bank = BANK_W'($urandom_range(0, K - 1));
+      results[entry] = '{seq: seq, beats: int'(j.beats), written: 0};
+
+      @(negedge clk);
+      prep_valid = 1'b1;
+      prep = '{
+          entry: j.entry,
+          seq: j.seq,
+          count: j.count,
+          beats: j.beats,
+          opcode: j.opcode,
+          dtype: j.dtype,
+          root: root,
+          bank: j.bank
+      };
+      @(negedge clk);
+      prep_valid = 1'b0;
+      wait_cycles(12);
+      if (running) hold[port][lane] = 1;
+
+      @(negedge clk);
+      arm_valid = 1'b1;
+      arm_entry = ENTRY_W'(entry);
+      results[entry].written = int'(j.beats);
+      id = record_prepared(j, lane, group);
+      @(negedge clk);
+      arm_valid = 1'b0;
+
+      if (running) begin
+        while (jobs[id].wire_cycle < 0) @(posedge clk);
+        wait_cycles(4);
+      end else begin
+        while (jobs[id].received != jobs[id].total) @(posedge clk);
+        wait_cycles($urandom_range(0, 3));
+      end
+
+      // Cancel sampled at the next edge, the tracker's job one edge later
+      @(negedge clk);
+      ctx_table[group].epoch++;
+      cancel_q_group.push_back(1);
+      cancel_q_entry.push_back(entry);
+      @(negedge clk);
+      pending[lane].push_back(j);
+      wait_cycles(20);
+      hold[port][lane] = 0;
+      drain();
+      if (!jobs[id].claimed || jobs[id].dones != 1 || jobs[id].received != jobs[id].total) begin
+        fail($sformatf("handover job %0d: claimed %0b, %0d dones, %0d of %0d packets", id,
+                       jobs[id].claimed, jobs[id].dones, jobs[id].received, jobs[id].total));
+      end
+    end
+    check_jobs("cancel handover");
+    $display("step cancel handover: %0d tracker jobs absorbed one cycle after their group's cancel",
+             count);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2461,6 +2557,12 @@ module tb_kin_egress;
 
     if ($test$plusargs("ack_up_cancel")) begin
       step_ack_up_cancel();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("cancel_handover")) begin
+      set_core(4, 6, 100, 0);
+      step_cancel_handover(16);
       $display("TEST PASSED");
       $finish;
     end
