@@ -903,8 +903,8 @@ can wait in the tracker's job queue for as long as the ports stall. The job is m
 and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
 and its done is given when the prepared job's last beat leaves, or at once if that has happened. A send-up
 slot whose emission ends before the tracker's job arrives reports its entry and sequence to the tracker as
-served, and reports it again each time the slots are visited in turn (every 4 cycles) while it waits,
-because a short result can end before the tracker's job is even queued. When the
+served. While it waits it is reported again in turn with the other waiting slots, so a lone waiting slot is
+reported in every cycle, because a short result can end before the tracker's job is even queued. When the
 slot still waits for its context (the lookup port is shared and can be busy), the slot is dropped and the
 tracker's job is queued as an ordinary job. A job is therefore never absorbed by a slot that its context
 lookup could still free without a done. A tracker job of another kind, entry or sequence is queued as
@@ -937,6 +937,41 @@ cancels the entry of an armed multicast after its last packet, or while port 0 h
 only then sends the tracker's job, which must be absorbed so that each child receives the result once.
 ``egress_ack_up_cancel`` cancels the entries of acknowledgements up and send-ups that wait in the lane's queue
 behind a stalled port, and of an acknowledgement up pushed in the cancel cycle, and requires each to be sent.
+
+The tracker's job queue marks its jobs at the edge after a cancel, so a job loaded into its output register in
+the cancel cycle reaches the lane one cycle after the cancel. A running or ended slot that a group cancel finds
+not yet absorbed therefore still absorbs its tracker job in the next cycle. An ended slot waits that cycle and
+is then freed, with a done if the job came, and a running slot finishes its packet as before.
+``egress_cancel_handover`` sends the tracker's job one cycle after its group's cancel, for send-ups and
+multicasts that have sent their header or their whole packet, and requires one packet and one done for each.
+Before this, the ended slots let the job send its packet a second time.
+
+9.3 Served report timing
+------------------------
+
+The report is chosen from the slot registers alone. The slot whose emission ended in the cycle before goes
+first, and otherwise the next waiting slot after the last one reported. The report therefore leaves two cycles
+after the end (cycle E, in which the last beat enters the lane's output register). The timing at the tracker
+is listed below for a parent that answers as soon as it has the last beat.
+
+=====  ===========================================================================================
+Cycle  Event
+=====  ===========================================================================================
+E      Emission ends in the lane
+E+2    Last beat taken on the wire at the earliest, served report at the tracker's job queue
+E+3    Queued send-up marked served, no longer counted by the upward query
+E+3    Parent's result header taken on a receive port at the earliest
+E+5    A send-up that left the queue before the report (by E+1) is absorbed on arrival, and its
+       done has cleared it from the jobs in flight, when no other job of the lane ends meanwhile
+E+7    Parent's result at s3, where the upward query is read, at the earliest
+=====  ===========================================================================================
+
+The report thus reaches the tracker before any answer to the partial can be decided, with 4 cycles to spare
+for a queued send-up and 2 for one in flight. A send-up that the tracker queues after the end is marked at most
+two cycles after it is queued while its slot waits alone. ``egress_served_timing`` sends one-beat send-ups on
+idle ports with the tracker's job 1 to 12 cycles after the last beat, and requires every report by the cycle
+of the last beat on the wire and the closest within one cycle of it, so one more cycle of delay fails. The
+prepared step of ``egress_unit`` and ``egress_random`` applies the same check.
 
 10. Control and status
 ======================
@@ -1010,8 +1045,9 @@ wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells a
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc``,
-``kin_chunk_control``, ``kin_tracker``, ``kin_replicator``, ``kin_rep_lane`` and ``kin_bound_alloc_track``
-were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The row
+``kin_chunk_control``, ``kin_tracker``, ``kin_rep_lane`` and ``kin_bound_alloc_track``
+were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``, and the
+row of ``kin_replicator`` with the same options on commit 7a88b7e (section 9.3). The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of
 ``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
@@ -1024,7 +1060,7 @@ Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing
 kin_slot_alloc          285,999    384     142,529     -420     +612     1,215    Chunk charges, see 11.3
 kin_chunk_control       209,388    128     63,780      -16      +786     1        See the text
 kin_tracker             123,387    128     52,471      +71      +459     0        Part of chunk control
-kin_replicator          104,756    0       13,641      +229     +608     0        Two lanes, part of ``kin_egress``
+kin_replicator          106,018    0       13,789      +183     +597     0        Two lanes, part of ``kin_egress``
 kin_rep_lane (0)        54,942     0       6,991       +227     +621     0        Contribution lane, ``LANE=0``
 kin_rep_lane (1)        54,919     0       6,994       +252     +612     0        Result lane, ``SYN_FLAGS=-GLANE=1``
 kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
@@ -1055,7 +1091,7 @@ Block                   Start                                          End      
 kin_slot_alloc          ``share_r`` (share of the free count)          Claim valid bit (``u_claims``)      -420        62 (29)
 kin_chunk_control       Tracker's job queue count for lane 1           ``issue_depth_r`` (job room)        -16         50 (15)
 kin_tracker             ``u_free.slot_r`` (free entry list)            Output ``o_release_query_entry``    +71         32 (19)
-kin_replicator          Input ``i_arm_entry``                          Lane 1 emit FIFO entry              +229        32 (17)
+kin_replicator          Input ``i_job``                                Lane 0 emit FIFO entry              +183        35 (18)
 kin_rep_lane (0)        Input ``i_job``                                Emit FIFO entry                     +227        33 (16)
 kin_rep_lane (1)        Input ``i_arm_entry``                          Emit FIFO entry                     +252        31 (15)
 kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
@@ -1240,6 +1276,26 @@ pops for one cycle. With that change on top of the served send-up report, chunk 
 of the tracker's job queue for lane 1 into a reservation count of admission (49 levels, 11 of them buffers).
 The run took 457 s, 372 s of them in the flow at a peak of 771 MB. The same change alone on commit e30be22
 gave 48 ps.
+
+The served report is now chosen from the slot registers (section 9.3), and a sent slot keeps absorbing its
+tracker job for one cycle after a group cancel (section 9.2). The replicator was measured with ``make synth
+SYN_TOP=kin_replicator SYN_NAME=replicator SYN_FILELIST=rtl/kin_top.f SYN_MEMORY=6000 SYN_CORES=2`` on three
+revisions, listed below.
+
+=================  =========  ==========  =======  =======  =======  ==========================================
+Revision           Cells      Area (um2)  SS (ps)  FF (ps)  Failing  Worst path
+=================  =========  ==========  =======  =======  =======  ==========================================
+d9f0c49            106,682    13,858      -79      +588     29       ``i_job`` into lane 0 ``o_served_entry``
+f3d0da8 (report)   106,248    13,798      +228     +591     0        ``i_job`` into lane 1 emit FIFO
+7a88b7e (grace)    106,018    13,789      +183     +597     0        ``i_job`` into lane 0 emit FIFO
+=================  =========  ==========  =======  =======  =======  ==========================================
+
+The first row repeats the figure of commit 5e8f544 above. With the report taken from registers, no served
+register is among the worst paths of the report, and the worst path returns to the one that led before the
+report was added, from the job input through the absorb check into the emit FIFO (32 levels, 16 of them
+buffers). The grace term adds one gate to the absorb check, and the path then has 35 levels, 18 of them
+buffers. The three runs took 373, 505 and 605 s, including the wait for the synthesis lock, and the flow
+peaked at 407, 661 and 684 MB.
 
 11.3 Slot allocator
 -------------------

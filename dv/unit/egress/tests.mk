@@ -19,6 +19,6 @@ $(eval $(call kin_test,egress_ack_up_cancel,tb_kin_egress,$(EGRESS_TB_F),$(EGRES
 # Tracker jobs absorbed after their entry's cancel
 $(eval $(call kin_test,egress_prepared_late,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+prepared_late,48))
 # Served reports of one-beat send-ups against their last beat on the wire
-$(eval $(call kin_test,egress_served_timing,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+served_timing,49))
+$(eval $(call kin_test,egress_served_timing,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+served_timing,51))
 # Tracker jobs that reach the lane one cycle after their group's cancel
-$(eval $(call kin_test,egress_cancel_handover,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+cancel_handover,50))
+$(eval $(call kin_test,egress_cancel_handover,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+cancel_handover,52))
