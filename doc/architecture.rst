@@ -925,7 +925,8 @@ Waiting for the context   Freed when the context arrives, also when its lookup i
 Held, not armed           Freed, nothing is sent
 Armed, not started        Freed and nothing is sent, with a done when the tracker's job was absorbed
 Running or ended          Unaffected when absorbed. Otherwise its packets are finished, with the epoch
-                          captured for the result, and the slot is freed without a done
+                          captured for the result, a tracker job arriving in the next cycle is still
+                          absorbed, and the slot is freed with a done only if that job came
 ========================  ===============================================================================
 
 A busy query matches every slot in use. The unit tests ``egress_unit`` and ``egress_random`` drive prepared
@@ -940,8 +941,8 @@ behind a stalled port, and of an acknowledgement up pushed in the cancel cycle, 
 
 The tracker's job queue marks its jobs at the edge after a cancel, so a job loaded into its output register in
 the cancel cycle reaches the lane one cycle after the cancel. A running or ended slot that a group cancel finds
-not yet absorbed therefore still absorbs its tracker job in the next cycle. An ended slot waits that cycle and
-is then freed, with a done if the job came, and a running slot finishes its packet as before.
+not yet absorbed therefore still absorbs its tracker job in the next cycle, as listed above. An ended slot
+waits that cycle before it is freed.
 ``egress_cancel_handover`` sends the tracker's job one cycle after its group's cancel, for send-ups and
 multicasts that have sent their header or their whole packet, and requires one packet and one done for each.
 Before this, the ended slots let the job send its packet a second time.
