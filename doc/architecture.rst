@@ -906,7 +906,16 @@ issues, which ``a_result_once`` allows.
 
 A cancel by entry spares multicasts, send-ups and acknowledgements up in the tracker's job queue, in the
 replicator's queue and in the slots, so a slot whose entry completes or is released before its tracker job
-arrives still absorbs that job. A group cancel that matches a slot acts by the slot's state, as listed
+arrives still absorbs that job. A child acknowledges a result, and sends the chunk that releases it, only once
+it holds the result, so a multicast or send-up spared in the tracker's job queue has already been sent by its
+prepared job. The tracker marks such a job as spared and passes the mark to the replicator with the job, and
+the result free of the entry does not wait for it. Behind jobs for stalled ports it can stay queued for
+thousands of cycles, and the result's slots, its place in the result free queue and the entry's next chunk
+would wait with it. A spared job that finds no prepared job to absorb it, which only a child that breaks
+those rules can cause, enters the lane's queue cancelled and leaves with its done, unread.
+``track_free_spared`` completes a root entry by its acknowledgements while its multicast waits behind eight
+others with the replicator taking nothing, and requires the result free within 200 cycles and the multicast
+marked as spared when it is taken. Before the mark the free waited for the multicast. A group cancel that matches a slot acts by the slot's state, as listed
 below. A group cancel always follows every job that the tracker produced for the group before it, and the
 tracker produces no job for a result-start seen while the group is aborting, so an armed job not yet
 absorbed at the cancel will never be claimed.

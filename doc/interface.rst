@@ -1184,7 +1184,12 @@ A retry notice uses the result channel's queue and holds its place until its hea
 only while at least 8 of the 16 places are free, like a replay, and is otherwise not sent.
 
 A multicast, a send-up and an acknowledgement up are never dropped, and a
-cancel of their entry leaves them queued. Each needs a free entry in its job
+cancel of their entry leaves them queued. A multicast or send-up still queued
+at that cancel has been sent by the job prepared at issue, because children
+acknowledge a result and send the chunk that releases it only once they hold
+it. It therefore no longer holds back the free of the result, and it is not
+sent again when no prepared job absorbs it, which only children that break
+those rules can cause. Each needs a free entry in its job
 queue, and none waits for places, because the job prepared at issue may
 already have sent the result. The entry must therefore reach its next state
 within a few cycles of result beat 0, or an acknowledgement, a release or a

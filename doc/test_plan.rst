@@ -371,6 +371,9 @@ track_parent_child        A result and a notice from the parent's port with a ch
 track_start_blocked       A root result starts while the multicast queue is full of other multicasts, and both
                           children acknowledge it 12 cycles later. Neither may be dropped, and the multicast
                           of the completed entry must still reach the replicator.
+track_free_spared         Both children acknowledge a root result whose multicast waits behind eight others
+                          with the replicator blocked. The result must be freed within 200 cycles, and the
+                          multicast must reach the replicator marked as spared.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

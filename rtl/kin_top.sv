@@ -161,6 +161,7 @@ module kin_top
   logic            [               1:0]                                job_valid;
   logic            [               1:0]                                job_ready;
   kin_job_t        [               1:0]                                job;
+  logic            [               1:0]                                job_spared;
   logic                                                                prep_valid;
   kin_prep_t                                                           prep;
   logic            [               1:0]                                job_done_valid;
@@ -341,6 +342,7 @@ module kin_top
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
+      .o_job_spared      (job_spared),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
       .o_cancel_valid    (cancel_valid),
@@ -435,6 +437,7 @@ module kin_top
       .i_job_valid       (job_valid),
       .o_job_ready       (job_ready),
       .i_job             (job),
+      .i_job_spared      (job_spared),
       .o_job_done_valid  (job_done_valid),
       .o_job_done_entry  (job_done_entry),
       .i_prep_valid      (prep_valid),

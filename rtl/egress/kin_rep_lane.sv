@@ -14,6 +14,8 @@ module kin_rep_lane
     input  logic                            i_job_valid,
     output logic                            o_job_ready,
     input  kin_job_t                        i_job,
+    // spared by a cancel of its entry, run only as the prepared job
+    input  logic                            i_job_spared,
     output logic                            o_done_valid,
     output logic            [  ENTRY_W-1:0] o_done_entry,
     // job prepared at issue and armed when result beat 0 is written
@@ -75,7 +77,9 @@ module kin_rep_lane
   logic     [GROUP_W-1:0] prep_group;
   logic                   prep_query;
 
-  // A tracker job that a prepared job already serves never enters the queue
+  // A tracker job that a prepared job already serves never enters the queue.
+  // A spared job that no prepared job serves enters it cancelled and leaves
+  // with its done, unread, because its result slots may already be freed.
   assign o_job_ready = queue_push_ready || absorb;
 
   kin_rep_queue u_queue (
@@ -84,6 +88,7 @@ module kin_rep_lane
       .i_push_valid    (i_job_valid && !absorb),
       .o_push_ready    (queue_push_ready),
       .i_push_job      (i_job),
+      .i_push_cancelled(i_job_spared),
       .i_cancel_valid  (i_cancel_valid),
       .i_cancel_group  (i_cancel_group),
       .i_cancel_entry  (i_cancel_entry),

@@ -16,6 +16,7 @@ module kin_rep_queue
     input  logic                   i_push_valid,
     output logic                   o_push_ready,
     input  kin_job_t               i_push_job,
+    input  logic                   i_push_cancelled,
     // cancel of queued jobs
     input  logic                   i_cancel_valid,
     input  logic                   i_cancel_group,
@@ -103,7 +104,7 @@ module kin_rep_queue
 
     if (push) begin
       valid_nxt[tail_r]  = 1'b1;
-      cancel_nxt[tail_r] = push_match;
+      cancel_nxt[tail_r] = push_match || i_push_cancelled;
     end
   end
 

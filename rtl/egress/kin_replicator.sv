@@ -12,6 +12,7 @@ module kin_replicator
     input  logic            [          1:0]                i_job_valid,
     output logic            [          1:0]                o_job_ready,
     input  kin_job_t        [          1:0]                i_job,
+    input  logic            [          1:0]                i_job_spared,
     output logic            [          1:0]                o_job_done_valid,
     output logic            [          1:0][  ENTRY_W-1:0] o_job_done_entry,
     // jobs prepared at issue, armed when result beat 0 is written
@@ -67,6 +68,7 @@ module kin_replicator
         .i_job_valid   (i_job_valid[lane]),
         .o_job_ready   (o_job_ready[lane]),
         .i_job         (i_job[lane]),
+        .i_job_spared  (i_job_spared[lane]),
         .o_done_valid  (o_job_done_valid[lane]),
         .o_done_entry  (o_job_done_entry[lane]),
         .i_prep_valid  (i_prep_valid && (i_prep.root == 1'(lane))),

@@ -22,6 +22,7 @@ module kin_tracker_jobs
     output logic                                 o_job_valid,
     input  logic                                 i_job_ready,
     output kin_job_t                             o_job,
+    output logic                                 o_job_spared,
     input  logic                                 i_done_valid,
     input  logic     [ ENTRY_W-1:0]              i_done_entry,
     // cancel of queued jobs, by entry or by group
@@ -45,6 +46,7 @@ module kin_tracker_jobs
   // ---------------------------------------------------------------------------
   logic     [QUEUE_DEPTH-1:0] slot_valid_r;
   logic     [QUEUE_DEPTH-1:0] slot_cancel_r;
+  logic     [QUEUE_DEPTH-1:0] slot_spared_r;
   kin_job_t                   slot_job_r      [QUEUE_DEPTH];
   logic     [      PTR_W-1:0] head_r;
   logic     [      PTR_W-1:0] tail_r;
@@ -59,6 +61,7 @@ module kin_tracker_jobs
   // Output register, counted as sent
   logic                       out_valid_r;
   kin_job_t                   out_job_r;
+  logic                       out_spared_r;
 
   // Jobs handed over and not yet done
   logic     [ SENT_DEPTH-1:0] sent_valid_r;
@@ -130,9 +133,12 @@ module kin_tracker_jobs
 
   // Cancel marks queued jobs only; a job already handed over is cancelled
   // by the replicator itself and still reports done. A cancel by entry spares
-  // multicasts, send-ups and acknowledgements up, which are never dropped,
-  // and the replicator absorbs a multicast or send-up that a prepared job
-  // has already sent.
+  // multicasts, send-ups and acknowledgements up, which are never dropped.
+  // A child acknowledges a result, and sends the chunk that releases it, only
+  // once it holds the result, so a spared multicast or send-up has had its
+  // result sent by the job prepared at issue. It no longer holds back the
+  // result free, and the replicator absorbs it or, finding no prepared job,
+  // drops it unread.
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       if (i_cancel_valid && slot_valid_r[slot] &&
@@ -142,14 +148,21 @@ module kin_tracker_jobs
             !(slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP})))) begin
         slot_cancel_r[slot] <= 1'b1;
       end
+      if (i_cancel_valid && !i_cancel_group && slot_valid_r[slot] &&
+          slot_job_r[slot].entry == i_cancel_entry &&
+          slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP}) begin
+        slot_spared_r[slot] <= 1'b1;
+      end
     end
     if (i_push_valid[0]) begin
       slot_job_r[tail_r]    <= i_push_job[0];
       slot_cancel_r[tail_r] <= 1'b0;
+      slot_spared_r[tail_r] <= 1'b0;
     end
     if (i_push_valid[1]) begin
       slot_job_r[second_tail]    <= i_push_job[1];
       slot_cancel_r[second_tail] <= 1'b0;
+      slot_spared_r[second_tail] <= 1'b0;
     end
   end
 
@@ -178,14 +191,16 @@ module kin_tracker_jobs
   always_ff @(posedge i_clk) begin
     if (load_out) begin
       out_job_r                     <= slot_job_r[head_r];
+      out_spared_r                  <= slot_spared_r[head_r];
       sent_entry_r[sent_free_index] <= slot_job_r[head_r].entry;
     end
   end
 
-  assign o_job_valid = out_valid_r;
-  assign o_job       = out_job_r;
-  assign o_count     = count_r;
-  assign o_places    = places_r;
+  assign o_job_valid  = out_valid_r;
+  assign o_job        = out_job_r;
+  assign o_job_spared = out_spared_r;
+  assign o_count      = count_r;
+  assign o_places     = places_r;
 
   // ---------------------------------------------------------------------------
   // Queries
@@ -196,7 +211,7 @@ module kin_tracker_jobs
     o_lane_query_busy = '0;
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
       if (slot_valid_r[slot] && !slot_cancel_r[slot]) begin
-        o_entry_busy |= (slot_job_r[slot].entry == i_query_entry);
+        o_entry_busy |= (slot_job_r[slot].entry == i_query_entry) && !slot_spared_r[slot];
         o_group_busy |= (slot_job_r[slot].entry[ENTRY_W-1-:GROUP_W] == i_query_group);
         for (int lane = 0; lane < 2; lane++) begin
           o_lane_query_busy[lane] |= (slot_job_r[slot].entry == i_lane_query_entry[lane]);

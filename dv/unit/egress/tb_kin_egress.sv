@@ -38,6 +38,7 @@ module tb_kin_egress;
   logic            [        1:0]              job_valid;
   logic            [        1:0]              job_ready;
   kin_job_t        [        1:0]              job;
+  logic            [        1:0]              job_spared;
   logic            [        1:0]              done_valid;
   logic            [        1:0][ENTRY_W-1:0] done_entry;
   logic                                       cancel_valid;
@@ -79,6 +80,7 @@ module tb_kin_egress;
       .i_job_valid       (job_valid),
       .o_job_ready       (job_ready),
       .i_job             (job),
+      .i_job_spared      (job_spared),
       .o_job_done_valid  (done_valid),
       .o_job_done_entry  (done_entry),
       .i_prep_valid      (prep_valid),
@@ -245,9 +247,17 @@ module tb_kin_egress;
   int       job_count;
   exp_pkt_t expected   [P]   [V] [$];
   kin_job_t pending    [2]   [$];
+  // Jobs sent with the tracker's spared mark, and the records of those that
+  // no prepared job absorbed
+  bit       spare_keys       [string];
+  bit       spared_ids       [int];
   int       outstanding[2]   [$];
   result_t  results    [int];
   int       writing    [$];
+
+  function automatic string spare_key(input kin_job_t j);
+    return $sformatf("%0d %0d %0d", j.kind, j.entry, j.seq);
+  endfunction
 
   task automatic add_result(input int entry, input int seq, input int beats, input int written);
     results[entry] = '{seq: seq, beats: beats, written: written};
@@ -420,7 +430,12 @@ module tb_kin_egress;
           if (claim_prepared(lane, job[lane])) begin
             // Absorbed by its prepared job, which already has a record
           end else begin
-            void'(record_job(job[lane], lane, int'(job[lane].entry) / 8, 1'b0));
+            int id;
+            id = record_job(job[lane], lane, int'(job[lane].entry) / 8, 1'b0);
+            if (job_spared[lane]) begin
+              jobs[id].optional = 1;
+              spared_ids[id]    = 1;
+            end
           end
           void'(pending[lane].pop_front());
         end
@@ -466,6 +481,7 @@ module tb_kin_egress;
       end
 
       for (int lane = 0; lane < 2; lane++) begin
+        job_spared[lane] <= (pending[lane].size() != 0) && spare_keys.exists(spare_key(pending[lane][0]));
         job_valid[lane] <= (pending[lane].size() != 0);
         if (pending[lane].size() != 0) begin
           job[lane] <= pending[lane][0];
@@ -2164,7 +2180,7 @@ module tb_kin_egress;
   // (every child acknowledged) before the tracker's job arrives, either after
   // the last packet or while port 0 holds the first one back. The late job
   // must be absorbed, so that each child receives the result once.
-  task automatic step_prepared_late(input int count);
+  task automatic step_prepared_late(input int count, input bit spared = 1'b0);
     for (int index = 0; index < count; index++) begin
       int group;
       int seq;
@@ -2227,6 +2243,7 @@ module tb_kin_egress;
       cancel_q_group.push_back(0);
       cancel_q_entry.push_back(entry);
       wait_cycles(15);
+      if (spared) spare_keys[spare_key(j)] = 1;
       pending[1].push_back(j);
       wait_cycles(15);
       hold[0][1] = 0;
@@ -2238,6 +2255,39 @@ module tb_kin_egress;
     end
     check_jobs("prepared late");
     $display("step prepared late: %0d tracker jobs absorbed after their entry's cancel", count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Spared jobs with no prepared job
+  // ---------------------------------------------------------------------------
+  // The tracker marks a multicast that a cancel of its entry found queued,
+  // whose result slots may be freed by then. Without a prepared job to absorb
+  // it, the job must send nothing and still give its done.
+  task automatic step_spared_drop(input int count);
+    int first;
+    first = job_count;
+    for (int index = 0; index < count; index++) begin
+      int group;
+      int dtype;
+      group = 330 + index;
+      ctx_table[group] = make_ctx(1 + index, 1);
+      dtype = $urandom_range(0, 5);
+      queue_job(1, JOB_MULTICAST, group, next_seq, random_count(dtype, 32), dtype, 0,
+                $urandom_range(0, K - 1), 4096);
+      spare_keys[spare_key(pending[1][pending[1].size()-1])] = 1;
+      next_seq++;
+      wait_cycles($urandom_range(0, 8));
+    end
+    drain();
+    check_jobs("spared drop");
+    for (int id = first; id < job_count; id++) begin
+      if (!spared_ids.exists(id)) fail($sformatf("spared step: job %0d taken without its mark", id));
+      if (jobs[id].received != 0) begin
+        fail($sformatf("spared step: job %0d with no prepared job sent %0d packets", id, jobs[id].received));
+      end
+    end
+    if (job_count - first != count) fail("spared step: jobs not accepted");
+    $display("step spared drop: %0d spared multicasts dropped unread", count);
   endtask
 
   // ===========================================================================
@@ -2304,6 +2354,13 @@ module tb_kin_egress;
 
     if ($test$plusargs("ack_up_cancel")) begin
       step_ack_up_cancel();
+      $display("TEST PASSED");
+      $finish;
+    end
+    if ($test$plusargs("spared")) begin
+      set_core(4, 6, 100, 0);
+      step_prepared_late(6, 1'b1);
+      step_spared_drop(6);
       $display("TEST PASSED");
       $finish;
     end

@@ -18,3 +18,5 @@ $(eval $(call kin_test,egress_reset_tvalid,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS
 $(eval $(call kin_test,egress_ack_up_cancel,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+ack_up_cancel,47))
 # Tracker jobs absorbed after their entry's cancel
 $(eval $(call kin_test,egress_prepared_late,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+prepared_late,48))
+# Spared tracker jobs, absorbed by their prepared job or dropped unread
+$(eval $(call kin_test,egress_spared,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+spared,49))

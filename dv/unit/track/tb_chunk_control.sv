@@ -88,6 +88,7 @@ module tb_chunk_control;
   logic            [        1:0]                                job_valid;
   logic            [        1:0]                                job_ready;
   kin_job_t        [        1:0]                                job;
+  logic            [        1:0]                                job_spared;
   logic            [        1:0]                                job_done_valid;
   logic            [        1:0][  ENTRY_W-1:0]                 job_done_entry;
   logic                                                         cancel_valid;
@@ -156,6 +157,7 @@ module tb_chunk_control;
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
+      .o_job_spared      (job_spared),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
       .o_cancel_valid    (cancel_valid),
@@ -359,6 +361,7 @@ module tb_chunk_control;
   } rep_job_t;
   rep_job_t    rep_q[$];
   kin_job_t    jobs_seen[$];
+  int unsigned spared_seen[$];
   // A lane whose multicasts are taken and then held without a done
   bit          hold_done[2] = '{0, 0};
   int unsigned res_start_at[int];
@@ -1285,6 +1288,10 @@ module tb_chunk_control;
         rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
                           multicast: j.kind == JOB_MULTICAST});
         jobs_seen.push_back(j);
+        if (job_spared[lane]) begin
+          if (!(j.kind inside {JOB_MULTICAST, JOB_UP})) fail("spared job of a kind that is never prepared");
+          spared_seen.push_back(int'(j.entry));
+        end
         on_job(j, done_at);
       end
     end
@@ -3607,6 +3614,73 @@ module tb_chunk_control;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Result free behind a spared multicast
+  // ---------------------------------------------------------------------------
+  // A root result's multicast waits in the job queue behind eight other
+  // multicasts while the replicator takes nothing. Both children acknowledge
+  // the result, which the job prepared at issue has sent, so the cancel of
+  // the entry spares the multicast and the result's slots must be freed at
+  // once. The multicast must then reach the replicator marked as spared.
+  task automatic test_free_spared();
+    localparam int unsigned GROUP = 240;
+    localparam int unsigned ENTRY = GROUP * 8;
+    localparam int unsigned FREE_BOUND = 200;
+    int unsigned waited;
+    bit          freed;
+    ack_pct       = 0;
+    job_ready_pct = 0;
+    for (int index = 0; index < 8; index++) install(241 + index, 1, 1, 0, 1, 0, 1);
+    for (int index = 0; index < 600; index++) begin
+      pump_groups();
+      step();
+    end
+    install(GROUP, 2, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!res_start_at.exists(ENTRY)) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("result never started");
+    end
+    step(12);
+    if (job_taken(JOB_MULTICAST, ENTRY)) fail("multicast left the queue with the replicator blocked");
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(GROUP, 0, child, KIND_ACK, groups[GROUP].count[0], stream_of(child, KIND_ACK)));
+    end
+    wait_answers();
+    if (resolved[ENTRY].state != M_DONE) fail("entry not done after both acknowledgements");
+
+    freed  = 0;
+    waited = 0;
+    while (!freed) begin
+      foreach (frees_seen[index]) begin
+        freed |= (frees_seen[index].mode == FREE_RESULT && int'(frees_seen[index].entry) == ENTRY);
+      end
+      if (freed) break;
+      step();
+      if (++waited > FREE_BOUND) fail("result of a completed entry held by its spared multicast");
+    end
+    $display("result freed %0d cycles after the acknowledgements with its multicast queued", waited);
+
+    job_ready_pct = 100;
+    waited = 0;
+    while (!job_taken(JOB_MULTICAST, ENTRY)) begin
+      step();
+      if (++waited > 2000) fail("spared multicast never reached the replicator");
+    end
+    if (!(ENTRY inside {spared_seen})) fail("multicast of the completed entry not marked as spared");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "free_spared") begin
+      test_free_spared();
+      tests_done = 1;
+    end
+  end
+
   initial begin
     wait (tests_go);
     if (test_name == "start_blocked") begin
@@ -3662,7 +3736,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "free_spared", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

@@ -41,3 +41,5 @@ $(eval $(call kin_test,track_resend_spacing,tb_chunk_control,$(TRACK_F),$(TRACK_
 $(eval $(call kin_test,track_parent_child,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=parent_child,54))
 # Result start under blocked job queues
 $(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,55))
+# Result free of a completed entry whose multicast waits in the job queue
+$(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_spared,56))
