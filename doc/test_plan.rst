@@ -382,6 +382,9 @@ track_start_blocked       A root result starts while the multicast queue is full
 track_served_result       Two non-root chunks send up while the upward lane takes no job. The replicator
                           reports the second send-up served by its prepared job, and that chunk's parent's
                           result must be taken, while the first chunk's is dropped as ``DUPLICATE``.
+track_free_spared         Both children acknowledge a root result whose multicast waits behind eight others
+                          with the replicator blocked. The result must be freed within 200 cycles, and the
+                          multicast must reach the replicator marked as spared.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

@@ -43,3 +43,5 @@ $(eval $(call kin_test,track_parent_child,tb_chunk_control,$(TRACK_F),$(TRACK_SR
 $(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,55))
 # Parent's result behind a send-up that its prepared job has served
 $(eval $(call kin_test,track_served_result,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_result,56))
+# Result free of a completed entry whose multicast waits in the job queue
+$(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_spared,57))
