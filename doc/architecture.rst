@@ -315,6 +315,16 @@ the handshakes and done pulses at the block's boundary. ``track_jobs_held`` hold
 and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
 unit test checks at its end that all places have returned.
 
+A send-up that the replicator reports served (section 9.2) gives its place back at the report, while it keeps
+its queue entry until it is absorbed. Its prepared job has read every beat by then, and the tracker's job
+reads nothing. The served mark follows the job into its record of jobs handed over, so neither the cancelled
+pop nor the done of a marked job returns the place again. A done of the entry that clears a marked record in
+place of another job's keeps that job's place a little longer, never less. On the upward queue
+``a_places_held`` therefore allows the place count to fall below the queued and handed-over jobs, and the
+queue's own ``a_places`` subtracts the marked jobs exactly. ``track_served_place`` holds the upward lane with
+two send-ups in it, reports the second served, and requires one place taken within 8 cycles and every place
+returned at the end. Before the change both places stayed taken until the lane ran again.
+
 A chunk takes its result start's queue entry in both job queues when the scheduler issues it, which admission
 sees from the prepared job. The result start carries the entry into its lane and never waits for the job
 queues, so its entry is final or partial a few cycles after result beat 0 whatever the replicator holds,

@@ -385,6 +385,9 @@ track_served_result       Two non-root chunks send up while the upward lane take
 track_free_spared         Both children acknowledge a root result whose multicast waits behind eight others
                           with the replicator blocked. The result must be freed within 200 cycles, and the
                           multicast must reach the replicator marked as spared.
+track_served_place        Two non-root chunks send up while the upward lane takes no job. The second send-up
+                          is reported served, and its place must return within 8 cycles while the first keeps
+                          its own. Every place must return once the lane runs again.
 ========================  ======================================================================================
 
 Every test checks that a replay or resend is queued only while at most 8 of the 16 places of its job queue

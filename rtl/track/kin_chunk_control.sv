@@ -437,8 +437,11 @@ module kin_chunk_control
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_job_done_valid[job] |-> held_r[job] != '0);
 
+    // A served send-up gives its place back before it leaves the upward queue
     a_places_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job == 0 ?
+        int'(job_places[job]) <= int'(job_count[job]) + int'(o_job_valid[job]) + int'(held_r[job]) :
         int'(job_places[job]) == int'(job_count[job]) + int'(o_job_valid[job]) + int'(held_r[job]));
   end
 `endif

@@ -57,10 +57,12 @@ module kin_tracker_jobs
   logic     [      PTR_W-1:0] tail_r;
   logic     [      OCC_W-1:0] count_r;
   // A job holds a place from its push until the replicator reports it done,
-  // or until it leaves the queue cancelled. Only the half-free rule reads the
-  // places. The room of a multicast or send-up is taken when its chunk
-  // issues, because the job prepared at issue may already have sent the
-  // result, and the entry's state must follow within a few cycles.
+  // or until it leaves the queue cancelled. A send-up reported served gives
+  // its place back at the report, because its prepared job has read every
+  // beat, and is not counted again when it leaves. Only the half-free rule
+  // reads the places. The room of a multicast or send-up is taken when its
+  // chunk issues, because the job prepared at issue may already have sent
+  // the result, and the entry's state must follow within a few cycles.
   logic     [   PLACES_W-1:0] places_r;
 
   // Output register, counted as sent
@@ -85,6 +87,9 @@ module kin_tracker_jobs
   logic     [            1:0] pushes;
   logic     [      PTR_W-1:0] second_tail;
   logic     [QUEUE_DEPTH-1:0] served_hit;
+  logic                       served_return;
+  logic                       cancel_return;
+  logic                       done_return;
 
   assign head_live   = slot_valid_r[head_r] && !slot_cancel_r[head_r];
   assign load_out    = head_live && (!out_valid_r || i_job_ready) && sent_free_found;
@@ -137,8 +142,8 @@ module kin_tracker_jobs
       end
       tail_r <= tail_r + PTR_W'(pushes);
       count_r <= count_r + OCC_W'(pushes) - OCC_W'(head_pop);
-      places_r <= places_r + PLACES_W'(pushes) - PLACES_W'(head_pop && !load_out) -
-          PLACES_W'(i_done_valid && done_found);
+      places_r <= places_r + PLACES_W'(pushes) - PLACES_W'(cancel_return) -
+          PLACES_W'(done_return) - PLACES_W'(served_return);
     end
   end
 
@@ -148,10 +153,16 @@ module kin_tracker_jobs
   // be refused with no copy of the partial left to bring it again.
   always_comb begin
     for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      served_hit[slot] = i_served_valid && slot_valid_r[slot] && slot_job_r[slot].kind == JOB_UP &&
-          slot_job_r[slot].entry == i_served_entry && slot_job_r[slot].seq == i_served_seq;
+      served_hit[slot] = i_served_valid && slot_valid_r[slot] && !slot_cancel_r[slot] &&
+          slot_job_r[slot].kind == JOB_UP && slot_job_r[slot].entry == i_served_entry &&
+          slot_job_r[slot].seq == i_served_seq;
     end
   end
+
+  // Place returns
+  assign served_return = (served_hit & ~slot_served_r) != '0;
+  assign cancel_return = head_pop && !load_out && !slot_served_r[head_r];
+  assign done_return   = i_done_valid && done_found && !sent_served_r[done_index];
 
   // Cancel marks queued jobs only; a job already handed over is cancelled
   // by the replicator itself and still reports done. A cancel by entry spares
@@ -273,7 +284,14 @@ module kin_tracker_jobs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       int'(places_r) == int'(count_r) + $countones(
       sent_valid_r
+  ) - $countones(
+      slot_valid_r & slot_served_r
+  ) - $countones(
+      sent_valid_r & sent_served_r
   ));
+
+  a_served_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(served_hit));
 
   a_done_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_found);

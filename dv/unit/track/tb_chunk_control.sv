@@ -3608,6 +3608,72 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // Two non-root chunks send up while the upward lane takes no job, so both
+  // send-ups hold a place. The replicator reports the second one served,
+  // which gives its place back while it still waits in the queue. The first
+  // keeps its place until its done, and every place returns once the lane
+  // runs again.
+  task automatic test_served_place();
+    localparam int unsigned WAITING = 490;
+    localparam int unsigned SERVED = 491;
+    localparam int unsigned RETURN_BOUND = 8;
+    int unsigned waited;
+    hold_results = 1;
+    up_held      = 1;
+    install(WAITING, 2, 0, 0, 1, 0, 0);
+    install(SERVED, 2, 0, 0, 1, 0, 0);
+    groups[WAITING].chunks = 0;
+    groups[SERVED].chunks  = 0;
+
+    send_chunk(WAITING, 0);
+    waited = 0;
+    while (!(job_valid[0] && job[0].kind == JOB_UP && job[0].entry == ENTRY_W'(WAITING * 8))) begin
+      step();
+      if (++waited > 5000) fail("first send-up never offered");
+    end
+    send_chunk(SERVED, 0);
+    waited = 0;
+    while (resolved[SERVED*8].state != M_PARTIAL) begin
+      step();
+      if (++waited > 5000) fail("second chunk never sent up");
+    end
+    step(10);
+    if (u_dut.job_places[0] != 2)
+      fail($sformatf("%0d upward places taken by two send-ups, 2 expected", u_dut.job_places[0]));
+
+    served_seqs[SERVED*8] = 0;
+    served_q.push_back(SERVED * 8);
+    waited = 0;
+    while (u_dut.job_places[0] != 1) begin
+      step();
+      if (++waited > RETURN_BOUND) fail("served send-up kept its place in the queue");
+    end
+    step(20);
+    if (u_dut.job_places[0] != 1)
+      fail($sformatf("%0d upward places taken with one send-up served, 1 expected",
+                     u_dut.job_places[0]));
+    if (u_dut.job_count[0] != 1 || !job_valid[0])
+      fail("send-ups left the queue with the upward lane held");
+    send(make_req(SERVED, 0, ctx_table[SERVED].parent_child, KIND_RESULT, groups[SERVED].count[0], 1));
+    wait_answers();
+
+    up_held      = 0;
+    result_q     = {};
+    result_q_at  = {};
+    hold_results = 0;
+    waited       = 0;
+    while (!(resolved[SERVED*8].state inside {M_FINAL, M_DONE}) ||
+           !(resolved[WAITING*8].state inside {M_FINAL, M_DONE})) begin
+      step();
+      if (++waited > 5000) fail("parent's results never became final");
+    end
+    groups[WAITING].chunks   = 1;
+    groups[WAITING].next_seq = 1;
+    groups[SERVED].chunks    = 1;
+    groups[SERVED].next_seq  = 1;
+    drain(20000);
+  endtask
+
   // ===========================================================================
   // Result start under blocked job queues
   // ===========================================================================
@@ -3773,6 +3839,14 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "served_place") begin
+      test_served_place();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "served_result") begin
       test_served_result();
       tests_done = 1;
@@ -3837,7 +3911,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

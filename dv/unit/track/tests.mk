@@ -45,3 +45,5 @@ $(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_S
 $(eval $(call kin_test,track_served_result,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_result,56))
 # Result free of a completed entry whose multicast waits in the job queue
 $(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_spared,57))
+# Place of a send-up that its prepared job has served
+$(eval $(call kin_test,track_served_place,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_place,58))
