@@ -937,8 +937,11 @@ marked as spared when it is taken.
 A queued send-up can carry both marks. The served mark takes it out of the upward query and the spared mark
 out of the entry query of the result free, and neither mark changes the group query. Once handed over, a job
 counts as a reader of its entry until its done, whatever its marks, so the prepared job that absorbs it is
-covered until its last beat leaves. A job handed over in the cycle of the cancel leaves unmarked and is
-counted the same way.
+covered until its last beat leaves. A job handed over in the cycle of its entry's cancel takes the spared
+mark along. Unmarked, it would send its result a second time where it found no prepared job (children that
+break the rules above). Its record would keep the slots from being freed under that read, but the children
+would receive the result twice. ``track_spare_handover`` has the replicator take a held multicast in exactly the cycle of the cancel of
+the entry whose multicast waits at the head, and requires that multicast marked as spared.
 
 A group cancel that matches a slot acts by the slot's state, as listed
 below. A group cancel always follows every job that the tracker produced for the group before it, and the

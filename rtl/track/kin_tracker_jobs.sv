@@ -87,6 +87,7 @@ module kin_tracker_jobs
   logic     [            1:0] pushes;
   logic     [      PTR_W-1:0] second_tail;
   logic     [QUEUE_DEPTH-1:0] served_hit;
+  logic     [QUEUE_DEPTH-1:0] spare_hit;
   logic                       served_return;
   logic                       cancel_return;
   logic                       done_return;
@@ -159,6 +160,15 @@ module kin_tracker_jobs
     end
   end
 
+  // A job handed over in the cycle of its entry's cancel takes the mark along
+  always_comb begin
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      spare_hit[slot] = i_cancel_valid && !i_cancel_group && slot_valid_r[slot] &&
+          slot_job_r[slot].entry == i_cancel_entry &&
+          slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP};
+    end
+  end
+
   // Place returns
   assign served_return = (served_hit & ~slot_served_r) != '0;
   assign cancel_return = head_pop && !load_out && !slot_served_r[head_r];
@@ -181,9 +191,7 @@ module kin_tracker_jobs
             !(slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP})))) begin
         slot_cancel_r[slot] <= 1'b1;
       end
-      if (i_cancel_valid && !i_cancel_group && slot_valid_r[slot] &&
-          slot_job_r[slot].entry == i_cancel_entry &&
-          slot_job_r[slot].kind inside {JOB_MULTICAST, JOB_UP}) begin
+      if (spare_hit[slot]) begin
         slot_spared_r[slot] <= 1'b1;
       end
     end
@@ -231,7 +239,7 @@ module kin_tracker_jobs
   always_ff @(posedge i_clk) begin
     if (load_out) begin
       out_job_r                      <= slot_job_r[head_r];
-      out_spared_r                   <= slot_spared_r[head_r];
+      out_spared_r                   <= slot_spared_r[head_r] || spare_hit[head_r];
       sent_entry_r[sent_free_index]  <= slot_job_r[head_r].entry;
       sent_served_r[sent_free_index] <= slot_served_r[head_r] || served_hit[head_r];
     end

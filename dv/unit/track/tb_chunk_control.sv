@@ -371,6 +371,8 @@ module tb_chunk_control;
   int unsigned served_q[$];
   int unsigned served_seqs[int];
   bit          up_held = 0;
+  // Multicast lane ready only in the cycle of a cancel of this entry
+  int          ready_on_cancel = -1;
   kin_job_t    jobs_seen[$];
   int unsigned spared_seen[$];
   // A lane whose multicasts are taken and then held without a done
@@ -969,6 +971,8 @@ module tb_chunk_control;
 
     for (int lane = 0; lane < 2; lane++) begin
       job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct) && !(lane == 0 && up_held);
+      if (lane == 1 && ready_on_cancel >= 0)
+        job_ready[lane] = cancel_valid && !cancel_group && cancel_entry == ENTRY_W'(ready_on_cancel);
       job_done_valid[lane] = 1'b0;
       job_done_entry[lane] = '0;
       foreach (rep_q[index]) begin
@@ -3674,6 +3678,60 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // A root result's multicast waits at the head of the job queue behind a
+  // multicast held at the queue output. Both children acknowledge the result,
+  // and the replicator takes the held job in exactly the cycle of the cancel
+  // of the completed entry, so the head is handed over in that cycle. It must
+  // still reach the replicator marked as spared.
+  task automatic test_spare_handover();
+    localparam int unsigned FILLER = 250;
+    localparam int unsigned GROUP = 251;
+    localparam int unsigned ENTRY = GROUP * 8;
+    int unsigned waited;
+    ack_pct       = 0;
+    job_ready_pct = 0;
+    install(FILLER, 1, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!(job_valid[1] && job[1].entry == ENTRY_W'(FILLER * 8))) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("filler multicast never offered");
+    end
+    install(GROUP, 2, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!res_start_at.exists(ENTRY)) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("result never started");
+    end
+    step(12);
+    if (u_dut.job_count[1] != 1 || !(job_valid[1] && job[1].entry == ENTRY_W'(FILLER * 8)))
+      fail("multicast not at the head behind the held filler");
+
+    ready_on_cancel = int'(ENTRY);
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(GROUP, 0, child, KIND_ACK, groups[GROUP].count[0], stream_of(child, KIND_ACK)));
+    end
+    wait_answers();
+    if (resolved[ENTRY].state != M_DONE) fail("entry not done after both acknowledgements");
+    waited = 0;
+    while (!(job_valid[1] && job[1].entry == ENTRY_W'(ENTRY))) begin
+      step();
+      if (++waited > 200) fail("multicast not handed over in the cycle of the cancel");
+    end
+    ready_on_cancel = -1;
+    job_ready_pct   = 100;
+    waited          = 0;
+    while (!job_taken(JOB_MULTICAST, ENTRY)) begin
+      step();
+      if (++waited > 200) fail("multicast of the completed entry never taken");
+    end
+    if (!(ENTRY inside {spared_seen}))
+      fail("multicast handed over in the cycle of its entry's cancel not marked as spared");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
   // ===========================================================================
   // Result start under blocked job queues
   // ===========================================================================
@@ -3839,6 +3897,14 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "spare_handover") begin
+      test_spare_handover();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "served_place") begin
       test_served_place();
       tests_done = 1;
@@ -3911,7 +3977,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

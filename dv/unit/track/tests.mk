@@ -47,3 +47,5 @@ $(eval $(call kin_test,track_served_result,tb_chunk_control,$(TRACK_F),$(TRACK_S
 $(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_spared,57))
 # Place of a send-up that its prepared job has served
 $(eval $(call kin_test,track_served_place,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_place,58))
+# Spared mark of a multicast handed over in the cycle of its entry's cancel
+$(eval $(call kin_test,track_spare_handover,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=spare_handover,59))
