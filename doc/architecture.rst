@@ -315,6 +315,16 @@ the handshakes and done pulses at the block's boundary. ``track_jobs_held`` hold
 and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
 unit test checks at its end that all places have returned.
 
+A send-up that the replicator reports served (section 9.2) gives its place back at the report, while it keeps
+its queue entry until it is absorbed. Its prepared job has read every beat by then, and the tracker's job
+reads nothing. The served mark follows the job into its record of jobs handed over, so neither the cancelled
+pop nor the done of a marked job returns the place again. A done of the entry that clears a marked record in
+place of another job's keeps that job's place a little longer, never less. On the upward queue
+``a_places_held`` therefore allows the place count to fall below the queued and handed-over jobs, and the
+queue's own ``a_places`` subtracts the marked jobs exactly. ``track_served_place`` holds the upward lane with
+two send-ups in it, reports the second served, and requires one place taken within 8 cycles and every place
+returned at the end. Before the change both places stayed taken until the lane ran again.
+
 A chunk takes its result start's queue entry in both job queues when the scheduler issues it, which admission
 sees from the prepared job. The result start carries the entry into its lane and never waits for the job
 queues, so its entry is final or partial a few cycles after result beat 0 whatever the replicator holds,
@@ -913,7 +923,27 @@ issues, which ``a_result_once`` allows.
 
 A cancel by entry spares multicasts, send-ups and acknowledgements up in the tracker's job queue, in the
 replicator's queue and in the slots, so a slot whose entry completes or is released before its tracker job
-arrives still absorbs that job. A group cancel that matches a slot acts by the slot's state, as listed
+arrives still absorbs that job. A child acknowledges a result, and sends the chunk that releases it, only once
+it holds the result, so a multicast or send-up spared in the tracker's job queue has already been sent by its
+prepared job. The tracker marks such a job as spared and passes the mark to the replicator with the job, and
+the result free of the entry does not wait for it. Behind jobs for stalled ports it can stay queued for
+thousands of cycles, and the result's slots, its place in the result free queue and the entry's next chunk
+would wait with it. A spared job that finds no prepared job to absorb it, which only a child that breaks
+those rules can cause, enters the lane's queue cancelled and leaves with its done, unread.
+``track_free_spared`` completes a root entry by its acknowledgements while its multicast waits behind eight
+others with the replicator taking nothing, and requires the result free within 200 cycles and the multicast
+marked as spared when it is taken.
+
+A queued send-up can carry both marks. The served mark takes it out of the upward query and the spared mark
+out of the entry query of the result free, and neither mark changes the group query. Once handed over, a job
+counts as a reader of its entry until its done, whatever its marks, so the prepared job that absorbs it is
+covered until its last beat leaves. A job handed over in the cycle of its entry's cancel takes the spared
+mark along. Unmarked, it would send its result a second time where it found no prepared job (children that
+break the rules above). Its record would keep the slots from being freed under that read, but the children
+would receive the result twice. ``track_spare_handover`` has the replicator take a held multicast in exactly the cycle of the cancel of
+the entry whose multicast waits at the head, and requires that multicast marked as spared.
+
+A group cancel that matches a slot acts by the slot's state, as listed
 below. A group cancel always follows every job that the tracker produced for the group before it, and the
 tracker produces no job for a result-start seen while the group is aborting, so an armed job not yet
 absorbed at the cancel will never be claimed.

@@ -71,6 +71,7 @@ module kin_chunk_control
     output logic            [               1:0]                              o_job_valid,
     input  logic            [               1:0]                              i_job_ready,
     output kin_job_t        [               1:0]                              o_job,
+    output logic            [               1:0]                              o_job_spared,
     input  logic            [               1:0]                              i_job_done_valid,
     input  logic            [               1:0][ENTRY_W-1:0]                 i_job_done_entry,
     input  logic                                                              i_served_valid,
@@ -258,6 +259,7 @@ module kin_chunk_control
       .o_job_valid          (o_job_valid),
       .i_job_ready          (i_job_ready),
       .o_job                (o_job),
+      .o_job_spared         (o_job_spared),
       .i_job_done_valid     (i_job_done_valid),
       .i_job_done_entry     (i_job_done_entry),
       .i_served_valid       (i_served_valid),
@@ -435,8 +437,11 @@ module kin_chunk_control
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_job_done_valid[job] |-> held_r[job] != '0);
 
+    // A served send-up gives its place back before it leaves the upward queue
     a_places_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        job == 0 ?
+        int'(job_places[job]) <= int'(job_count[job]) + int'(o_job_valid[job]) + int'(held_r[job]) :
         int'(job_places[job]) == int'(job_count[job]) + int'(o_job_valid[job]) + int'(held_r[job]));
   end
 `endif

@@ -22,3 +22,5 @@ $(eval $(call kin_test,egress_prepared_late,tb_kin_egress,$(EGRESS_TB_F),$(EGRES
 $(eval $(call kin_test,egress_served_timing,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+served_timing,51))
 # Tracker jobs that reach the lane one cycle after their group's cancel
 $(eval $(call kin_test,egress_cancel_handover,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+cancel_handover,52))
+# Spared tracker jobs, absorbed by their prepared job or dropped unread
+$(eval $(call kin_test,egress_spared,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+spared,49))

@@ -88,6 +88,7 @@ module tb_chunk_control;
   logic            [        1:0]                                job_valid;
   logic            [        1:0]                                job_ready;
   kin_job_t        [        1:0]                                job;
+  logic            [        1:0]                                job_spared;
   logic            [        1:0]                                job_done_valid;
   logic            [        1:0][  ENTRY_W-1:0]                 job_done_entry;
   logic                                                       served_valid;
@@ -159,6 +160,7 @@ module tb_chunk_control;
       .o_job_valid       (job_valid),
       .i_job_ready       (job_ready),
       .o_job             (job),
+      .o_job_spared      (job_spared),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
       .i_served_valid    (served_valid),
@@ -369,7 +371,10 @@ module tb_chunk_control;
   int unsigned served_q[$];
   int unsigned served_seqs[int];
   bit          up_held = 0;
+  // Multicast lane ready only in the cycle of a cancel of this entry
+  int          ready_on_cancel = -1;
   kin_job_t    jobs_seen[$];
+  int unsigned spared_seen[$];
   // A lane whose multicasts are taken and then held without a done
   bit          hold_done[2] = '{0, 0};
   int unsigned res_start_at[int];
@@ -966,6 +971,8 @@ module tb_chunk_control;
 
     for (int lane = 0; lane < 2; lane++) begin
       job_ready[lane]      = ($urandom_range(0, 99) < job_ready_pct) && !(lane == 0 && up_held);
+      if (lane == 1 && ready_on_cancel >= 0)
+        job_ready[lane] = cancel_valid && !cancel_group && cancel_entry == ENTRY_W'(ready_on_cancel);
       job_done_valid[lane] = 1'b0;
       job_done_entry[lane] = '0;
       foreach (rep_q[index]) begin
@@ -1308,6 +1315,10 @@ module tb_chunk_control;
         rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
                           multicast: j.kind == JOB_MULTICAST, served: served});
         jobs_seen.push_back(j);
+        if (job_spared[lane]) begin
+          if (!(j.kind inside {JOB_MULTICAST, JOB_UP})) fail("spared job of a kind that is never prepared");
+          spared_seen.push_back(int'(j.entry));
+        end
         on_job(j, done_at);
       end
     end
@@ -3601,6 +3612,126 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // Two non-root chunks send up while the upward lane takes no job, so both
+  // send-ups hold a place. The replicator reports the second one served,
+  // which gives its place back while it still waits in the queue. The first
+  // keeps its place until its done, and every place returns once the lane
+  // runs again.
+  task automatic test_served_place();
+    localparam int unsigned WAITING = 490;
+    localparam int unsigned SERVED = 491;
+    localparam int unsigned RETURN_BOUND = 8;
+    int unsigned waited;
+    hold_results = 1;
+    up_held      = 1;
+    install(WAITING, 2, 0, 0, 1, 0, 0);
+    install(SERVED, 2, 0, 0, 1, 0, 0);
+    groups[WAITING].chunks = 0;
+    groups[SERVED].chunks  = 0;
+
+    send_chunk(WAITING, 0);
+    waited = 0;
+    while (!(job_valid[0] && job[0].kind == JOB_UP && job[0].entry == ENTRY_W'(WAITING * 8))) begin
+      step();
+      if (++waited > 5000) fail("first send-up never offered");
+    end
+    send_chunk(SERVED, 0);
+    waited = 0;
+    while (resolved[SERVED*8].state != M_PARTIAL) begin
+      step();
+      if (++waited > 5000) fail("second chunk never sent up");
+    end
+    step(10);
+    if (u_dut.job_places[0] != 2)
+      fail($sformatf("%0d upward places taken by two send-ups, 2 expected", u_dut.job_places[0]));
+
+    served_seqs[SERVED*8] = 0;
+    served_q.push_back(SERVED * 8);
+    waited = 0;
+    while (u_dut.job_places[0] != 1) begin
+      step();
+      if (++waited > RETURN_BOUND) fail("served send-up kept its place in the queue");
+    end
+    step(20);
+    if (u_dut.job_places[0] != 1)
+      fail($sformatf("%0d upward places taken with one send-up served, 1 expected",
+                     u_dut.job_places[0]));
+    if (u_dut.job_count[0] != 1 || !job_valid[0])
+      fail("send-ups left the queue with the upward lane held");
+    send(make_req(SERVED, 0, ctx_table[SERVED].parent_child, KIND_RESULT, groups[SERVED].count[0], 1));
+    wait_answers();
+
+    up_held      = 0;
+    result_q     = {};
+    result_q_at  = {};
+    hold_results = 0;
+    waited       = 0;
+    while (!(resolved[SERVED*8].state inside {M_FINAL, M_DONE}) ||
+           !(resolved[WAITING*8].state inside {M_FINAL, M_DONE})) begin
+      step();
+      if (++waited > 5000) fail("parent's results never became final");
+    end
+    groups[WAITING].chunks   = 1;
+    groups[WAITING].next_seq = 1;
+    groups[SERVED].chunks    = 1;
+    groups[SERVED].next_seq  = 1;
+    drain(20000);
+  endtask
+
+  // A root result's multicast waits at the head of the job queue behind a
+  // multicast held at the queue output. Both children acknowledge the result,
+  // and the replicator takes the held job in exactly the cycle of the cancel
+  // of the completed entry, so the head is handed over in that cycle. It must
+  // still reach the replicator marked as spared.
+  task automatic test_spare_handover();
+    localparam int unsigned FILLER = 250;
+    localparam int unsigned GROUP = 251;
+    localparam int unsigned ENTRY = GROUP * 8;
+    int unsigned waited;
+    ack_pct       = 0;
+    job_ready_pct = 0;
+    install(FILLER, 1, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!(job_valid[1] && job[1].entry == ENTRY_W'(FILLER * 8))) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("filler multicast never offered");
+    end
+    install(GROUP, 2, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!res_start_at.exists(ENTRY)) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("result never started");
+    end
+    step(12);
+    if (u_dut.job_count[1] != 1 || !(job_valid[1] && job[1].entry == ENTRY_W'(FILLER * 8)))
+      fail("multicast not at the head behind the held filler");
+
+    ready_on_cancel = int'(ENTRY);
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(GROUP, 0, child, KIND_ACK, groups[GROUP].count[0], stream_of(child, KIND_ACK)));
+    end
+    wait_answers();
+    if (resolved[ENTRY].state != M_DONE) fail("entry not done after both acknowledgements");
+    waited = 0;
+    while (!(job_valid[1] && job[1].entry == ENTRY_W'(ENTRY))) begin
+      step();
+      if (++waited > 200) fail("multicast not handed over in the cycle of the cancel");
+    end
+    ready_on_cancel = -1;
+    job_ready_pct   = 100;
+    waited          = 0;
+    while (!job_taken(JOB_MULTICAST, ENTRY)) begin
+      step();
+      if (++waited > 200) fail("multicast of the completed entry never taken");
+    end
+    if (!(ENTRY inside {spared_seen}))
+      fail("multicast handed over in the cycle of its entry's cancel not marked as spared");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
   // ===========================================================================
   // Result start under blocked job queues
   // ===========================================================================
@@ -3697,6 +3828,89 @@ module tb_chunk_control;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Result free behind a spared multicast
+  // ---------------------------------------------------------------------------
+  // A root result's multicast waits in the job queue behind eight other
+  // multicasts while the replicator takes nothing. Both children acknowledge
+  // the result, which the job prepared at issue has sent, so the cancel of
+  // the entry spares the multicast and the result's slots must be freed at
+  // once. The multicast must then reach the replicator marked as spared.
+  task automatic test_free_spared();
+    localparam int unsigned GROUP = 240;
+    localparam int unsigned ENTRY = GROUP * 8;
+    localparam int unsigned FREE_BOUND = 200;
+    int unsigned waited;
+    bit          freed;
+    ack_pct       = 0;
+    job_ready_pct = 0;
+    for (int index = 0; index < 8; index++) install(241 + index, 1, 1, 0, 1, 0, 1);
+    for (int index = 0; index < 600; index++) begin
+      pump_groups();
+      step();
+    end
+    install(GROUP, 2, 1, 0, 1, 0, 1);
+    waited = 0;
+    while (!res_start_at.exists(ENTRY)) begin
+      pump_groups();
+      step();
+      if (++waited > 2000) fail("result never started");
+    end
+    step(12);
+    if (job_taken(JOB_MULTICAST, ENTRY)) fail("multicast left the queue with the replicator blocked");
+    for (int child = 0; child < 2; child++) begin
+      send(make_req(GROUP, 0, child, KIND_ACK, groups[GROUP].count[0], stream_of(child, KIND_ACK)));
+    end
+    wait_answers();
+    if (resolved[ENTRY].state != M_DONE) fail("entry not done after both acknowledgements");
+
+    freed  = 0;
+    waited = 0;
+    while (!freed) begin
+      foreach (frees_seen[index]) begin
+        freed |= (frees_seen[index].mode == FREE_RESULT && int'(frees_seen[index].entry) == ENTRY);
+      end
+      if (freed) break;
+      step();
+      if (++waited > FREE_BOUND) fail("result of a completed entry held by its spared multicast");
+    end
+    $display("result freed %0d cycles after the acknowledgements with its multicast queued", waited);
+
+    job_ready_pct = 100;
+    waited = 0;
+    while (!job_taken(JOB_MULTICAST, ENTRY)) begin
+      step();
+      if (++waited > 2000) fail("spared multicast never reached the replicator");
+    end
+    if (!(ENTRY inside {spared_seen})) fail("multicast of the completed entry not marked as spared");
+    ack_pct = 100;
+    run_until_delivered(40000);
+  endtask
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "free_spared") begin
+      test_free_spared();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "spare_handover") begin
+      test_spare_handover();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "served_place") begin
+      test_served_place();
+      tests_done = 1;
+    end
+  end
+
   initial begin
     wait (tests_go);
     if (test_name == "served_result") begin
@@ -3763,7 +3977,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

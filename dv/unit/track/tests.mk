@@ -43,3 +43,9 @@ $(eval $(call kin_test,track_parent_child,tb_chunk_control,$(TRACK_F),$(TRACK_SR
 $(eval $(call kin_test,track_start_blocked,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=start_blocked,55))
 # Parent's result behind a send-up that its prepared job has served
 $(eval $(call kin_test,track_served_result,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_result,56))
+# Result free of a completed entry whose multicast waits in the job queue
+$(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=free_spared,57))
+# Place of a send-up that its prepared job has served
+$(eval $(call kin_test,track_served_place,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_place,58))
+# Spared mark of a multicast handed over in the cycle of its entry's cancel
+$(eval $(call kin_test,track_spare_handover,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=spare_handover,59))
