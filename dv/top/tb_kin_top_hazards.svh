@@ -155,6 +155,58 @@ function automatic string hz_waiting();
   return $sformatf("%0d children waiting:%s", shown, text);
 endfunction
 
+// -----------------------------------------------------------------------------
+// Counter trace
+// -----------------------------------------------------------------------------
+// With +hz_trace, port 0's counts and the pool registers are read in turn
+// during the run and printed when they change. The reads drive the AXI4-Lite
+// read channel directly, because the host's reads draw a random protection
+// value and would shift the random sequence of the ports' ready patterns.
+localparam int HZ_TRACE_REGS = 9;
+
+bit hz_tracing;
+bit hz_trace_busy;
+
+task automatic hz_trace_read(input logic [15:0] address, output logic [31:0] value);
+  host.o_arvalid <= 1'b1;
+  host.o_araddr  <= address;
+  host.o_arprot  <= 3'd0;
+  host.o_rready  <= 1'b1;
+  do @(posedge clk); while (!host.i_arready);
+  host.o_arvalid <= 1'b0;
+  do @(posedge clk); while (!host.i_rvalid);
+  value = host.i_rdata;
+  host.o_rready <= 1'b0;
+  @(posedge clk);
+endtask
+
+// Port 0's accepted, NO_SPACE, REPLAY and DUPLICATE counts, bank 0's free
+// slots and the charged slots of banks 0 to 3, with the model's charges
+task automatic hz_trace_loop();
+  logic [15:0] address[HZ_TRACE_REGS];
+  logic [31:0] value[HZ_TRACE_REGS];
+  logic [31:0] shown[HZ_TRACE_REGS];
+  address = '{host.REG_PORT_COUNT + 16'(4 * DROP_NONE), host.REG_PORT_COUNT + 16'(4 * DROP_NO_SPACE),
+              host.REG_PORT_COUNT + 16'(4 * DROP_REPLAY), host.REG_PORT_COUNT + 16'(4 * DROP_DUPLICATE),
+              host.REG_POOL_FREE, host.REG_POOL_CHARGED, host.REG_POOL_CHARGED + 16'd16,
+              host.REG_POOL_CHARGED + 16'd32, host.REG_POOL_CHARGED + 16'd48};
+  foreach (shown[i]) shown[i] = '1;
+  hz_trace_busy = 1'b1;
+  while (hz_tracing) begin
+    longint started;
+    started = cycle;
+    foreach (address[i]) hz_trace_read(address[i], value[i]);
+    if (value != shown) begin
+      $display("hz trace: cycles %0d-%0d port 0 accepted %0d NO_SPACE %0d REPLAY %0d DUPLICATE %0d, bank 0 free %0d, charged %0d %0d %0d %0d, model %0d %0d %0d %0d",
+               started, cycle, value[0], value[1], value[2], value[3], value[4], value[5], value[6], value[7],
+               value[8], model.bank_charged(0), model.bank_charged(1), model.bank_charged(2),
+               model.bank_charged(3));
+      shown = value;
+    end
+  end
+  hz_trace_busy = 1'b0;
+endtask
+
 // Runs until every child holds every result, failing when nothing moves for
 // stall_limit cycles
 task automatic hz_run(input int stall_limit);
@@ -166,6 +218,12 @@ task automatic hz_run(input int stall_limit);
   engine_out.delete();
   last_progress = cycle;
   last_results  = results_seen;
+  hz_tracing    = $test$plusargs("hz_trace");
+  if (hz_tracing) begin
+    fork
+      hz_trace_loop();
+    join_none
+  end
   forever begin
     @(negedge clk);
     hz_watch();
@@ -184,6 +242,8 @@ task automatic hz_run(input int stall_limit);
     end
   end
   $display("windowed run: every child holds all %0d results at cycle %0d", hz_chunks, cycle);
+  hz_tracing = 1'b0;
+  wait (!hz_trace_busy);
 endtask
 
 task automatic hz_read_counts(output longint totals[NUM_DROP_REASONS]);
@@ -194,6 +254,20 @@ task automatic hz_read_counts(output longint totals[NUM_DROP_REASONS]);
       host.port_count(p, r, value);
       totals[r] += value;
     end
+  end
+endtask
+
+// Counts of every port against the model's, ahead of the counter check that
+// stops at the first difference
+task automatic hz_show_ports();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    logic [31:0] value[NUM_DROP_REASONS];
+    for (int r = 0; r < NUM_DROP_REASONS; r++) host.port_count(p, r, value[r]);
+    $display("windowed run: port %0d accepted %0d model %0d, NO_SPACE %0d model %0d with %0d uncertain, DUPLICATE %0d model %0d, REPLAY %0d model %0d with %0d either way",
+             p, value[DROP_NONE], model.predicted[p][DROP_NONE], value[DROP_NO_SPACE],
+             model.predicted[p][DROP_NO_SPACE], model.uncertain[p], value[DROP_DUPLICATE],
+             model.predicted[p][DROP_DUPLICATE], value[DROP_REPLAY], model.predicted[p][DROP_REPLAY],
+             model.maybe_replay[p]);
   end
 endtask
 
@@ -246,6 +320,7 @@ task automatic hz_finish();
   // releases it, so no acknowledgement is unexpected and no chunk overruns
   if (totals[DROP_UNEXPECTED] != 0) kin_fail($sformatf("%0d packets dropped as UNEXPECTED", totals[DROP_UNEXPECTED]));
   if (totals[DROP_OVERRUN] != 0) kin_fail($sformatf("%0d contributions dropped as OVERRUN", totals[DROP_OVERRUN]));
+  hz_show_ports();
   check_counters();
   check_errlog();
   check_pools_model();
