@@ -93,6 +93,7 @@ if [ "$mode" = "build" ]; then
   # compilers would then share the tokens of the calling make. The build is
   # taken out of that jobserver, so that --build-jobs holds.
   start=$(date +%s.%N)
+  touch "$dir/started"
   TIMEFORMAT='%U %S'
   { time env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
       "${VERILATOR:-verilator}" "$@" --top-module "$top" -Mdir "$dir/obj" -o ../sim \
@@ -101,7 +102,18 @@ if [ "$mode" = "build" ]; then
   seconds "$top $(basename "$dir")"
   [ $rc -eq 0 ] || status "FAIL build error, see $dir/build.log"
   [ -x "$dir/sim" ] || status "FAIL no binary, see $dir/build.log"
-  inputs "$@" > "$dir/inputs.new" && mv "$dir/inputs.new" "$dir/inputs"
+  # A file edited while the build ran may not be in the binary, so its
+  # inputs are not recorded and the next run builds again
+  inputs "$@" > "$dir/inputs.new"
+  changed=$(sed -n 's/^[0-9a-f]\{40\}  //p' "$dir/inputs.new" | while read -r file; do
+    [ "$file" -nt "$dir/started" ] && echo "$file"
+  done)
+  if [ -n "$changed" ]; then
+    echo "run_test: changed during the build, inputs not recorded: $changed" >> "$dir/build.log"
+    rm -f "$dir/inputs.new"
+  else
+    mv "$dir/inputs.new" "$dir/inputs"
+  fi
   status "PASS"
 fi
 
