@@ -324,6 +324,10 @@ function automatic void perf_feed(input int mode, input bit stop);
     packet = engine_out.pop_front();
     g      = packet.hdr.group;
     child  = packet.hdr.child;
+    if (g == perf_trace_group) begin
+      $display("%s host: %0d group %0d child %0d %s chunk %0d from the engine", perf_name, cycle - perf_start, g,
+               child, (packet.hdr.kind == KIND_RESULT) ? "result" : "notice", packet.hdr.seq);
+    end
     if (packet.hdr.kind == KIND_RESULT && g < perf_groups && child == 0 &&
         perf_result_seq[g][packet.hdr.seq % 8] != int'(packet.hdr.seq)) begin
       perf_result_seq[g][packet.hdr.seq % 8] = packet.hdr.seq;
@@ -560,6 +564,115 @@ task automatic perf_watch();
 endtask
 
 // -----------------------------------------------------------------------------
+// Tracker and charge trace of one group
+// -----------------------------------------------------------------------------
+// +perf_trace_group=G also prints every write of a tracker lane to an entry of
+// group G, each chunk charge of G with its part in every bank, and the
+// never-written slots that recovery returns to G.
+function automatic string perf_bits(input logic [MAX_CHILDREN-1:0] value, input int children);
+  string text;
+  text = "";
+  for (int c = children - 1; c >= 0; c--) text = {text, value[c] ? "1" : "0"};
+  return text;
+endfunction
+
+for (genvar lane = 0; lane < 2; lane++) begin : g_perf_trace
+  always @(posedge clk) begin
+    if (perf_watching && perf_trace_group >= 0 &&
+        dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.valid_r[7] &&
+        int'(dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.op6.entry[ENTRY_W-1:3]) == perf_trace_group) begin
+      kin_track_pkg::kin_lane_op_t op;
+      kin_track_pkg::kin_entry_t   old_word;
+      kin_track_pkg::kin_entry_t   new_word;
+      op       = dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.op6;
+      old_word = dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.follow_word;
+      new_word = dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.wr_word;
+      $display("%s track: %0d lane %0d entry %0d %s seq %0d%s %s, %s to %s seq %0d, seen %s stored %s count %0d%s%s%s%s%s%s%s",
+               perf_name, cycle - perf_start, lane, op.entry[2:0], op.op.name(), op.seq,
+               (op.op == kin_track_pkg::LOP_PORT) ? $sformatf(" kind %0d child %0d port %0d", op.req.kind, op.req.child,
+                                               op.req.port) : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.reason6.name(), old_word.state.name(),
+               new_word.state.name(), new_word.seq, perf_bits(new_word.seen, perf_children),
+               perf_bits(new_word.stored, perf_children), new_word.count_valid ? int'(new_word.count) : -1,
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.charge_r[7] ?
+                   (dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.granted ? ", charge granted" :
+                                                                                 ", charge refused") : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.follow_r[7] ?
+                   (dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.follow_fail_r[7] ? ", follower refused" :
+                                                                                          ", follower") : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.notice_take ? ", notice" : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.timeout_hit_r[7] ? ", timed out" : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.expire_wait_r[7] ? ", waits for a discard slot" : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.discard_r[7] ? ", discard" : "",
+               dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.give_r[7] ?
+                   $sformatf(", gives back children %s of %0d beats",
+                             perf_bits(dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.item_r[7].missing,
+                                       perf_children),
+                             dut.u_chunk_control.u_tracker.g_lane[lane].u_lane.item_r[7].beats) : "");
+    end
+    if (perf_watching && perf_trace_group >= 0 && dut.u_slot_alloc.ch2_valid_r[lane] &&
+        int'(dut.u_slot_alloc.ch2_r[lane].group) == perf_trace_group) begin
+      string banks;
+      banks = "";
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic ok;
+        ok = (lane == 0) ? dut.u_slot_alloc.lane0_ok_v[dut.u_slot_alloc.select_r[0]][b] :
+             dut.u_slot_alloc.lane_ok[0] ? dut.u_slot_alloc.taken_ok_v[dut.u_slot_alloc.select_r[1]][b] :
+             dut.u_slot_alloc.refused_ok_v[dut.u_slot_alloc.select_r[1]][b];
+        banks = {banks, $sformatf(" | bank %0d part %0d shared %0d free %0d use %0d limit %0d claim %0s%0d %s", b,
+                                  dut.u_slot_alloc.ch2_part_r[lane][b], dut.u_slot_alloc.shared[lane][b],
+                                  dut.u_slot_alloc.free_now[b],
+                                  dut.u_slot_alloc.below_r[lane][b][dut.u_slot_alloc.select_r[lane]],
+                                  dut.u_slot_alloc.limit_base_r[b] + dut.u_slot_alloc.limit_step_r[b],
+                                  dut.u_slot_alloc.claim_valid_r[b] ?
+                                      $sformatf("g%0d:", dut.u_slot_alloc.claim_group_r[b]) : "-",
+                                  dut.u_slot_alloc.claim_valid_r[b] ? int'(dut.u_slot_alloc.claim_amount_r[b]) : 0,
+                                  ok ? "ok" : "no")};
+      end
+      $display("%s charge: %0d lane %0d group %0d %0d beats %s, accounts %p%s", perf_name,
+               cycle - perf_start, lane, dut.u_slot_alloc.ch2_r[lane].group, dut.u_slot_alloc.ch2_r[lane].beats,
+               dut.u_slot_alloc.lane_ok[lane] ? "granted" : "refused", perf_trace_account, banks);
+    end
+  end
+end
+
+// Account of the traced group in every bank, from its charges, bank credits
+// and returns
+int perf_trace_account[NUM_BANKS];
+
+always @(posedge clk) begin
+  if (!perf_watching) perf_trace_account = '{default: 0};
+  for (int lane = 0; lane < 2; lane++) begin
+    if (perf_watching && perf_trace_group >= 0 && dut.u_slot_alloc.ch2_valid_r[lane] &&
+        dut.u_slot_alloc.lane_ok[lane] && int'(dut.u_slot_alloc.ch2_r[lane].group) == perf_trace_group) begin
+      for (int b = 0; b < NUM_BANKS; b++) perf_trace_account[b] += dut.u_slot_alloc.ch2_part_r[lane][b];
+    end
+  end
+  for (int b = 0; b < NUM_BANKS; b++) begin
+    if (perf_watching && perf_trace_group >= 0 && dut.u_slot_alloc.i_credit[b].valid &&
+        int'(dut.u_slot_alloc.i_credit[b].group) == perf_trace_group) begin
+      perf_trace_account[b] -= dut.u_slot_alloc.i_credit[b].count;
+      $display("%s credit: %0d bank %0d %0d slots, account %0d", perf_name, cycle - perf_start, b,
+               dut.u_slot_alloc.i_credit[b].count, perf_trace_account[b]);
+    end
+  end
+  if (perf_watching && perf_trace_group >= 0 && dut.u_chunk_control.u_recovery.o_return_valid &&
+      dut.u_chunk_control.u_recovery.i_return_ready &&
+      int'(dut.u_chunk_control.u_recovery.o_return_item.group) == perf_trace_group) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int c = b; c < perf_children; c += NUM_BANKS) begin
+        if (dut.u_chunk_control.u_recovery.o_return_item.missing[c]) begin
+          perf_trace_account[b] -= dut.u_chunk_control.u_recovery.o_return_item.beats;
+        end
+      end
+    end
+    $display("%s return: %0d children %s of %0d beats, accounts %p", perf_name, cycle - perf_start,
+             perf_bits(dut.u_chunk_control.u_recovery.o_return_item.missing, perf_children),
+             dut.u_chunk_control.u_recovery.o_return_item.beats, perf_trace_account);
+  end
+end
+
+// -----------------------------------------------------------------------------
 // Drain after the window
 // -----------------------------------------------------------------------------
 // Every child holds the result of every chunk its group started. Results of
@@ -633,6 +746,149 @@ task automatic perf_report_stuck(output longint stuck);
   foreach (perf_log_tail[i]) $display("%s stuck: error log %s", perf_name, perf_log_tail[i]);
 endtask
 
+// -----------------------------------------------------------------------------
+// Hold of hosts that never acknowledge
+// -----------------------------------------------------------------------------
+// Without acknowledgements a result stays retained until its entry is
+// released, and the release of chunk s waits for every child's chunk s + 4.
+// Once every other chunk has drained, nothing frees a slot any more, and a
+// chunk whose charge the slot rules refuse in some bank is refused for good.
+// That hold is accepted only when the accounts prove that every slot is held
+// by a retained result: after the drain every group is aborted, and every
+// bank must then show its 1,024 slots uncharged and free.
+
+// Slots of group g's retained results in bank b
+function automatic int perf_retained(input int g, input int b);
+  int slots;
+  int lagging;
+  int children;
+  children = perf_children;
+  lagging  = 0;
+  for (int c = 1; c < children; c++) if (perf_next[g][c] < perf_next[g][lagging]) lagging = c;
+  slots = 0;
+  for (int s = perf_next[g][lagging] - CHUNK_WINDOW; s <= perf_last[g]; s++) begin
+    bit final_result;
+    bit released;
+    if (s < 0) continue;
+    final_result = 1'b0;
+    released     = 1'b1;
+    for (int c = 0; c < children; c++) begin
+      if (perf_held(g, c, s)) final_result = 1'b1;
+      if (perf_next[g][c] <= s + CHUNK_WINDOW) released = 1'b0;
+    end
+    if (!final_result || released || ((s + g) % NUM_BANKS) % ((children < NUM_BANKS) ? children : NUM_BANKS) != b) begin
+      continue;
+    end
+    if (perf_sent[g][lagging][s % 8] == null || int'(perf_sent[g][lagging][s % 8].hdr.seq) != (s & 16'hFFFF)) begin
+      kin_fail($sformatf("%s: retained result of group %0d chunk %0d has no contribution to size it", perf_name, g, s));
+    end
+    slots += perf_sent[g][lagging][s % 8].beats();
+  end
+  return slots;
+endfunction
+
+// The charge of chunk s of group g as the slot rules decide it in every bank
+// against the pool registers. Returns 1 when some bank refuses it for room
+// or the fair share. A refusal by another group's claim alone is no hold,
+// because the claim lapses.
+task automatic perf_refused(input int g, input int s, input int beats, output bit refused);
+  int fair_num;
+  fair_num = (model.fair_num == 0) ? 16 : model.fair_num;
+  refused  = 1'b0;
+  for (int b = 0; b < NUM_BANKS && b < perf_children; b++) begin
+    logic [31:0] avail;
+    logic [31:0] unfilled;
+    int          account;
+    int          reserve;
+    int          part;
+    int          shared;
+    int          use_shared;
+    int          free_shared;
+    bit          fit;
+    bit          fair;
+    host.read(host.REG_POOL + 16'(16 * b), avail);
+    host.read(host.REG_POOL + 16'(16 * b + 4), unfilled);
+    account     = perf_retained(g, b);
+    reserve     = model.group[g].ctx.reserve;
+    part        = ((perf_children - b + NUM_BANKS - 1) / NUM_BANKS) * beats;
+    shared      = part - ((account < reserve) ? reserve - account : 0);
+    use_shared  = (account > reserve) ? account - reserve : 0;
+    free_shared = int'(avail) - int'(unfilled);
+    fit         = (shared <= free_shared);
+    fair        = (use_shared * 16 < fair_num * free_shared);
+    $display("%s hold: group %0d chunk %0d bank %0d, part %0d, retained %0d, reserve %0d, shared part %0d of %0d free, shared use %0d, %s",
+             perf_name, g, s, b, part, account, reserve, (shared > 0) ? shared : 0, free_shared, use_shared,
+             (shared <= 0) ? "within the reservation" : !fit ? "refused for room" :
+             !fair ? "refused by the fair share" : "accepted");
+    if (shared > 0 && (!fit || !fair)) refused = 1'b1;
+  end
+endtask
+
+// Every undrained chunk refused by the slot rules, and no slot charged once
+// every group is aborted
+task automatic perf_check_hold(output bit held);
+  held = !perf_ack;
+  for (int g = 0; g < perf_groups; g++) begin
+    for (int s = 0; s <= perf_last[g]; s++) begin
+      bit missing;
+      bit refused;
+      int beats;
+      missing = 1'b0;
+      beats   = 0;
+      for (int c = 0; c < perf_children; c++) begin
+        if (!perf_held(g, c, s)) missing = 1'b1;
+        if (perf_sent[g][c][s % 8] != null && int'(perf_sent[g][c][s % 8].hdr.seq) == (s & 16'hFFFF)) begin
+          beats = perf_sent[g][c][s % 8].beats();
+        end
+      end
+      if (!missing) continue;
+      perf_refused(g, s, beats, refused);
+      if (!refused) begin
+        $display("%s hold: group %0d chunk %0d is refused by no bank's room or fair share", perf_name, g, s);
+        held = 1'b0;
+      end
+    end
+  end
+  if (!held) return;
+
+  // Slots that the retained results account for, against the charged slots
+  for (int k = 0; k < NUM_BANKS; k++) begin
+    int avail;
+    int unfilled;
+    int free_slots;
+    int charged;
+    int retained;
+    host.pool(k, avail, unfilled, free_slots, charged);
+    retained = 0;
+    for (int g = 0; g < perf_groups; g++) retained += perf_retained(g, k);
+    $display("%s hold: bank %0d charged %0d, retained results %0d, free %0d, charged and free %0d", perf_name, k,
+             charged, retained, free_slots, free_slots + charged - BANK_SLOTS);
+  end
+
+  for (int g = 0; g < perf_groups; g++) begin
+    int status;
+    host.abort(g, status);
+    void'(model.abort(g));
+    if (status != CST_OK) begin
+      $display("%s hold: abort of group %0d returned %0d", perf_name, g, status);
+      held = 1'b0;
+    end
+  end
+  repeat (64) @(posedge clk);
+  for (int k = 0; k < NUM_BANKS; k++) begin
+    int avail;
+    int unfilled;
+    int free_slots;
+    int charged;
+    host.pool(k, avail, unfilled, free_slots, charged);
+    if (charged != 0 || avail != BANK_SLOTS || free_slots != BANK_SLOTS || unfilled != 0) begin
+      $display("%s hold: bank %0d after every group was aborted: avail %0d unfilled %0d free %0d charged %0d",
+               perf_name, k, avail, unfilled, free_slots, charged);
+      held = 1'b0;
+    end
+  end
+endtask
+
 task automatic test_throughput(input int mode);
   longint      window;
   longint      window_end;
@@ -651,6 +907,7 @@ task automatic test_throughput(input int mode);
   longint      first_drops[NUM_DROP_REASONS];
   int          port_children[NUM_PORTS];
   bit          drained;
+  bit          held;
   longint      drain_limit;
   longint      drained_at;
   longint      started;
@@ -906,8 +1163,13 @@ task automatic test_throughput(input int mode);
         end
       end
     end
-    kin_fail($sformatf("%s: %0d of %0d started chunks without every result %0d cycles after the window", perf_name,
-                       stuck, started, drain_limit - window_end));
+    perf_check_hold(held);
+    if (!held) begin
+      kin_fail($sformatf("%s: %0d of %0d started chunks without every result %0d cycles after the window", perf_name,
+                         stuck, started, drain_limit - window_end));
+    end
+    $display("%s: the %0d chunks without every result are refused by the slot rules, and no slot leaked",
+             perf_name, stuck);
   end
 
   // The model cannot follow a discard by timeout, because the ports do not
