@@ -753,9 +753,11 @@ endtask
 // released, and the release of chunk s waits for every child's chunk s + 4.
 // Once every other chunk has drained, nothing frees a slot any more, and a
 // chunk whose charge the slot rules refuse in some bank is refused for good.
-// That hold is accepted only when the accounts prove that every slot is held
-// by a retained result: after the drain every group is aborted, and every
-// bank must then show its 1,024 slots uncharged and free.
+// The check below prints that arithmetic for every unanswered chunk and,
+// when every one is refused, aborts every group and prints any bank whose
+// slots are not all uncharged and free. It is a report only, and the drain
+// still fails, because a chunk that holds a charge at the end is counted in
+// the pool registers it is judged against.
 
 // Slots of group g's retained results in bank b
 function automatic int perf_retained(input int g, input int b);
@@ -1164,12 +1166,8 @@ task automatic test_throughput(input int mode);
       end
     end
     perf_check_hold(held);
-    if (!held) begin
-      kin_fail($sformatf("%s: %0d of %0d started chunks without every result %0d cycles after the window", perf_name,
-                         stuck, started, drain_limit - window_end));
-    end
-    $display("%s: the %0d chunks without every result are refused by the slot rules, and no slot leaked",
-             perf_name, stuck);
+    kin_fail($sformatf("%s: %0d of %0d started chunks without every result %0d cycles after the window", perf_name,
+                       stuck, started, drain_limit - window_end));
   end
 
   // The model cannot follow a discard by timeout, because the ports do not
