@@ -938,6 +938,17 @@ function automatic kin_drop_e st_take_result(kin_packet packet);
   return st_force(packet, DROP_NONE, 1'b0);
 endfunction
 
+// Received packets not yet decided, whether handed over or still being sent
+function automatic void st_in_flight(output kin_packet packets[$]);
+  packets.delete();
+  foreach (st_events[i]) if (!st_event_out[i]) packets.push_back(st_events[i]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0) packets.push_back(drv[p].active[v]);
+    end
+  end
+endfunction
+
 // Two headers whose decisions may have come in either order, because the
 // engine decides a header between its arrival and its exit from the FIFO
 function automatic bit st_header_near(kin_packet one, kin_packet other);
@@ -959,19 +970,14 @@ endfunction
 // packet shows later, and a retransmission or result from another stream
 // decided first may have queued a resend or landed.
 function automatic bit st_partial_contested(kin_packet packet, kin_entry entry);
+  kin_packet flight[$];
   foreach (entry.jobs[j]) begin
     if ((entry.jobs[j].kind == JOB_SEND_UP || entry.jobs[j].kind == JOB_RESEND) && entry.jobs[j].pending != 0) begin
       return 1'b1;
     end
   end
-  foreach (st_events[i]) if (!st_event_out[i] && st_chunk_rival(st_events[i], packet)) return 1'b1;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0 && st_chunk_rival(drv[p].active[v], packet)) begin
-        return 1'b1;
-      end
-    end
-  end
+  st_in_flight(flight);
+  foreach (flight[i]) if (st_chunk_rival(flight[i], packet)) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -984,24 +990,15 @@ endfunction
 // error log cannot tell apart, that arrived before the log entry the result
 // would claim was read and is not yet decided
 function automatic bit st_log_rival(kin_packet packet);
-  int     at;
-  longint read;
+  kin_packet flight[$];
+  int        at;
+  longint    read;
   at = st_find_log(packet, DROP_DUPLICATE);
   if (at < 0) return 1'b0;
   read = st_log[at].last;
-  foreach (st_events[i]) begin
-    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet) &&
-        st_events[i].first_cycle <= read) begin
-      return 1'b1;
-    end
-  end
-  for (int v = 0; v < NUM_VCS; v++) begin
-    kin_packet sending;
-    sending = drv[packet.port].active[v];
-    if (sending != null && drv[packet.port].beat_index[v] != 0 && sending != packet &&
-        st_same_log_key(sending, packet) && sending.first_cycle <= read) begin
-      return 1'b1;
-    end
+  st_in_flight(flight);
+  foreach (flight[i]) begin
+    if (flight[i] != packet && st_same_log_key(flight[i], packet) && flight[i].first_cycle <= read) return 1'b1;
   end
   return 1'b0;
 endfunction
