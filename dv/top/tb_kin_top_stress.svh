@@ -114,6 +114,7 @@ kin_packet      st_faulty[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 bit             st_discarded[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_result_failed[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_chunk_refused[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
+kin_packet      st_straddle[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
 
 // Open chunks and their bank 0 charge, which the budget bounds until every
 // child's result has left, and the chunks that each tracker entry served
@@ -193,6 +194,8 @@ longint         st_results_total;
 longint         st_refusals;
 longint         st_pair_duplicates;
 longint         st_caught_count;
+longint         st_straddles;
+longint         st_straddles_stored;
 longint         st_result_choices;
 longint         st_notices_seen;
 longint         st_notices_owed;
@@ -460,6 +463,7 @@ function automatic void st_try_send(input int id);
     st_hold[index][slot]      = 0;
     st_result_failed[index][slot] = -1;
     st_chunk_refused[index][slot] = -1;
+    for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[index][slot][c] = null;
     if (model.verbose) begin
       $display("stress: cycle %0d group %0d chunk %0d seq %0d: %0d beats from child %0d on port %0d", cycle, g,
                chunk, st_real_seq(index, chunk), st_beats[index][slot], child, st_port[index][child]);
@@ -869,7 +873,12 @@ function automatic bit st_pair_refused(kin_packet packet);
 endfunction
 
 // A contribution decided before its chunk's late error was found is not
-// stored once the discard ends, whether its last beat landed or it was stopped
+// stored once the discard ends, whether its last beat landed or it was stopped.
+// The engine decides a header between its arrival and its exit from the FIFO,
+// so a header that arrived before the faulty tail left the FIFO is taken as
+// caught even when it left the FIFO later. Such a copy may still have been
+// decided after the discard and stored anew, which a later copy of its child
+// logged as a duplicate shows.
 function automatic bit st_caught(kin_packet packet);
   int        index;
   int        slot;
@@ -879,7 +888,49 @@ function automatic bit st_caught(kin_packet packet);
   faulty = st_faulty[index][slot];
   if (faulty == null || !st_discarded[index][slot] || faulty == packet) return 1'b0;
   if (st_chunk[index][slot] != st_chunk_of(index, packet.hdr.seq)) return 1'b0;
-  return packet.header_exit <= faulty.tail_exit + STRESS_LANDING;
+  if (packet.first_cycle > faulty.tail_exit + STRESS_LANDING) return 1'b0;
+  if (packet.header_exit > faulty.tail_exit + STRESS_LANDING) begin
+    kin_entry entry;
+    entry          = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+    packet.outcome = int'(DROP_NONE);
+    entry.doubtful[packet.hdr.child].push_back(packet);
+    st_straddle[index][slot][packet.hdr.child] = packet;
+    st_straddles++;
+  end
+  return 1'b1;
+endfunction
+
+// The model holds the copy as doubtful, so that a result of the engine's
+// that needs it stored admits it
+function automatic void st_forget_doubt(kin_packet packet);
+  kin_entry entry;
+  int       child;
+  entry = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  child = packet.hdr.child;
+  for (int i = 0; i < entry.doubtful[child].size(); i++) begin
+    if (entry.doubtful[child][i] == packet) begin
+      entry.doubtful[child].delete(i);
+      return;
+    end
+  end
+endfunction
+
+// A later copy of a child whose copy was taken as caught while it may have
+// been stored anew. A duplicate in the log shows that it was stored.
+function automatic bit st_straddle_stored(kin_packet packet);
+  kin_packet earlier;
+  int        index;
+  int        slot;
+  index   = st_index[packet.hdr.group];
+  slot    = st_chunk_of(index, packet.hdr.seq) % 8;
+  earlier = st_straddle[index][slot][packet.hdr.child];
+  if (earlier == null || earlier == packet) return 1'b0;
+  st_straddle[index][slot][packet.hdr.child] = null;
+  st_forget_doubt(earlier);
+  if (earlier.hdr.seq != packet.hdr.seq || !st_claim_log(packet, DROP_DUPLICATE)) return 1'b0;
+  st_store(earlier, DROP_NONE);
+  st_straddles_stored++;
+  return 1'b1;
 endfunction
 
 // The model decided the late error of a chunk. The children it had stored
@@ -1036,6 +1087,7 @@ function automatic kin_drop_e st_decide(kin_packet packet);
       st_caught_count++;
       return st_force(packet, DROP_DISCARD, 1'b1);
     end
+    if (st_straddle_stored(packet)) return st_force(packet, DROP_DUPLICATE, 1'b1);
 
     // At a non-root engine, a repeat decided while the parent's result landed
     // is a duplicate, and one decided before it is a replay
@@ -1747,6 +1799,7 @@ task automatic test_stress();
       st_chunk[i][e]     = -1;
       st_faulty[i][e]    = null;
       st_discarded[i][e] = 1'b0;
+      for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[i][e][c] = null;
       st_hold[i][e]      = 0;
       st_result_failed[i][e] = -1;
       st_chunk_refused[i][e] = -1;
@@ -1799,6 +1852,8 @@ task automatic test_stress();
   st_refusals         = 0;
   st_pair_duplicates  = 0;
   st_caught_count     = 0;
+  st_straddles        = 0;
+  st_straddles_stored = 0;
   st_result_choices   = 0;
   st_notices_seen     = 0;
   st_notices_owed     = 0;
@@ -1895,6 +1950,8 @@ task automatic test_stress();
            st_notices_seen);
   $display("stress: %0d duplicates of a refused copy, %0d contributions caught by a discard", st_pair_duplicates,
            st_caught_count);
+  $display("stress: %0d copies arrived before a late error was found and left their FIFO after it, %0d of them stored anew",
+           st_straddles, st_straddles_stored);
   $display("stress: %0d results lost at a child, %0d acknowledgements lost, %0d repeated results received",
            st_results_lost, st_acks_lost, st_replays_seen);
   $display("stress: %0d acknowledgements sent again with a notice", st_reacks);
