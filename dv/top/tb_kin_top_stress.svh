@@ -195,6 +195,7 @@ longint         st_refusals;
 longint         st_pair_duplicates;
 longint         st_caught_count;
 longint         st_straddles;
+longint         st_caught_duplicates;
 longint         st_straddles_stored;
 longint         st_result_choices;
 longint         st_notices_seen;
@@ -876,10 +877,16 @@ endfunction
 // stored once the discard ends, whether its last beat landed or it was stopped.
 // The engine decides a header between its arrival and its exit from the FIFO,
 // so a header that arrived before the faulty tail left the FIFO is taken as
-// caught even when it left the FIFO later. Such a copy may still have been
-// decided after the discard and stored anew, which a later copy of its child
-// logged as a duplicate shows.
+// caught even when it left the FIFO later.
 function automatic bit st_caught(kin_packet packet);
+  int index;
+  index = st_index[packet.hdr.group];
+  if (!st_after_fault(packet)) return 1'b0;
+  return packet.first_cycle <= st_faulty[index][st_chunk_of(index, packet.hdr.seq) % 8].tail_exit + STRESS_LANDING;
+endfunction
+
+// Another copy of a chunk whose late error the model has decided
+function automatic bit st_after_fault(kin_packet packet);
   int        index;
   int        slot;
   kin_packet faulty;
@@ -887,21 +894,27 @@ function automatic bit st_caught(kin_packet packet);
   slot   = st_chunk_of(index, packet.hdr.seq) % 8;
   faulty = st_faulty[index][slot];
   if (faulty == null || !st_discarded[index][slot] || faulty == packet) return 1'b0;
-  if (st_chunk[index][slot] != st_chunk_of(index, packet.hdr.seq)) return 1'b0;
-  if (packet.first_cycle > faulty.tail_exit + STRESS_LANDING) return 1'b0;
-  if (packet.header_exit > faulty.tail_exit + STRESS_LANDING) begin
-    kin_entry entry;
-    entry          = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
-    packet.outcome = int'(DROP_NONE);
-    entry.doubtful[packet.hdr.child].push_back(packet);
-    st_straddle[index][slot][packet.hdr.child] = packet;
-    st_straddles++;
-  end
-  return 1'b1;
+  return st_chunk[index][slot] == st_chunk_of(index, packet.hdr.seq);
 endfunction
 
-// The model holds the copy as doubtful, so that a result of the engine's
-// that needs it stored admits it
+// A caught copy whose header left its FIFO after the faulty tail may still
+// have been decided after the discard and stored anew, which a later copy of
+// its child logged as a duplicate shows. Until then the model holds it as
+// doubtful, so that a result of the engine's that needs it stored admits it.
+function automatic void st_doubt_caught(kin_packet packet);
+  kin_entry entry;
+  int       index;
+  int       slot;
+  index = st_index[packet.hdr.group];
+  slot  = st_chunk_of(index, packet.hdr.seq) % 8;
+  if (packet.header_exit <= st_faulty[index][slot].tail_exit + STRESS_LANDING) return;
+  entry          = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  packet.outcome = int'(DROP_NONE);
+  entry.doubtful[packet.hdr.child].push_back(packet);
+  st_straddle[index][slot][packet.hdr.child] = packet;
+  st_straddles++;
+endfunction
+
 function automatic void st_forget_doubt(kin_packet packet);
   kin_entry entry;
   int       child;
@@ -1087,7 +1100,6 @@ function automatic kin_drop_e st_decide(kin_packet packet);
       st_caught_count++;
       return st_force(packet, DROP_DISCARD, 1'b1);
     end
-    if (st_straddle_stored(packet)) return st_force(packet, DROP_DUPLICATE, 1'b1);
 
     // At a non-root engine, a repeat decided while the parent's result landed
     // is a duplicate, and one decided before it is a replay
@@ -1097,7 +1109,16 @@ function automatic kin_drop_e st_decide(kin_packet packet);
         return st_force(packet, DROP_REPLAY, 1'b1);
       end
     end
+
+    // After a late error, a copy logged as a duplicate was decided before the
+    // error was found, while its child was stored in the old chunk
+    if (st_straddle_stored(packet)) return st_force(packet, DROP_DUPLICATE, 1'b1);
+    if (st_after_fault(packet) && st_claim_log(packet, DROP_DUPLICATE)) begin
+      st_caught_duplicates++;
+      return st_force(packet, DROP_DUPLICATE, 1'b1);
+    end
     if (st_caught(packet)) begin
+      st_doubt_caught(packet);
       st_caught_count++;
       st_maybe_discard[packet.port]++;
       return st_force(packet, DROP_NONE, 1'b1);
@@ -1853,6 +1874,7 @@ task automatic test_stress();
   st_pair_duplicates  = 0;
   st_caught_count     = 0;
   st_straddles        = 0;
+  st_caught_duplicates = 0;
   st_straddles_stored = 0;
   st_result_choices   = 0;
   st_notices_seen     = 0;
@@ -1952,6 +1974,7 @@ task automatic test_stress();
            st_caught_count);
   $display("stress: %0d copies arrived before a late error was found and left their FIFO after it, %0d of them stored anew",
            st_straddles, st_straddles_stored);
+  $display("stress: %0d copies caught by a discard were duplicates in the old chunk", st_caught_duplicates);
   $display("stress: %0d results lost at a child, %0d acknowledgements lost, %0d repeated results received",
            st_results_lost, st_acks_lost, st_replays_seen);
   $display("stress: %0d acknowledgements sent again with a notice", st_reacks);
