@@ -1292,7 +1292,13 @@ model                                        replay is optional
 Repeat answered as a replay in the model     ``DUPLICATE`` in the log: taken as a duplicate (7)
 Contribution landing when a late error       ``DISCARD`` in the log, or else accepted or stopped and
 discards its chunk (6.4, 7)                  not stored. ``PORT_COUNT`` may count it either way
-Contribution decided after the discard       Admitted and stored as a new first contribution
+Contribution whose header arrived before     Taken as landing, as above. ``DUPLICATE`` in the log:
+the faulty tail left its FIFO                dropped, its child stored in the old chunk. Where its
+                                             header left the FIFO later, a later copy of its child
+                                             logged as ``DUPLICATE`` shows it stored anew
+Later contribution of a chunk with a late    ``DUPLICATE`` in the log: decided before the error was
+error                                        found. Otherwise admitted and stored as a new first
+                                             contribution
 Parent's result while a send-up or resend    ``DUPLICATE`` in the log: dropped. Otherwise it lands,
 may read the partial (6.4, 10.4.5)           even where the model still counts the job as reading
 Parent's result that finds the partial idle  Lands. A logged ``DUPLICATE`` of the same key belongs to
