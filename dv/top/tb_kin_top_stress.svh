@@ -114,6 +114,7 @@ kin_packet      st_faulty[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 bit             st_discarded[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_result_failed[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_chunk_refused[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
+kin_packet      st_straddle[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
 
 // Open chunks and their bank 0 charge, which the budget bounds until every
 // child's result has left, and the chunks that each tracker entry served
@@ -193,6 +194,9 @@ longint         st_results_total;
 longint         st_refusals;
 longint         st_pair_duplicates;
 longint         st_caught_count;
+longint         st_straddles;
+longint         st_caught_duplicates;
+longint         st_straddles_stored;
 longint         st_result_choices;
 longint         st_notices_seen;
 longint         st_notices_owed;
@@ -460,6 +464,7 @@ function automatic void st_try_send(input int id);
     st_hold[index][slot]      = 0;
     st_result_failed[index][slot] = -1;
     st_chunk_refused[index][slot] = -1;
+    for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[index][slot][c] = null;
     if (model.verbose) begin
       $display("stress: cycle %0d group %0d chunk %0d seq %0d: %0d beats from child %0d on port %0d", cycle, g,
                chunk, st_real_seq(index, chunk), st_beats[index][slot], child, st_port[index][child]);
@@ -869,8 +874,19 @@ function automatic bit st_pair_refused(kin_packet packet);
 endfunction
 
 // A contribution decided before its chunk's late error was found is not
-// stored once the discard ends, whether its last beat landed or it was stopped
+// stored once the discard ends, whether its last beat landed or it was stopped.
+// The engine decides a header between its arrival and its exit from the FIFO,
+// so a header that arrived before the faulty tail left the FIFO is taken as
+// caught even when it left the FIFO later.
 function automatic bit st_caught(kin_packet packet);
+  int index;
+  index = st_index[packet.hdr.group];
+  if (!st_after_fault(packet)) return 1'b0;
+  return packet.first_cycle <= st_faulty[index][st_chunk_of(index, packet.hdr.seq) % 8].tail_exit + STRESS_LANDING;
+endfunction
+
+// Another copy of a chunk whose late error the model has decided
+function automatic bit st_after_fault(kin_packet packet);
   int        index;
   int        slot;
   kin_packet faulty;
@@ -878,8 +894,56 @@ function automatic bit st_caught(kin_packet packet);
   slot   = st_chunk_of(index, packet.hdr.seq) % 8;
   faulty = st_faulty[index][slot];
   if (faulty == null || !st_discarded[index][slot] || faulty == packet) return 1'b0;
-  if (st_chunk[index][slot] != st_chunk_of(index, packet.hdr.seq)) return 1'b0;
-  return packet.header_exit <= faulty.tail_exit + STRESS_LANDING;
+  return st_chunk[index][slot] == st_chunk_of(index, packet.hdr.seq);
+endfunction
+
+// A caught copy whose header left its FIFO after the faulty tail may still
+// have been decided after the discard and stored anew, which a later copy of
+// its child logged as a duplicate shows. Until then the model holds it as
+// doubtful, so that a result of the engine's that needs it stored admits it.
+function automatic void st_doubt_caught(kin_packet packet);
+  kin_entry entry;
+  int       index;
+  int       slot;
+  index = st_index[packet.hdr.group];
+  slot  = st_chunk_of(index, packet.hdr.seq) % 8;
+  if (packet.header_exit <= st_faulty[index][slot].tail_exit + STRESS_LANDING) return;
+  entry          = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  packet.outcome = int'(DROP_NONE);
+  entry.doubtful[packet.hdr.child].push_back(packet);
+  st_straddle[index][slot][packet.hdr.child] = packet;
+  st_straddles++;
+endfunction
+
+function automatic void st_forget_doubt(kin_packet packet);
+  kin_entry entry;
+  int       child;
+  entry = model.group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  child = packet.hdr.child;
+  for (int i = 0; i < entry.doubtful[child].size(); i++) begin
+    if (entry.doubtful[child][i] == packet) begin
+      entry.doubtful[child].delete(i);
+      return;
+    end
+  end
+endfunction
+
+// A later copy of a child whose copy was taken as caught while it may have
+// been stored anew. A duplicate in the log shows that it was stored.
+function automatic bit st_straddle_stored(kin_packet packet);
+  kin_packet earlier;
+  int        index;
+  int        slot;
+  index   = st_index[packet.hdr.group];
+  slot    = st_chunk_of(index, packet.hdr.seq) % 8;
+  earlier = st_straddle[index][slot][packet.hdr.child];
+  if (earlier == null || earlier == packet) return 1'b0;
+  st_straddle[index][slot][packet.hdr.child] = null;
+  st_forget_doubt(earlier);
+  if (earlier.hdr.seq != packet.hdr.seq || !st_claim_log(packet, DROP_DUPLICATE)) return 1'b0;
+  st_store(earlier, DROP_NONE);
+  st_straddles_stored++;
+  return 1'b1;
 endfunction
 
 // The model decided the late error of a chunk. The children it had stored
@@ -938,6 +1002,17 @@ function automatic kin_drop_e st_take_result(kin_packet packet);
   return st_force(packet, DROP_NONE, 1'b0);
 endfunction
 
+// Received packets not yet decided, whether handed over or still being sent
+function automatic void st_in_flight(output kin_packet packets[$]);
+  packets.delete();
+  foreach (st_events[i]) if (!st_event_out[i]) packets.push_back(st_events[i]);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0) packets.push_back(drv[p].active[v]);
+    end
+  end
+endfunction
+
 // Two headers whose decisions may have come in either order, because the
 // engine decides a header between its arrival and its exit from the FIFO
 function automatic bit st_header_near(kin_packet one, kin_packet other);
@@ -959,19 +1034,14 @@ endfunction
 // packet shows later, and a retransmission or result from another stream
 // decided first may have queued a resend or landed.
 function automatic bit st_partial_contested(kin_packet packet, kin_entry entry);
+  kin_packet flight[$];
   foreach (entry.jobs[j]) begin
     if ((entry.jobs[j].kind == JOB_SEND_UP || entry.jobs[j].kind == JOB_RESEND) && entry.jobs[j].pending != 0) begin
       return 1'b1;
     end
   end
-  foreach (st_events[i]) if (!st_event_out[i] && st_chunk_rival(st_events[i], packet)) return 1'b1;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      if (drv[p].active[v] != null && drv[p].beat_index[v] != 0 && st_chunk_rival(drv[p].active[v], packet)) begin
-        return 1'b1;
-      end
-    end
-  end
+  st_in_flight(flight);
+  foreach (flight[i]) if (st_chunk_rival(flight[i], packet)) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -984,24 +1054,15 @@ endfunction
 // error log cannot tell apart, that arrived before the log entry the result
 // would claim was read and is not yet decided
 function automatic bit st_log_rival(kin_packet packet);
-  int     at;
-  longint read;
+  kin_packet flight[$];
+  int        at;
+  longint    read;
   at = st_find_log(packet, DROP_DUPLICATE);
   if (at < 0) return 1'b0;
   read = st_log[at].last;
-  foreach (st_events[i]) begin
-    if (!st_event_out[i] && st_events[i] != packet && st_same_log_key(st_events[i], packet) &&
-        st_events[i].first_cycle <= read) begin
-      return 1'b1;
-    end
-  end
-  for (int v = 0; v < NUM_VCS; v++) begin
-    kin_packet sending;
-    sending = drv[packet.port].active[v];
-    if (sending != null && drv[packet.port].beat_index[v] != 0 && sending != packet &&
-        st_same_log_key(sending, packet) && sending.first_cycle <= read) begin
-      return 1'b1;
-    end
+  st_in_flight(flight);
+  foreach (flight[i]) begin
+    if (flight[i] != packet && st_same_log_key(flight[i], packet) && flight[i].first_cycle <= read) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -1048,7 +1109,16 @@ function automatic kin_drop_e st_decide(kin_packet packet);
         return st_force(packet, DROP_REPLAY, 1'b1);
       end
     end
+
+    // After a late error, a copy logged as a duplicate was decided before the
+    // error was found, while its child was stored in the old chunk
+    if (st_straddle_stored(packet)) return st_force(packet, DROP_DUPLICATE, 1'b1);
+    if (st_after_fault(packet) && st_claim_log(packet, DROP_DUPLICATE)) begin
+      st_caught_duplicates++;
+      return st_force(packet, DROP_DUPLICATE, 1'b1);
+    end
     if (st_caught(packet)) begin
+      st_doubt_caught(packet);
       st_caught_count++;
       st_maybe_discard[packet.port]++;
       return st_force(packet, DROP_NONE, 1'b1);
@@ -1750,6 +1820,7 @@ task automatic test_stress();
       st_chunk[i][e]     = -1;
       st_faulty[i][e]    = null;
       st_discarded[i][e] = 1'b0;
+      for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[i][e][c] = null;
       st_hold[i][e]      = 0;
       st_result_failed[i][e] = -1;
       st_chunk_refused[i][e] = -1;
@@ -1802,6 +1873,9 @@ task automatic test_stress();
   st_refusals         = 0;
   st_pair_duplicates  = 0;
   st_caught_count     = 0;
+  st_straddles        = 0;
+  st_caught_duplicates = 0;
+  st_straddles_stored = 0;
   st_result_choices   = 0;
   st_notices_seen     = 0;
   st_notices_owed     = 0;
@@ -1898,6 +1972,9 @@ task automatic test_stress();
            st_notices_seen);
   $display("stress: %0d duplicates of a refused copy, %0d contributions caught by a discard", st_pair_duplicates,
            st_caught_count);
+  $display("stress: %0d copies arrived before a late error was found and left their FIFO after it, %0d of them stored anew",
+           st_straddles, st_straddles_stored);
+  $display("stress: %0d copies caught by a discard were duplicates in the old chunk", st_caught_duplicates);
   $display("stress: %0d results lost at a child, %0d acknowledgements lost, %0d repeated results received",
            st_results_lost, st_acks_lost, st_replays_seen);
   $display("stress: %0d acknowledgements sent again with a notice", st_reacks);
