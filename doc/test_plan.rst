@@ -462,9 +462,12 @@ the engine does.
   expect while a contribution of its chunk is still being sent is checked once that contribution has been
   decided, and later packets of the same chunk wait behind it. A packet still waiting at the end of a
   test fails it.
-* The model takes no claim for an uncertain refusal, so a charge near a claim that the engine took for
-  one may be predicted wrongly. The tests that run charges concurrently set ``pool_margin`` so that
-  every charge with a shared part is uncertain.
+* An uncertain charge may have been refused in the engine, and that refusal takes a claim in every
+  bank where its shared part did not fit and no claim stood. The model keeps such a claim as possible
+  in every bank where the charge has a shared part, for ``CLAIM_TIME`` x 16 cycles plus 8. A later
+  charge of another group is also read with the largest possible claim of each bank, and it is
+  uncertain where that reading refuses it. The tests that run charges concurrently also set
+  ``pool_margin`` so that every charge with a shared part is uncertain.
 * A retry notice is optional where the half-free bound cannot tell, and none is expected while a test
   holds more than half of the result job queue.
 * The model takes it that the engine decides a header at the latest when the header leaves the port's

@@ -442,6 +442,13 @@ package kin_model_pkg;
       kin_packet source;
     } pool_event_t;
 
+    typedef struct {
+      int     bank;
+      int     group;
+      int     slots;
+      longint ends;
+    } maybe_claim_t;
+
     // Installs whose check the engine may have made before or after a
     // charge that the model decides later
     typedef struct {
@@ -481,6 +488,7 @@ package kin_model_pkg;
     longint         claims_taken;
     longint         now;
     pool_event_t    pool_events[$];
+    maybe_claim_t   maybe_claim[$];
     install_event_t install_events[$];
     install_event_t install_pending;
     kin_packet      flight[$];
@@ -545,6 +553,7 @@ package kin_model_pkg;
       claims_taken       = 0;
       now                = 0;
       pool_events.delete();
+      maybe_claim.delete();
       install_events.delete();
       flight.delete();
       install_pending    = '{-1, 0, 0, 1'b0, -1, -1};
@@ -641,9 +650,11 @@ package kin_model_pkg;
     endfunction
 
     // One bank's part of a chunk charge: 1 accepted, 0 refused because the
-    // shared part does not fit, -1 refused by the fair share or a claim
+    // shared part does not fit, -1 refused by the fair share or a claim. A
+    // claim other than the bank's own is passed as its owner and slots.
     function automatic int bank_verdict(input int g, input int bank, input int need, input int slack,
-                                        input bit claim_on, output int shared_part);
+                                        input bit claim_on, output int shared_part, input int owner = -2,
+                                        input int owner_slots = 0);
       int held;
       int reserve;
       int shared_free;
@@ -658,12 +669,45 @@ package kin_model_pkg;
       fair        = (fair_num == 0) ? 16 : fair_num;
       if (shared_part > shared_free) return 0;
       if (shared_use * 16 >= fair * shared_free) return -1;
-      if (claim_on && claim_group[bank] != g && shared_free - shared_part < claim_slots[bank]) return -1;
+      if (owner == -2) begin
+        owner       = claim_group[bank];
+        owner_slots = claim_slots[bank];
+      end
+      if (claim_on && owner != g && shared_free - shared_part < owner_slots) return -1;
       return 1;
     endfunction
 
     function automatic bit claim_stands(input int bank, input longint at);
       return claim_time != 0 && claim_group[bank] >= 0 && at < claim_until[bank];
+    endfunction
+
+    // Claims the engine may hold and the model not: a charge the model took
+    // as uncertain may have been refused there, and the refusal takes a claim
+    // in every bank where no claim stood and its shared part did not fit.
+    // The largest such claim of another group is the one read.
+    function automatic void maybe_claims(input int g, input int beats, input longint at);
+      if (claim_time == 0) return;
+      while (maybe_claim.size() != 0 && maybe_claim[0].ends <= at - CHARGE_SETTLE) void'(maybe_claim.pop_front());
+      for (int k = 0; k < banks_used(g); k++) begin
+        int part;
+        if (claim_stands(k, at)) continue;
+        void'(bank_verdict(g, k, children_in(g, k) * beats, 0, 1'b0, part));
+        if (part == 0) continue;
+        maybe_claim.push_back('{k, g, part, at + 16 * claim_time + CHARGE_SETTLE});
+      end
+    endfunction
+
+    function automatic void maybe_claim_at(input int g, input int bank, input longint at, output int owner,
+                                           output int slots);
+      owner = -1;
+      slots = 0;
+      foreach (maybe_claim[i]) begin
+        if (maybe_claim[i].bank != bank || maybe_claim[i].group == g || maybe_claim[i].ends <= at) continue;
+        if (maybe_claim[i].slots > slots) begin
+          owner = maybe_claim[i].group;
+          slots = maybe_claim[i].slots;
+        end
+      end
     endfunction
 
     // Chunk charge of a first contribution whose header arrived at cycle at
@@ -674,6 +718,8 @@ package kin_model_pkg;
       int  high[NUM_BANKS];
       int  shift[NUM_BANKS];
       bit  claim_near[NUM_BANKS];
+      int  maybe_owner[NUM_BANKS];
+      int  maybe_slots[NUM_BANKS];
       bit  install_near;
       int  accepted;
       int  readings;
@@ -683,6 +729,7 @@ package kin_model_pkg;
         high[k]       = pool_margin;
         claim_near[k] = claim_group[k] >= 0 && claim_time != 0 &&
                         (claim_until[k] - at <= CHARGE_SETTLE && at - claim_until[k] <= CHARGE_SETTLE);
+        maybe_claim_at(g, k, at, maybe_owner[k], maybe_slots[k]);
       end
       foreach (pool_events[i]) begin
         if (pool_events[i].slots < 0 && pool_events[i].at > at - FREE_SETTLE) low[pool_events[i].bank] -= pool_events[i].slots;
@@ -701,6 +748,12 @@ package kin_model_pkg;
           slack    = (reading % 3 == 0) ? 0 : ((reading % 3 == 1) ? -low[k] : high[k]);
           slack   += (reading >= 6) ? shift[k] : 0;
           claim_on = claim_stands(k, at) ^ (reading % 6 >= 3 && claim_near[k]);
+          if (reading % 6 >= 3 && !claim_on && maybe_slots[k] > 0) begin
+            if (bank_verdict(g, k, children_in(g, k) * beats, slack, 1'b1, part, maybe_owner[k],
+                             maybe_slots[k]) != 1) begin
+              ok = 1'b0;
+            end
+          end
           if (bank_verdict(g, k, children_in(g, k) * beats, slack, claim_on, part) != 1) ok = 1'b0;
         end
         readings++;
@@ -1791,6 +1844,7 @@ package kin_model_pkg;
             if (verdict < 0) begin
               entry.uncertain = 1'b1;
               charges_unsure++;
+              maybe_claims(g, packet.beats(), packet.first_cycle);
             end
             note = (verdict < 0) ? "chunk charge uncertain" : "chunk charge accepted";
           end
