@@ -442,7 +442,10 @@ the engine does.
   that the engine admitted a copy of every child that the model has not stored. Each such child must
   have an open copy refused for space or counted as a duplicate, and its first is admitted, with its
   notice no longer expected. A result for a final chunk that the model does not expect is taken as the
-  replay of an open copy of that child sent before it. Any other unexpected packet fails the test.
+  replay of an open copy of that child sent before it. Where the child has no open copy but an older
+  copy refused for space still waits for its notice, the engine admitted that older copy, and the copy
+  the model stored after it was a retransmission that was replayed. Any other unexpected packet fails
+  the test.
 * When the engine refuses the copy that completed a chunk in the model, the child's later copies are
   admitted on trust until the engine sends the chunk's result, and a copy behind another such copy
   may be answered with an optional replay.

@@ -1410,6 +1410,7 @@ package kin_model_pkg;
         copy = null;
         if (entry.doubtful[child].size() != 0) copy = entry.doubtful[child].pop_front();
         else if (entry.tentative[child].size() != 0) copy = entry.tentative[child].pop_front();
+        else if (replayed_stored(g, entry, packet)) return 1'b1;
         if (copy == null || copy.first_cycle > packet.first_cycle) return 1'b0;
         if (copy.outcome == int'(DROP_NONE) && uncertain[copy.port] > 0) uncertain[copy.port]--;
         relabel(copy, kin_drop_e'(copy.outcome), DROP_REPLAY);
@@ -1449,6 +1450,35 @@ package kin_model_pkg;
         end
         if (verbose) $display("model: cycle %0d the engine admitted the copy %s", now, copy.describe());
         admit(g, entry, copy);
+      end
+      return 1'b1;
+    endfunction
+
+    // Replay for the copy that the model stored last for a child, while an
+    // older copy of that child still waits for a retry notice. The engine
+    // admitted the older copy, so the stored one was a retransmission that
+    // found the result final.
+    function automatic bit replayed_stored(input int g, kin_entry entry, kin_packet packet);
+      int        child;
+      kin_packet stored;
+      kin_packet older;
+      child  = packet.hdr.child;
+      stored = entry.admitted[child];
+      if (stored == null || entry.refusals[child].size() == 0 || stored.first_cycle > packet.first_cycle) return 1'b0;
+      older = entry.refusals[child][entry.refusals[child].size() - 1];
+      if (older.first_cycle >= stored.first_cycle) return 1'b0;
+      void'(entry.refusals[child].pop_back());
+      relabel(older, kin_drop_e'(older.outcome), DROP_NONE);
+      older.outcome = int'(DROP_NONE);
+      if (older.answer != null && older.answer.job != null) make_optional(older.answer.job);
+      refusals_overturned++;
+      relabel(stored, kin_drop_e'(stored.outcome), DROP_REPLAY);
+      stored.outcome        = int'(DROP_REPLAY);
+      entry.admitted[child] = older;
+      replay(g, entry, child, 1'b0);
+      if (verbose) begin
+        $display("model: cycle %0d the engine admitted the copy %s and replayed for the copy %s", now,
+                 older.describe(), stored.describe());
       end
       return 1'b1;
     endfunction
