@@ -451,7 +451,7 @@ the engine does.
   may be answered with an optional replay.
 * A copy refused for space whose older refused copy of the same child had not left its credit FIFO
   more than 3 cycles before it arrived may have been decided as a duplicate of it, so its notice is
-  optional and the counters of its port are compared loosely.
+  optional and its count may move from ``NO_SPACE`` to ``DUPLICATE``.
 * The model does not run the timeout sweep. A notice that matches no open copy, for a chunk of a group
   with a timeout whose copy of that child was decided more than the timeout after the chunk's charging
   copy arrived, is taken as a discard by timeout. The model discards the chunk, refuses that copy, and
@@ -471,6 +471,17 @@ the engine does.
   charge of another group is also read with the largest possible claim of each bank, and it is
   uncertain where that reading refuses it. The tests that run charges concurrently also set
   ``pool_margin`` so that every charge with a shared part is uncertain.
+* The half-free rule can stop the notice of any refusal, so the engine's choice for an open copy may
+  never show on the ports. The model then keeps the choice open to the end of the test, and the
+  counters are compared with the predicted counts changed by any selection of the open choices. A copy
+  admitted on trust may have been refused (``NO_SPACE`` instead of accepted). When a later copy of the
+  same chunk and child comes while the first is still open, the refusal goes with that later copy's
+  admission, as it would be the chunk's first admitted copy of the child (accepted instead of
+  ``DUPLICATE`` or ``REPLAY``). A retransmission of another child that found the chunk final before
+  that later copy may then have been a ``DUPLICATE``. A choice that the engine later shows on its ports
+  is no longer open. Apart from these choices and the repeats that may be replays, every counter must
+  equal the model's. The measurement windows are the exception: while any choice is open they leave
+  the accepted, ``NO_SPACE``, ``DUPLICATE`` and ``REPLAY`` counts unchecked and compare only the others.
 * A retry notice is optional where the half-free bound cannot tell, and none is expected while a test
   holds more than half of the result job queue.
 * The model takes it that the engine decides a header at the latest when the header leaves the port's

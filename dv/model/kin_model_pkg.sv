@@ -72,6 +72,7 @@ package kin_model_pkg;
   // Packet
   // ---------------------------------------------------------------------------
   typedef class kin_job;
+  typedef class kin_alt;
 
   // Beat 0 is the header. The beat lists are built by finish() and can then be
   // edited to make length, tkeep and tlast faults.
@@ -99,6 +100,8 @@ package kin_model_pkg;
     kin_packet         answer;
     kin_packet         in_flight[$];
     bit                charge_open;
+    kin_alt            alt;
+    bit                maybe_duplicate;
     int                outcome;
     beat_t             data[$];
     keep_t             keep[$];
@@ -118,6 +121,8 @@ package kin_model_pkg;
       job            = null;
       answer         = null;
       charge_open    = 1'b0;
+      alt            = null;
+      maybe_duplicate = 1'b0;
       outcome        = -1;
     endfunction
 
@@ -167,6 +172,33 @@ package kin_model_pkg;
       return $sformatf("port %0d vc %0d kind %0d group %0d epoch %0d seq %0d child %0d count %0d ext %0d",
                        port, vc, hdr.kind, hdr.group, hdr.epoch, hdr.seq, hdr.child, hdr.count,
                        ext_port);
+    endfunction
+  endclass
+
+  // Outcome the engine may have chosen instead of the model's, which moves
+  // the counted reasons of one or two packets together
+  class kin_alt;
+    bit        live;
+    kin_packet packet[$];
+    int        from[$];
+    int        to[$];
+
+    function new();
+      live = 1'b1;
+    endfunction
+
+    function automatic void move(kin_packet copy, input int from_reason, input int to_reason);
+      packet.push_back(copy);
+      from.push_back(from_reason);
+      to.push_back(to_reason);
+      copy.alt = this;
+    endfunction
+
+    function automatic string signature();
+      string text;
+      text = "";
+      foreach (packet[i]) text = {text, $sformatf("%0d:%0d>%0d ", packet[i].port, from[i], to[i])};
+      return text;
     endfunction
   endclass
 
@@ -463,7 +495,7 @@ package kin_model_pkg;
     kin_group       group[NUM_GROUPS];
     int             fair_num;
     longint         predicted[NUM_PORTS][NUM_DROP_REASONS];
-    longint         uncertain[NUM_PORTS];
+    kin_alt         alts[$];
     longint         maybe_replay[NUM_PORTS];
     longint         packets_in[NUM_PORTS];
     longint         results_final;
@@ -527,7 +559,7 @@ package kin_model_pkg;
         foreach (group[g].charged[k]) group[g].charged[k] = 0;
       end
       foreach (predicted[p, r]) predicted[p][r] = 0;
-      foreach (uncertain[p]) uncertain[p] = 0;
+      alts.delete();
       foreach (maybe_replay[p]) maybe_replay[p] = 0;
       foreach (packets_in[p]) packets_in[p] = 0;
       foreach (jobs_open[v]) begin
@@ -574,6 +606,7 @@ package kin_model_pkg;
 
     // Moves one packet's predicted outcome once the engine has shown another
     function automatic void relabel(kin_packet packet, input kin_drop_e from, input kin_drop_e to);
+      if (packet.alt != null) packet.alt.live = 1'b0;
       predicted[packet.port][from]--;
       predicted[packet.port][to]++;
       relabel_packet.push_back(packet);
@@ -582,6 +615,169 @@ package kin_model_pkg;
       if (verbose) begin
         $display("model: cycle %0d relabelled %s -> %s: %s", now, from.name(), to.name(), packet.describe());
       end
+    endfunction
+
+    // Open alternatives. A copy admitted on an uncertain charge may have been
+    // refused without a notice, a refusal may have been a duplicate of the
+    // older copy, and so on. Once a later copy of the same chunk and child
+    // comes, the alternative refusal carries that copy's admission with it.
+    function automatic void open_alt(kin_packet packet, input kin_drop_e from, input kin_drop_e to);
+      kin_alt alt;
+      alt = new();
+      alt.move(packet, int'(from), int'(to));
+      alts.push_back(alt);
+    endfunction
+
+    function automatic bit chain_alt(kin_packet first, kin_packet later, input kin_drop_e later_reason);
+      kin_alt alt;
+      if (first == null || later == null || first.outcome != int'(DROP_NONE) || later.alt != null) return 1'b0;
+      alt = first.alt;
+      if (alt != null && (!alt.live || alt.packet.size() != 1)) return 1'b0;
+      if (alt == null) begin
+        alt = new();
+        alt.move(first, int'(DROP_NONE), int'(DROP_NO_SPACE));
+        alts.push_back(alt);
+      end
+      alt.move(later, int'(later_reason), int'(DROP_NONE));
+      if (verbose) $display("model: cycle %0d %s may be the first admitted copy", now, later.describe());
+      return 1'b1;
+    endfunction
+
+    // Where a child's later copy may be the chunk's first admitted one, the
+    // repeats of other children decided before it may have found the chunk
+    // still collecting. Each such replay may then have been a duplicate.
+    function automatic void replays_before(kin_entry entry, input int child);
+      foreach (entry.doubtful[c]) begin
+        if (c == child) continue;
+        foreach (entry.doubtful[c][i]) begin
+          kin_packet copy;
+          kin_alt    alt;
+          copy = entry.doubtful[c][i];
+          if (copy.outcome != int'(DROP_REPLAY) || copy.maybe_duplicate) continue;
+          copy.maybe_duplicate = 1'b1;
+          alt = new();
+          alt.packet.push_back(copy);
+          alt.from.push_back(int'(DROP_REPLAY));
+          alt.to.push_back(int'(DROP_DUPLICATE));
+          alts.push_back(alt);
+        end
+      end
+    endfunction
+
+    function automatic int open_alternatives();
+      int total;
+      total = 0;
+      foreach (alts[i]) if (alts[i].live) total++;
+      return total;
+    endfunction
+
+    // True when the counters seen are the predicted ones with some choice of
+    // the open alternatives taken. Alternatives of equal moves are counted
+    // together, and ports that no alternative joins are decided apart.
+    localparam longint ALT_SEARCH_LIMIT = 64'd20000000;
+
+    function automatic bit port_allowed(input int port, input longint seen[NUM_DROP_REASONS],
+                                        input longint delta[NUM_DROP_REASONS]);
+      longint want[NUM_DROP_REASONS];
+      foreach (want[r]) want[r] = predicted[port][r] + delta[r];
+      foreach (want[r]) begin
+        if (r == int'(DROP_NO_CREDIT) || r == int'(DROP_DUPLICATE) || r == int'(DROP_REPLAY)) continue;
+        if (seen[r] != want[r]) return 1'b0;
+      end
+
+      // A repeat answered as a duplicate may have been decided as a replay
+      // once its chunk completed
+      if (seen[DROP_DUPLICATE] + seen[DROP_REPLAY] != want[DROP_DUPLICATE] + want[DROP_REPLAY]) return 1'b0;
+      return seen[DROP_REPLAY] >= want[DROP_REPLAY] && seen[DROP_REPLAY] <= want[DROP_REPLAY] + maybe_replay[port];
+    endfunction
+
+    function automatic bit counters_allowed(input longint seen[NUM_PORTS][NUM_DROP_REASONS], output string why);
+      kin_alt kinds[$];
+      int     counts[$];
+      int     index[string];
+      int     component[NUM_PORTS];
+      bit     done[NUM_PORTS];
+      why = "";
+      foreach (alts[i]) begin
+        string key;
+        if (!alts[i].live) continue;
+        key = alts[i].signature();
+        if (!index.exists(key)) begin
+          index[key] = kinds.size();
+          kinds.push_back(alts[i]);
+          counts.push_back(0);
+        end
+        counts[index[key]]++;
+      end
+
+      // Ports joined by an alternative form one component
+      foreach (component[p]) component[p] = p;
+      foreach (kinds[i]) begin
+        for (int m = 1; m < kinds[i].packet.size(); m++) begin
+          int from_component;
+          int to_component;
+          from_component = component[kinds[i].packet[m].port];
+          to_component   = component[kinds[i].packet[0].port];
+          foreach (component[p]) if (component[p] == from_component) component[p] = to_component;
+        end
+      end
+      foreach (done[p]) done[p] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int     members[$];
+        int     taken[$];
+        longint delta[NUM_PORTS][NUM_DROP_REASONS];
+        longint visits;
+        bit     found;
+        if (done[p]) continue;
+        foreach (kinds[i]) if (component[kinds[i].packet[0].port] == component[p]) members.push_back(i);
+        foreach (members[i]) taken.push_back(0);
+        foreach (delta[q, r]) delta[q][r] = 0;
+        found  = 1'b0;
+        visits = 0;
+        forever begin
+          int digit;
+          found = 1'b1;
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            if (component[q] == component[p] && !port_allowed(q, seen[q], delta[q])) found = 1'b0;
+          end
+          if (found) break;
+          visits++;
+          if (visits > ALT_SEARCH_LIMIT) begin
+            why = $sformatf("port %0d: %0d open alternatives too many to search", p, members.size());
+            return 1'b0;
+          end
+
+          // Next choice, counted like an odometer
+          digit = 0;
+          while (digit < members.size() && taken[digit] == counts[members[digit]]) begin
+            kin_alt alt;
+            alt = kinds[members[digit]];
+            foreach (alt.packet[m]) begin
+              delta[alt.packet[m].port][alt.from[m]] += taken[digit];
+              delta[alt.packet[m].port][alt.to[m]]   -= taken[digit];
+            end
+            taken[digit] = 0;
+            digit++;
+          end
+          if (digit == members.size()) break;
+          taken[digit]++;
+          begin
+            kin_alt alt;
+            alt = kinds[members[digit]];
+            foreach (alt.packet[m]) begin
+              delta[alt.packet[m].port][alt.from[m]]--;
+              delta[alt.packet[m].port][alt.to[m]]++;
+            end
+          end
+        end
+        if (!found) begin
+          why = $sformatf("port %0d: no choice of %0d open alternatives gives the counters seen", p, members.size());
+          foreach (members[i]) why = {why, $sformatf(", %0d of [%s]", counts[members[i]], kinds[members[i]].signature())};
+          return 1'b0;
+        end
+        for (int q = 0; q < NUM_PORTS; q++) if (component[q] == component[p]) done[q] = 1'b1;
+      end
+      return 1'b1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1412,7 +1608,6 @@ package kin_model_pkg;
         else if (entry.tentative[child].size() != 0) copy = entry.tentative[child].pop_front();
         else if (replayed_stored(g, entry, packet)) return 1'b1;
         if (copy == null || copy.first_cycle > packet.first_cycle) return 1'b0;
-        if (copy.outcome == int'(DROP_NONE) && uncertain[copy.port] > 0) uncertain[copy.port]--;
         relabel(copy, kin_drop_e'(copy.outcome), DROP_REPLAY);
         copy.outcome = int'(DROP_REPLAY);
         duplicates_overturned++;
@@ -1801,7 +1996,7 @@ package kin_model_pkg;
           else send_up(g, entry, JOB_RESEND, 1'b1);
         end
         entry.tentative[child].push_back(packet);
-        uncertain[packet.port]++;
+        open_alt(packet, DROP_NONE, DROP_NO_SPACE);
         note = "admitted while the engine's answer is open";
         return DROP_NONE;
       end
@@ -1815,6 +2010,7 @@ package kin_model_pkg;
             entry.repeats.push_back(packet);
             if (entry.uncertain || entry.overturned || entry.operand[child].charge_open) begin
               entry.doubtful[child].push_back(packet);
+              void'(chain_alt(entry.operand[child], packet, DROP_DUPLICATE));
               note = "duplicate of a copy whose charge is open";
             end
             return DROP_DUPLICATE;
@@ -1858,7 +2054,7 @@ package kin_model_pkg;
                 older = entry.refusals[child][entry.refusals[child].size() - 1];
                 if (older.header_exit < 0 || older.header_exit + FOLLOW_CYCLES >= packet.first_cycle) begin
                   ambiguous = 1'b1;
-                  uncertain[packet.port]++;
+                  open_alt(packet, DROP_NO_SPACE, DROP_DUPLICATE);
                   note = "chunk charge refused or duplicate of the older copy";
                 end
               end
@@ -1881,7 +2077,7 @@ package kin_model_pkg;
           packet.charge_open = packet.first_cycle - entry.charge_first <= CHARGE_OPEN;
           if (entry.uncertain) begin
             entry.tentative[child].push_back(packet);
-            uncertain[packet.port]++;
+            if (format == DROP_NONE) open_alt(packet, DROP_NONE, DROP_NO_SPACE);
           end
           if (format != DROP_NONE) begin
             discard(g, seq);
@@ -1909,6 +2105,7 @@ package kin_model_pkg;
           if (!entry.engine_done && (entry.uncertain || entry.overturned ||
                                      (entry.admitted[child] != null && entry.admitted[child].charge_open))) begin
             entry.doubtful[child].push_back(packet);
+            if (chain_alt(entry.admitted[child], packet, DROP_REPLAY)) replays_before(entry, child);
             note = "retransmission before the engine showed the chunk complete";
           end
           if (queue_held) return DROP_REPLAY;
@@ -2065,7 +2262,6 @@ package kin_model_pkg;
       end
       relabel(packet, DROP_NONE, DROP_NO_SPACE);
       packet.outcome = int'(DROP_NO_SPACE);
-      if (uncertain[port] > 0) uncertain[port]--;
       if (entry.admitted[child] == packet) entry.admitted[child] = null;
       if (entry.state != ENTRY_COLLECT) begin
         if (!entry.engine_done) entry.reopen[child] = 1'b1;

@@ -678,19 +678,13 @@ module tb_kin_top;
   task automatic check_counters(input bit loose = 1'b0);
     logic [31:0] value;
     longint      total;
+    longint      seen[NUM_PORTS][NUM_DROP_REASONS];
+    string       why;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      longint nospace;
-      host.port_count(p, DROP_NO_SPACE, value);
-      nospace = value;
-      if (nospace > model.uncertain[p] + model.predicted[p][DROP_NO_SPACE] && !loose) begin
-        kin_fail($sformatf("port %0d: %0d NO_SPACE drops, model allows %0d", p, nospace,
-                           model.uncertain[p] + model.predicted[p][DROP_NO_SPACE]));
-      end
       total = 0;
       for (int r = 0; r < NUM_DROP_REASONS; r++) begin
-        longint want;
         host.port_count(p, r, value);
-        want = model.predicted[p][r];
+        seen[p][r] = value;
         if (r == DROP_NO_CREDIT) begin
           if (value < drv[p].no_credit_beats || value > drv[p].no_credit_beats + drv[p].maybe_no_credit_beats) begin
             kin_fail($sformatf("port %0d: NO_CREDIT %0d, driver sent %0d beats without credit (%0d more possible)",
@@ -699,38 +693,28 @@ module tb_kin_top;
           continue;
         end
         total += value;
-        // A repeat that the model answered as a duplicate may have been
-        // decided as a replay once its chunk completed
-        if ((r == DROP_DUPLICATE || r == DROP_REPLAY) && model.maybe_replay[p] != 0 && !loose) begin
-          logic [31:0] duplicates;
-          logic [31:0] replays;
-          host.port_count(p, DROP_DUPLICATE, duplicates);
-          host.port_count(p, DROP_REPLAY, replays);
-          if (duplicates + replays != model.predicted[p][DROP_DUPLICATE] + model.predicted[p][DROP_REPLAY] ||
-              replays < model.predicted[p][DROP_REPLAY] ||
-              replays > model.predicted[p][DROP_REPLAY] + model.maybe_replay[p]) begin
-            kin_fail($sformatf("port %0d: %0d duplicates and %0d replays, model %0d and %0d with %0d either way",
-                               p, duplicates, replays, model.predicted[p][DROP_DUPLICATE],
-                               model.predicted[p][DROP_REPLAY], model.maybe_replay[p]));
-          end
-          continue;
-        end
-        if (r == DROP_NONE && !loose) want = want - (nospace - model.predicted[p][DROP_NO_SPACE]);
-        if (r == DROP_NO_SPACE && !loose) want = nospace;
         if (loose && (r == DROP_NONE || r == DROP_NO_SPACE || r == DROP_DUPLICATE || r == DROP_REPLAY)) continue;
-        if (value != want) begin
-          for (int q = 0; q < NUM_DROP_REASONS; q++) begin
-            logic [31:0] other;
-            host.port_count(p, q, other);
-            $display("port %0d %-14s engine %0d model %0d", p, drop_name(q), other, model.predicted[p][q]);
-          end
-          kin_fail($sformatf("port %0d: PORT_COUNT[%s] = %0d, model %0d", p, drop_name(r), value, want));
+        if (loose && value != model.predicted[p][r]) begin
+          kin_fail($sformatf("port %0d: PORT_COUNT[%s] = %0d, model %0d", p, drop_name(r), value,
+                             model.predicted[p][r]));
         end
       end
       if (total != model.packets_in[p]) begin
         kin_fail($sformatf("port %0d: counters hold %0d packets, %0d were received", p, total,
                            model.packets_in[p]));
       end
+    end
+
+    // The model's counts, with any choice of the outcomes it left open
+    if (!loose && !model.counters_allowed(seen, why)) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int q = 0; q < NUM_DROP_REASONS; q++) begin
+          if (seen[p][q] != 0 || model.predicted[p][q] != 0) begin
+            $display("port %0d %-14s engine %0d model %0d", p, drop_name(q), seen[p][q], model.predicted[p][q]);
+          end
+        end
+      end
+      kin_fail($sformatf("counters: %s", why));
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int v = 0; v < NUM_VCS; v++) begin

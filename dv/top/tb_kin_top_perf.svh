@@ -915,7 +915,7 @@ task automatic test_throughput(input int mode);
   host.read(host.REG_TIMEOUTS, value);
   timeouts = value;
   if (timeouts == 0) begin
-    check_counters(model.uncertain.sum() != 0);
+    check_counters(model.open_alternatives() != 0);
   end else begin
     $display("%s: %0d chunks discarded by timeout, counters not compared with the model", perf_name, timeouts);
     check_credits();
