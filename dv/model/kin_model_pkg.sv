@@ -1917,6 +1917,12 @@ package kin_model_pkg;
       distance = 16'(seq - entry.seq);
       distance = (distance >= 32768) ? distance - 65536 : distance;
 
+      // Sequence checks of a result, acknowledgement or notice
+      if (packet.hdr.kind != KIND_CONTRIB && distance < 0) return (format != DROP_NONE) ? format : DROP_STALE;
+      if (packet.hdr.kind != KIND_CONTRIB && distance >= ENTRIES_PER_GROUP) begin
+        return (format != DROP_NONE) ? format : DROP_OVERRUN;
+      end
+
       // Acknowledgement
       if (packet.hdr.kind == KIND_ACK) begin
         if (format != DROP_NONE) return format;
