@@ -1164,7 +1164,7 @@ and without the drain-only option.
 
 The skew targets allow no refusal for space, but the pool cannot hold every charge that the workload offers
 at the start of a window. Every group offers its first four chunks at once, and each chunk of an eight-child
-group charges ``B`` slots in every bank, so the 64 groups ask for about 64 x 4 x 16.5 = 1,056 slots per bank
+group charges ``B`` slots in every bank, so the 64 groups ask for about 64 x 4 x 16.5 = 4,224 slots per bank
 against 1,024. Each group's reservation of 8 slots per bank holds 512 of them, and the part of every charge
 above the reservation competes for the other 512 shared slots. A charge is therefore refused whenever the
 shared slots still free (``POOL_AVAIL`` less ``POOL_UNFILLED``) fall below its shared part, even while 165 to
