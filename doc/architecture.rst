@@ -1328,6 +1328,16 @@ buffers). The grace term adds one gate to the absorb check, and the path then ha
 buffers. The three runs took 373, 505 and 605 s, including the wait for the synthesis lock, and the flow
 peaked at 407, 661 and 684 MB.
 
+The tracker's job queue then gained the spared mark of a multicast or send-up that a cancel by entry finds
+queued, and a served send-up gives its queue place back at its report. With both, and with the replicator
+changes above, the tracker meets 480 MHz by 77 ps at the slow corner and 469 ps at the fast corner (128,347
+cells, 52,826 um2), on a path from lane 0's ``hit_far_r`` to ``o_mark_take`` (32 levels, 16 of them
+buffers), measured by ``make synth SYN_TOP=kin_tracker SYN_NAME=tracker SYN_FILELIST=rtl/kin_top.f
+SYN_MEMORY=6000 SYN_CORES=2``. Chunk control meets by 26 ps at the slow corner and 788 ps at the fast corner
+(213,291 cells, 64,121 um2), on a path between two reservation counts of admission (50 levels, 14 of them
+buffers), measured by ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control
+SYN_FILELIST=rtl/kin_top.f SYN_MEMORY=6000 SYN_CORES=2``. The two runs took 446 and 672 s.
+
 11.3 Slot allocator
 -------------------
 
