@@ -263,12 +263,12 @@ task automatic hz_show_ports();
   for (int p = 0; p < NUM_PORTS; p++) begin
     logic [31:0] value[NUM_DROP_REASONS];
     for (int r = 0; r < NUM_DROP_REASONS; r++) host.port_count(p, r, value[r]);
-    $display("windowed run: port %0d accepted %0d model %0d, NO_SPACE %0d model %0d with %0d uncertain, DUPLICATE %0d model %0d, REPLAY %0d model %0d with %0d either way",
+    $display("windowed run: port %0d accepted %0d model %0d, NO_SPACE %0d model %0d, DUPLICATE %0d model %0d, REPLAY %0d model %0d with %0d either way",
              p, value[DROP_NONE], model.predicted[p][DROP_NONE], value[DROP_NO_SPACE],
-             model.predicted[p][DROP_NO_SPACE], model.uncertain[p], value[DROP_DUPLICATE],
-             model.predicted[p][DROP_DUPLICATE], value[DROP_REPLAY], model.predicted[p][DROP_REPLAY],
-             model.maybe_replay[p]);
+             model.predicted[p][DROP_NO_SPACE], value[DROP_DUPLICATE], model.predicted[p][DROP_DUPLICATE],
+             value[DROP_REPLAY], model.predicted[p][DROP_REPLAY], model.maybe_replay[p]);
   end
+  $display("windowed run: %0d outcomes left open by the model", model.open_alternatives());
 endtask
 
 // Checks at the end of a windowed run: every chunk answered, result copies
