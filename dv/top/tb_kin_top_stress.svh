@@ -147,6 +147,9 @@ stress_parent_t st_parent_wake[WAKE_SLOTS][$];
 kin_packet      st_events[$];
 bit             st_event_out[$];
 int             st_event_delay[$];
+kin_packet      st_event_cause[$];
+kin_packet      st_reply[$];
+kin_packet      st_reply_cause[$];
 stress_log_t    st_log[$];
 longint         st_log_cycle;
 longint         st_log_read[NUM_PORTS][NUM_DROP_REASONS];
@@ -523,7 +526,8 @@ function automatic void st_try_send(input int id);
   end
 endfunction
 
-function automatic void st_acknowledge(input int index, input int child, input int seq);
+// An acknowledgement is decided after the packet that caused it (Events)
+function automatic void st_acknowledge(input int index, input int child, input int seq, kin_packet cause);
   kin_packet ack;
   if ($urandom_range(99) < st_result_loss_rate) begin
     st_acks_lost++;
@@ -532,6 +536,8 @@ function automatic void st_acknowledge(input int index, input int child, input i
   ack = acknowledgement(st_gid[index], seq, child);
   ack.port = st_port[index][child];
   send(ack);
+  st_reply.push_back(ack);
+  st_reply_cause.push_back(cause);
 endfunction
 
 // First payload word for the traces, which tells copies of one chunk apart
@@ -589,7 +595,7 @@ function automatic void st_host_out(kin_packet packet);
           $display("stress: cycle %0d group %0d chunk %0d result to child %0d", cycle, packet.hdr.group, chunk,
                    child);
         end
-        st_acknowledge(index, child, packet.hdr.seq);
+        st_acknowledge(index, child, packet.hdr.seq, packet);
         if (st_blocked[index][child] && st_next[index][child] - CHUNK_WINDOW == chunk) begin
           st_blocked[index][child] = 1'b0;
           st_ready_q[st_port[index][child]].push_back(index * MAX_CHILDREN + child);
@@ -605,7 +611,7 @@ function automatic void st_host_out(kin_packet packet);
       for (int later = chunk + 1; later < chunk + CHUNK_WINDOW && later < st_chunks; later++) begin
         if (!st_holds(index, child, later)) continue;
         st_reacks++;
-        st_acknowledge(index, child, st_real_seq(index, later));
+        st_acknowledge(index, child, st_real_seq(index, later), packet);
       end
       if (st_chunk[index][slot] != chunk || st_notice_due[index][child][slot] > cycle) return;
       due = cycle + $urandom_range(STRESS_NOTICE_MAX, STRESS_NOTICE_MIN);
@@ -1218,9 +1224,22 @@ endfunction
 function automatic void stress_collect();
   for (int p = 0; p < NUM_PORTS; p++) begin
     while (drv[p].done.size() != 0) begin
-      st_events.push_back(drv[p].done.pop_front());
+      kin_packet packet;
+      kin_packet cause;
+      packet = drv[p].done.pop_front();
+      cause  = null;
+      foreach (st_reply[i]) begin
+        if (st_reply[i] == packet) begin
+          cause = st_reply_cause[i];
+          st_reply.delete(i);
+          st_reply_cause.delete(i);
+          break;
+        end
+      end
+      st_events.push_back(packet);
       st_event_out.push_back(1'b0);
       st_event_delay.push_back(0);
+      st_event_cause.push_back(cause);
     end
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1230,6 +1249,7 @@ function automatic void stress_collect();
       st_events.push_back(packet);
       st_event_out.push_back(1'b1);
       st_event_delay.push_back(0);
+      st_event_cause.push_back(null);
       st_host_out(packet);
     end
   end
@@ -1243,9 +1263,34 @@ endfunction
 // A received packet also waits until the log has been read past its decision,
 // and every later event waits for it and for headers of packets still being
 // sent.
+//
+// A sent packet that nothing expects is held for a few cycles (below). An
+// acknowledgement that a child sent for such a packet can reach its decision
+// within the hold, so it goes after the packet that caused it, which the
+// model must see first to expect it.
 function automatic longint st_event_key(input int i);
+  longint key;
   if (st_event_out[i]) return st_events[i].first_cycle + st_event_delay[i];
-  return (st_events[i].header_exit < 0) ? cycle : st_events[i].header_exit;
+  key = (st_events[i].header_exit < 0) ? cycle : st_events[i].header_exit;
+  if (st_event_cause[i] != null) begin
+    foreach (st_events[j]) begin
+      if (st_events[j] == st_event_cause[i]) return (st_event_key(j) < key) ? key : st_event_key(j) + 1;
+    end
+    st_event_cause[i] = null;
+  end
+  return key;
+endfunction
+
+// The replies to a packet that leaves the queue follow the usual order
+function automatic void st_release_replies(kin_packet cause);
+  foreach (st_event_cause[i]) if (st_event_cause[i] == cause) st_event_cause[i] = null;
+  for (int i = 0; i < st_reply.size(); i++) begin
+    if (st_reply_cause[i] == cause) begin
+      st_reply.delete(i);
+      st_reply_cause.delete(i);
+      i--;
+    end
+  end
 endfunction
 
 function automatic void stress_dispatch();
@@ -1292,8 +1337,10 @@ function automatic void stress_dispatch();
     end
     st_events.delete(next);
     st_event_delay.delete(next);
+    st_event_cause.delete(next);
     if (st_event_out[next]) begin
       st_event_out.delete(next);
+      st_release_replies(packet);
       if (packet.hdr.kind == KIND_RETRY) st_check_notice(packet);
       else model.check_out(packet);
       continue;
@@ -1841,6 +1888,9 @@ task automatic test_stress();
   st_events.delete();
   st_event_out.delete();
   st_event_delay.delete();
+  st_event_cause.delete();
+  st_reply.delete();
+  st_reply_cause.delete();
   st_log.delete();
   st_notice_want.delete();
   st_notice_got.delete();
