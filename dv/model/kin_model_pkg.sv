@@ -481,6 +481,15 @@ package kin_model_pkg;
       longint ends;
     } maybe_claim_t;
 
+    // Operand slots of a complete chunk, freed in the model at completion and
+    // in the engine as the reduction reads them
+    typedef struct {
+      int group;
+      int seq;
+      int bank;
+      int slots;
+    } operand_hold_t;
+
     // Installs whose check the engine may have made before or after a
     // charge that the model decides later
     typedef struct {
@@ -520,6 +529,7 @@ package kin_model_pkg;
     longint         claims_taken;
     longint         now;
     pool_event_t    pool_events[$];
+    operand_hold_t  operand_holds[$];
     maybe_claim_t   maybe_claim[$];
     install_event_t install_events[$];
     install_event_t install_pending;
@@ -585,6 +595,7 @@ package kin_model_pkg;
       claims_taken       = 0;
       now                = 0;
       pool_events.delete();
+      operand_holds.delete();
       maybe_claim.delete();
       install_events.delete();
       flight.delete();
@@ -815,6 +826,26 @@ package kin_model_pkg;
       while (pool_events.size() != 0 && pool_events[0].at < now - 2 * FREE_SETTLE) void'(pool_events.pop_front());
     endfunction
 
+    // The reduction of a chunk has begun once its result or partial is seen
+    // on a port, so its operand slots become an ordinary recent free. A seq of
+    // -1 settles every chunk of the group.
+    function automatic void settle_operands(input int g, input int seq);
+      for (int i = operand_holds.size() - 1; i >= 0; i--) begin
+        if (operand_holds[i].group != g || (seq >= 0 && operand_holds[i].seq != seq)) continue;
+        pool_events.push_back('{now, -1, g, operand_holds[i].bank, -operand_holds[i].slots, null});
+        operand_holds.delete(i);
+      end
+    endfunction
+
+    function automatic int operands_held(input int g, input int bank);
+      int total;
+      total = 0;
+      foreach (operand_holds[i]) begin
+        if ((g < 0 || operand_holds[i].group == g) && operand_holds[i].bank == bank) total += operand_holds[i].slots;
+      end
+      return total;
+    endfunction
+
     // Children of group g held in bank, m(b) of the slot accounts
     function automatic int children_in(input int g, input int bank);
       int n;
@@ -931,6 +962,7 @@ package kin_model_pkg;
         if (pool_events[i].slots < 0 && pool_events[i].at > at - FREE_SETTLE) low[pool_events[i].bank] -= pool_events[i].slots;
         if (pool_events[i].slots > 0 && pool_events[i].header > at - CHARGE_SETTLE) high[pool_events[i].bank] += pool_events[i].slots;
       end
+      foreach (low[k]) low[k] += operands_held(-1, k);
       accepted = 0;
       readings = 0;
       for (int reading = 0; reading < 12; reading++) begin
@@ -1030,6 +1062,7 @@ package kin_model_pkg;
         int down;
         if (!group[g].valid || bank >= banks_used(g)) continue;
         up   = group[g].charged[bank];
+        up  += operands_held(g, bank);
         down = group[g].charged[bank] - open_charges(g, bank);
         foreach (pool_events[i]) begin
           if (pool_events[i].group != g || pool_events[i].bank != bank) continue;
@@ -1175,6 +1208,7 @@ package kin_model_pkg;
         if (group[g].entry[e].state == ENTRY_PARTIAL) return CST_BUSY;
       end
       foreach (group[g].open_jobs[j]) if (job_required(group[g].open_jobs[j])) return CST_BUSY;
+      settle_operands(g, -1);
       foreach (group[g].charged[k]) if (group[g].charged[k] != 0) charge(g, k, -group[g].charged[k]);
       group[g].valid = 1'b0;
       end_claims(g);
@@ -1197,6 +1231,7 @@ package kin_model_pkg;
     // optional
     function automatic kin_cmd_status_e abort(input int g);
       if (!group[g].valid) return CST_INVALID;
+      settle_operands(g, -1);
       foreach (group[g].charged[k]) if (group[g].charged[k] != 0) charge(g, k, -group[g].charged[k]);
       group[g].valid = 1'b0;
       end_claims(g);
@@ -1446,6 +1481,7 @@ package kin_model_pkg;
 
       // A multicast or send-up shows that the engine holds every child of the
       // chunk, so a copy sent after it finds the chunk complete
+      if (want.job != null && want.job.kind != JOB_NOTICE) settle_operands(packet.hdr.group, packet.hdr.seq);
       if (want.job != null && (want.job.kind == JOB_MULTICAST || want.job.kind == JOB_SEND_UP)) begin
         kin_entry entry;
         entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
@@ -1735,13 +1771,25 @@ package kin_model_pkg;
     function automatic void complete(input int g, kin_entry entry);
       int beats;
       int keeper;
+      int read[NUM_BANKS];
       beats  = beats_of(entry.count, group[g].ctx.dtype);
       keeper = result_child_of(entry.seq, g, group[g].ctx.children);
       reduce(g, entry);
       entry.epoch = group[g].ctx.epoch;
+      foreach (read[k]) read[k] = 0;
       for (int c = 0; c < group[g].ctx.children; c++) begin
-        if (c != keeper) charge(g, c % NUM_BANKS, -beats);
+        if (c != keeper) read[c % NUM_BANKS] += beats;
         entry.operand[c] = null;
+      end
+
+      // Operand slots leave the account now but stay held in the readings of
+      // a charge until the result is seen, because issue can wait thousands
+      // of cycles behind a full result queue
+      foreach (read[k]) begin
+        if (read[k] == 0) continue;
+        group[g].charged[k] -= read[k];
+        if (group[g].charged[k] < 0) kin_fail($sformatf("model: group %0d bank %0d account below zero", g, k));
+        operand_holds.push_back('{g, entry.seq, k, read[k]});
       end
       if (group[g].ctx.root) begin
         entry.state = ENTRY_FINAL;
@@ -1791,6 +1839,7 @@ package kin_model_pkg;
       kin_entry entry;
       entry = group[g].entry[seq % ENTRIES_PER_GROUP];
       if (entry.seq != seq) return;
+      settle_operands(g, seq);
       free_entry(g, entry);
       cancel_entry(entry);
       entry.clear();
