@@ -1961,16 +1961,16 @@ package kin_model_pkg;
       seq    = packet.hdr.seq;
       child  = packet.hdr.child;
       reason = group_check(port, packet);
-      if (reason != DROP_NONE) return (format != DROP_NONE) ? format : reason;
+      if (reason != DROP_NONE) return reason;
       entry    = group[g].entry[seq % ENTRIES_PER_GROUP];
       distance = 16'(seq - entry.seq);
       distance = (distance >= 32768) ? distance - 65536 : distance;
 
-      // Sequence checks of a result, acknowledgement or notice
-      if (packet.hdr.kind != KIND_CONTRIB && distance < 0) return (format != DROP_NONE) ? format : DROP_STALE;
-      if (packet.hdr.kind != KIND_CONTRIB && distance >= ENTRIES_PER_GROUP) begin
-        return (format != DROP_NONE) ? format : DROP_OVERRUN;
-      end
+      // Sequence checks of a result, acknowledgement or notice. A drop decided
+      // at the header writes nothing, so it keeps its own reason whatever the
+      // packet's tlast, tkeep or poison.
+      if (packet.hdr.kind != KIND_CONTRIB && distance < 0) return DROP_STALE;
+      if (packet.hdr.kind != KIND_CONTRIB && distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
 
       // Acknowledgement
       if (packet.hdr.kind == KIND_ACK) begin
@@ -2011,8 +2011,8 @@ package kin_model_pkg;
 
       // Result from the parent
       if (packet.hdr.kind == KIND_RESULT) begin
-        if (distance != 0 || entry.state != ENTRY_PARTIAL) return (format != DROP_NONE) ? format : DROP_UNEXPECTED;
-        if (packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
+        if (distance != 0 || entry.state != ENTRY_PARTIAL) return DROP_UNEXPECTED;
+        if (packet.hdr.count != entry.count) return DROP_COUNT;
         if (partial_busy(entry, packet.first_cycle)) return DROP_DUPLICATE;
         if (format != DROP_NONE) begin
           free_entry(g, entry);
@@ -2034,8 +2034,8 @@ package kin_model_pkg;
 
       // Contribution. The release of s - 4 follows the seen bitmap of s
       // becoming full, once.
-      if (distance < 0) return (format != DROP_NONE) ? format : DROP_STALE;
-      if (distance >= ENTRIES_PER_GROUP) return (format != DROP_NONE) ? format : DROP_OVERRUN;
+      if (distance < 0) return DROP_STALE;
+      if (distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
       if (!entry.seen[child]) begin
         entry.seen[child] = 1'b1;
         if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
@@ -2061,7 +2061,7 @@ package kin_model_pkg;
           bit ambiguous;
           ambiguous = 1'b0;
           if (entry.stored[child]) begin
-            if (format != DROP_NONE) return format;
+            if (format != DROP_NONE) return DROP_DUPLICATE;
             entry.repeats.push_back(packet);
             if (entry.uncertain || entry.overturned || entry.operand[child].charge_open) begin
               entry.doubtful[child].push_back(packet);
@@ -2073,21 +2073,20 @@ package kin_model_pkg;
 
           // Follower of a refused charge, or a second copy counted against it
           if (entry.count == 0 && entry.refused_at >= 0 && packet.first_cycle - entry.refused_at <= FOLLOW_CYCLES) begin
-            if (format != DROP_NONE) return format;
             if (entry.refused_child[child]) begin
-              entry.doubtful[child].push_back(packet);
+              if (format == DROP_NONE) entry.doubtful[child].push_back(packet);
               note = "second copy within the follow window of a refusal";
               return DROP_DUPLICATE;
             end
             if (packet.hdr.count != entry.refused_count) return DROP_COUNT;
             entry.refused_child[child] = 1'b1;
             refusals_predicted++;
-            packet.answer = notice(g, entry, child, packet.first_cycle);
-            entry.refusals[child].push_back(packet);
+            packet.answer = notice(g, entry, child, packet.first_cycle, format != DROP_NONE);
+            if (format == DROP_NONE) entry.refusals[child].push_back(packet);
             note = "follower of a refused charge";
             return DROP_NO_SPACE;
           end
-          if (entry.count != 0 && packet.hdr.count != entry.count) return (format != DROP_NONE) ? format : DROP_COUNT;
+          if (entry.count != 0 && packet.hdr.count != entry.count) return DROP_COUNT;
 
           // Chunk charge at the first admitted contribution
           if (entry.count == 0) begin
@@ -2116,7 +2115,7 @@ package kin_model_pkg;
               packet.answer = notice(g, entry, child, packet.first_cycle, format != DROP_NONE || ambiguous);
               if (format == DROP_NONE) entry.refusals[child].push_back(packet);
               if (!ambiguous) note = "chunk charge refused";
-              return (format != DROP_NONE) ? format : DROP_NO_SPACE;
+              return DROP_NO_SPACE;
             end
             charge_chunk(g, packet.beats(), 1, packet.first_cycle, packet);
             for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
@@ -2190,7 +2189,7 @@ package kin_model_pkg;
           return DROP_REPLAY;
         end
         ENTRY_ACKED: begin
-          if (format != DROP_NONE) return format;
+          if (format != DROP_NONE) return DROP_DUPLICATE;
           // A repeat whose header came before the last acknowledgement left
           // its FIFO may have been taken while the result was still final
           if (entry.last_ack != null &&
@@ -2200,7 +2199,7 @@ package kin_model_pkg;
           end
           return DROP_DUPLICATE;
         end
-        default: return (format != DROP_NONE) ? format : DROP_DUPLICATE;
+        default: return DROP_DUPLICATE;
       endcase
     endfunction
 
