@@ -569,7 +569,9 @@ without credit is counted per beat. A packet that is not dropped is counted once
 ``PORT_COUNT``), when its last payload beat has landed or, for an acknowledgement or notice, at its decision. A packet
 that is admitted and then fails on tlast or is stopped by a discard or abort is counted under that drop
 reason only. A packet dropped by the group checks is counted under that reason, whatever its ``tlast``,
-``tkeep`` or poison.
+``tkeep`` or poison. The same holds for a contribution or result that the chunk tracker drops at its header
+as ``STALE``, ``OVERRUN``, ``UNEXPECTED``, ``COUNT``, ``NO_SPACE`` or ``DUPLICATE``, because it was never
+admitted.
 
 ====  =============  ===================================================================
 Code  Name           Cause

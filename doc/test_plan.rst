@@ -434,6 +434,11 @@ the engine does.
   ``pool_margin``. Where the readings differ the charge is uncertain. The model admits the
   contribution, marks the chunk uncertain and admits every later copy of the chunk on trust.
   Replays and resends of an uncertain chunk are optional.
+* The model returns the operand slots of a complete chunk, other than the result child's, when the
+  last child is stored. The engine frees them as the reduction reads them, and issue can wait
+  thousands of cycles while the result job queue is nearly full. The reading that takes recent frees
+  away therefore also takes away these slots, from completion until a packet of the chunk's result or
+  partial is seen on a port or its entry is released, and for 1,000 cycles after that.
 * A contribution whose header arrives within 3 cycles of a refused charge of its entry follows it, and
   a copy of the refused child's contribution is a duplicate.
 * The engine decides at the header and the model at the last beat, so where the specification lets
@@ -493,6 +498,12 @@ the engine does.
   the accepted, ``NO_SPACE``, ``DUPLICATE`` and ``REPLAY`` counts unchecked and compare only the others.
 * A retry notice is optional where the half-free bound cannot tell, and none is expected while a test
   holds more than half of the result job queue.
+* A drop decided at the header writes nothing, so a packet dropped by the group checks or by the
+  chunk tracker as ``STALE``, ``OVERRUN``, ``UNEXPECTED``, ``COUNT``, ``NO_SPACE`` or ``DUPLICATE`` is
+  predicted under that reason whatever its ``tlast``, ``tkeep`` or poison. A length error or poison
+  is predicted only for an admitted contribution or parent's result. A retransmission of a final result
+  or a partial, and an acknowledgement or notice, still take the length error or poison first, because
+  no test has shown the engine's order for them.
 * The model takes it that the engine decides a header at the latest when the header leaves the port's
   credit FIFO, which the port driver sees through the credits returned. Under load that can be over a
   hundred cycles after the packet's last beat arrived. A repeat that the model drops as ``DUPLICATE``
