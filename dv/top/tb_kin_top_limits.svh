@@ -6,7 +6,7 @@
 // Window-rule traffic
 // -----------------------------------------------------------------------------
 // Each child sends chunk s as soon as it holds the result of s - 4, through a
-// queue per port that keeps lim_depth contributions with the driver. The
+// queue per port that keeps lim_depth first copies with the driver. The
 // chunk count is drawn once per chunk, so every child of it sends the same.
 localparam int LIMIT_GROUPS      = 64;
 localparam int LIMIT_SETTLE      = 400000;
@@ -76,6 +76,18 @@ function automatic int lim_chunk_count(input int i, input int s);
   return lim_count[i][s % ENTRIES_PER_GROUP];
 endfunction
 
+// Retransmissions are not counted, so that refused copies retried without
+// pause cannot hold back the first copies that would complete the chunks
+// holding the pool
+function automatic int lim_pending(input int p);
+  int count;
+  count = 0;
+  for (int k = 0; k < drv[p].pending[VC_CONTRIB].size(); k++) begin
+    if (!drv[p].pending[VC_CONTRIB][k].retransmission) count++;
+  end
+  return count;
+endfunction
+
 function automatic void lim_feed();
   for (int i = 0; i < lim_used; i++) begin
     for (int c = 0; c < lim_children(i); c++) begin
@@ -86,7 +98,7 @@ function automatic void lim_feed();
   end
 
   for (int p = 0; p < NUM_PORTS; p++) begin
-    while (drv[p].pending[VC_CONTRIB].size() < lim_depth && lim_queue[p].size() != 0) begin
+    while (lim_pending(p) < lim_depth && lim_queue[p].size() != 0) begin
       int        id;
       int        i;
       int        c;
