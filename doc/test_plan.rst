@@ -496,6 +496,14 @@ the engine does.
   is no longer open. Apart from these choices and the repeats that may be replays, every counter must
   equal the model's. The measurement windows are the exception: while any choice is open they leave
   the accepted, ``NO_SPACE``, ``DUPLICATE`` and ``REPLAY`` counts unchecked and compare only the others.
+* The error log follows the same open choices. A packet whose choice is open may or may not be
+  logged, or logged under either of two reasons, and it is placed among the expected entries by the
+  cycle of its last beat and then by port. Each entry the engine logged is matched in order: a settled
+  entry must equal it, and an open one of the same port, child, group and sequence with an allowed
+  reason takes that reason. An open entry it passes over takes its unlogged choice, and one that has
+  none fails the test. Open entries after the last logged one were not logged when the log has room or
+  shows no overflow. Every choice settled this way moves the predicted counters before they are
+  compared.
 * A retry notice is optional where the half-free bound cannot tell, and none is expected while a test
   holds more than half of the result job queue.
 * A drop decided at the header writes nothing, so a packet dropped by the group checks or by the

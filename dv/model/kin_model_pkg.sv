@@ -543,6 +543,7 @@ package kin_model_pkg;
     // Outcomes changed once the engine showed its choice, for the error log
     // the testbench expects, and the counts of each kind of change
     kin_packet      relabel_packet[$];
+    kin_packet      alt_joined[$];
     int             relabel_from[$];
     int             relabel_to[$];
     longint         refusals_overturned;
@@ -606,6 +607,7 @@ package kin_model_pkg;
       notices_expected   = 0;
       resends_marked     = 0;
       relabel_packet.delete();
+      alt_joined.delete();
       relabel_from.delete();
       relabel_to.delete();
       refusals_overturned   = 0;
@@ -648,6 +650,7 @@ package kin_model_pkg;
         alt = new();
         alt.move(first, int'(DROP_NONE), int'(DROP_NO_SPACE));
         alts.push_back(alt);
+        alt_joined.push_back(first);
       end
       alt.move(later, int'(later_reason), int'(DROP_NONE));
       if (verbose) $display("model: cycle %0d %s may be the first admitted copy", now, later.describe());
@@ -667,12 +670,29 @@ package kin_model_pkg;
           if (copy.outcome != int'(DROP_REPLAY) || copy.maybe_duplicate) continue;
           copy.maybe_duplicate = 1'b1;
           alt = new();
-          alt.packet.push_back(copy);
-          alt.from.push_back(int'(DROP_REPLAY));
-          alt.to.push_back(int'(DROP_DUPLICATE));
+          alt.move(copy, int'(DROP_REPLAY), int'(DROP_DUPLICATE));
           alts.push_back(alt);
+          alt_joined.push_back(copy);
         end
       end
+    endfunction
+
+    // Settles an alternative from what the engine showed, here its error log
+    function automatic void close_alt(kin_alt alt, input bit taken);
+      if (alt == null || !alt.live) return;
+      alt.live = 1'b0;
+      if (!taken) return;
+      foreach (alt.packet[m]) begin
+        relabel(alt.packet[m], kin_drop_e'(alt.from[m]), kin_drop_e'(alt.to[m]));
+        alt.packet[m].outcome = alt.to[m];
+      end
+    endfunction
+
+    // Reason the packet has if its open alternative is taken, or -1
+    function automatic int alt_reason(kin_packet packet);
+      if (packet == null || packet.alt == null || !packet.alt.live) return -1;
+      foreach (packet.alt.packet[m]) if (packet.alt.packet[m] == packet) return packet.alt.to[m];
+      return -1;
     endfunction
 
     function automatic int open_alternatives();

@@ -180,17 +180,21 @@ module tb_kin_top;
   bit        scoreboard_on;
   longint    outcome_count[NUM_DROP_REASONS];
 
-  // Drops found by group lookup, oldest first, as the error log holds them
+  // Drops found by group lookup, oldest first, as the error log holds them.
+  // An entry with a packet follows the packet's open alternative, and one
+  // whose reason is not logged stays only while that alternative is open.
   typedef struct {
-    int reason;
-    int port;
-    int child;
-    int group;
-    int seq;
+    int        reason;
+    int        port;
+    int        child;
+    int        group;
+    int        seq;
+    kin_packet packet;
   } errlog_t;
 
   errlog_t   errlog_expect[$];
   bit        errlog_overflow;
+  bit        errlog_maybe_overflow;
 
   // Results held by each child, by sequence modulo 8
   int        held_seq[NUM_GROUPS][MAX_CHILDREN][ENTRIES_PER_GROUP];
@@ -406,20 +410,75 @@ module tb_kin_top;
   function automatic void check_engine_out(kin_packet packet);
     model.check_out(packet);
 
-    // Outcomes the model took from the engine's packets change the entries
-    // the error log must hold
+    errlog_take_model();
+  endfunction
+
+  // Outcomes the model took from the engine's packets, and alternatives it
+  // opened on older packets, change the entries the error log may hold
+  function automatic void errlog_take_model();
     while (model.relabel_packet.size() != 0) begin
       errlog_relabel(model.relabel_packet.pop_front(), model.relabel_from.pop_front(), model.relabel_to.pop_front());
     end
+    while (model.alt_joined.size() != 0) errlog_join(model.alt_joined.pop_front());
   endfunction
 
   function automatic bit logged_reason(input int reason);
     return reason >= DROP_UNKNOWN_GROUP && reason <= DROP_UNEXPECTED;
   endfunction
 
+  function automatic bit errlog_open(input errlog_t entry);
+    return model.alt_reason(entry.packet) >= 0;
+  endfunction
+
+  // Entries the log must hold whatever the open alternatives
+  function automatic int errlog_sure();
+    int count;
+    count = 0;
+    foreach (errlog_expect[i]) if (logged_reason(errlog_expect[i].reason) && !errlog_open(errlog_expect[i])) count++;
+    return count;
+  endfunction
+
+  function automatic int errlog_find(kin_packet packet);
+    for (int i = errlog_expect.size() - 1; i >= 0; i--) if (errlog_expect[i].packet == packet) return i;
+    return -1;
+  endfunction
+
+  // A packet whose open alternative is logged while its outcome is not, or
+  // the other way round, placed by arrival (last beat, then port)
+  function automatic void errlog_add(kin_packet packet, input int reason);
+    int      at;
+    errlog_t added;
+    if (errlog_sure() >= 16) begin
+      if (logged_reason(reason) && model.alt_reason(packet) < 0) errlog_overflow = 1'b1;
+      else errlog_maybe_overflow = 1'b1;
+      return;
+    end
+    at = errlog_expect.size();
+    while (at > 0 && errlog_expect[at-1].packet != null &&
+           (errlog_expect[at-1].packet.last_cycle > packet.last_cycle ||
+            (errlog_expect[at-1].packet.last_cycle == packet.last_cycle && errlog_expect[at-1].port > packet.port))) begin
+      at--;
+    end
+    added = '{reason, packet.port, int'(packet.hdr.child), int'(packet.hdr.group), int'(packet.hdr.seq), packet};
+    errlog_expect.insert(at, added);
+  endfunction
+
+  function automatic void errlog_join(kin_packet packet);
+    if (packet.stopped || errlog_find(packet) >= 0) return;
+    if (!logged_reason(packet.outcome) && !logged_reason(model.alt_reason(packet))) return;
+    errlog_add(packet, packet.outcome);
+  endfunction
+
   // The newest entry of the packet's old outcome changes reason or goes, and
   // a new logged outcome is added when the old one was not logged
   function automatic void errlog_relabel(kin_packet packet, input int from, input int to);
+    int held;
+    held = errlog_find(packet);
+    if (held >= 0) begin
+      errlog_expect[held].reason = to;
+      if (!logged_reason(to) && !errlog_open(errlog_expect[held])) errlog_expect.delete(held);
+      return;
+    end
     for (int i = errlog_expect.size() - 1; logged_reason(from) && i >= 0; i--) begin
       if (errlog_expect[i].reason == from && errlog_expect[i].port == packet.port &&
           errlog_expect[i].child == int'(packet.hdr.child) && errlog_expect[i].group == int'(packet.hdr.group) &&
@@ -430,8 +489,9 @@ module tb_kin_top;
       end
     end
     if (!logged_reason(to)) return;
-    if (errlog_expect.size() < 16) begin
-      errlog_expect.push_back('{to, packet.port, int'(packet.hdr.child), int'(packet.hdr.group), int'(packet.hdr.seq)});
+    if (errlog_sure() < 16) begin
+      errlog_expect.push_back('{to, packet.port, int'(packet.hdr.child), int'(packet.hdr.group), int'(packet.hdr.seq),
+                                packet});
     end else begin
       errlog_overflow = 1'b1;
     end
@@ -452,14 +512,18 @@ module tb_kin_top;
             engine_in.push_back(packet);
             engine_in_outcome.push_back(outcome);
           end
-          if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
-            if (errlog_expect.size() < 16) begin
+          if (!packet.stopped && model.alt_reason(packet) >= 0 &&
+              (logged_reason(outcome) || logged_reason(model.alt_reason(packet)))) begin
+            errlog_add(packet, int'(outcome));
+          end else if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
+            if (errlog_sure() < 16) begin
               errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
-                                      int'(packet.hdr.seq)});
+                                      int'(packet.hdr.seq), packet});
             end else begin
               errlog_overflow = 1'b1;
             end
           end
+          while (model.alt_joined.size() != 0) errlog_join(model.alt_joined.pop_front());
           if (perf_active && !packet.retransmission && packet.first_cycle > perf_start &&
               packet.last_cycle <= perf_window_end) begin
             perf_first_beats += packet.data.size();
@@ -514,7 +578,8 @@ module tb_kin_top;
     clear_held();
     hosts_clear();
     errlog_expect.delete();
-    errlog_overflow = 1'b0;
+    errlog_overflow       = 1'b0;
+    errlog_maybe_overflow = 1'b0;
     early_out.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       drv[p].flush();
@@ -705,7 +770,9 @@ module tb_kin_top;
       end
     end
 
-    // The model's counts, with any choice of the outcomes it left open
+    // The model's counts, with any choice of the outcomes it left open that
+    // the error log allows
+    if (!loose) errlog_follow();
     if (!loose && !model.counters_allowed(seen, why)) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int q = 0; q < NUM_DROP_REASONS; q++) begin

@@ -289,7 +289,7 @@ task automatic test_case_ack_release();
   end
   if (reason != model_reason) begin
     take_outcome(5, model_reason, reason);
-    if (reason == DROP_UNEXPECTED) errlog_expect.push_back('{int'(DROP_UNEXPECTED), 5, 1, 23, 0});
+    if (reason == DROP_UNEXPECTED) errlog_expect.push_back('{int'(DROP_UNEXPECTED), 5, 1, 23, 0, null});
     else void'(errlog_expect.pop_back());
   end
 

@@ -5,10 +5,130 @@
 // -----------------------------------------------------------------------------
 // Error log
 // -----------------------------------------------------------------------------
+function automatic longint errlog_decided(input errlog_t entry);
+  if (entry.packet == null) return 0;
+  if (entry.packet.header_exit >= 0) return entry.packet.header_exit;
+  return entry.packet.last_cycle;
+endfunction
+
+// Settles the open alternatives of the expected entries from the engine's
+// log. Each logged entry is matched in order: an open entry of the same
+// packet key and an allowed reason takes that reason, one that does not match
+// takes its unlogged choice, and a settled entry must match as before. Open
+// entries beyond a log with room were not logged.
+task automatic errlog_follow();
+  logic [31:0] value;
+  logic [31:0] entry;
+  logic [31:0] sequence_word;
+  errlog_t     kept[$];
+  int          next;
+  bit          any_open;
+  bit          sure_left;
+  bit          open_left;
+  // An unlogged outcome stays only while its alternative is open
+  for (int i = errlog_expect.size() - 1; i >= 0; i--) begin
+    if (!logged_reason(errlog_expect[i].reason) && !errlog_open(errlog_expect[i])) errlog_expect.delete(i);
+  end
+  any_open = 1'b0;
+  foreach (errlog_expect[i]) if (errlog_open(errlog_expect[i])) any_open = 1'b1;
+  if (!any_open) return;
+
+  // The engine logs a drop when it decides the header, which the model
+  // takes as the cycle the header left the credit FIFO
+  for (int i = 1; i < errlog_expect.size(); i++) begin
+    errlog_t moved;
+    int      k;
+    moved = errlog_expect[i];
+    k     = i;
+    while (k > 0 && errlog_decided(errlog_expect[k-1]) > errlog_decided(moved)) begin
+      errlog_expect[k] = errlog_expect[k-1];
+      k--;
+    end
+    errlog_expect[k] = moved;
+  end
+
+  host.read(host.REG_ERRLOG_STATUS, value);
+  next = 0;
+  for (int i = 0; i < value[4:0]; i++) begin
+    bit matched;
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entry);
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequence_word);
+    matched = 1'b0;
+    while (!matched && next < errlog_expect.size()) begin
+      errlog_t candidate;
+      bit      same_key;
+      int      other;
+      candidate = errlog_expect[next];
+      next++;
+      same_key = entry[6:4] == candidate.port && entry[12:8] == candidate.child &&
+                 entry[25:16] == candidate.group && sequence_word[15:0] == candidate.seq;
+      other    = model.alt_reason(candidate.packet);
+      if (other < 0) begin
+        if (!logged_reason(candidate.reason)) continue;
+        kept.push_back(candidate);
+        matched = 1'b1;
+        continue;
+      end
+      if (same_key && int'(entry[3:0]) == candidate.reason && logged_reason(candidate.reason)) begin
+        model.close_alt(candidate.packet.alt, 1'b0);
+        kept.push_back(candidate);
+        matched = 1'b1;
+      end else if (same_key && int'(entry[3:0]) == other && logged_reason(other)) begin
+        model.close_alt(candidate.packet.alt, 1'b1);
+        candidate.reason = other;
+        kept.push_back(candidate);
+        matched = 1'b1;
+      end else if (!logged_reason(candidate.reason)) begin
+        model.close_alt(candidate.packet.alt, 1'b0);
+      end else if (!logged_reason(other)) begin
+        model.close_alt(candidate.packet.alt, 1'b1);
+        candidate.reason = other;
+      end else begin
+        kept.push_back(candidate);
+        matched = 1'b1;
+      end
+    end
+    if (!matched) begin
+      kin_fail($sformatf("ERRLOG_ENTRY[%0d] = %h/%h, no drop of the model allows it", i, entry, sequence_word));
+    end
+  end
+
+  // Beyond the entries the engine holds
+  sure_left = 1'b0;
+  open_left = 1'b0;
+  for (int k = next; k < errlog_expect.size(); k++) begin
+    errlog_t candidate;
+    int      other;
+    candidate = errlog_expect[k];
+    other     = model.alt_reason(candidate.packet);
+    if (other < 0) begin
+      if (!logged_reason(candidate.reason)) continue;
+      sure_left = 1'b1;
+      if (value[4:0] < 16) kept.push_back(candidate);
+    end else if (value[4:0] < 16 || !value[8]) begin
+      if (!logged_reason(candidate.reason)) begin
+        model.close_alt(candidate.packet.alt, 1'b0);
+      end else if (!logged_reason(other)) begin
+        model.close_alt(candidate.packet.alt, 1'b1);
+      end else begin
+        sure_left = 1'b1;
+        if (value[4:0] < 16) kept.push_back(candidate);
+      end
+    end else begin
+      open_left = 1'b1;
+    end
+  end
+  if (value[4:0] == 16 && (sure_left || (value[8] && (open_left || errlog_maybe_overflow)))) errlog_overflow = 1'b1;
+  errlog_maybe_overflow = 1'b0;
+  errlog_expect         = kept;
+  errlog_take_model();
+endtask
+
 task automatic check_errlog();
   logic [31:0] value;
   logic [31:0] entry;
   logic [31:0] sequence_word;
+  errlog_follow();
   host.read(host.REG_ERRLOG_STATUS, value);
   if (value[4:0] != errlog_expect.size()) begin
     for (int i = 0; i < value[4:0]; i++) begin
@@ -38,6 +158,7 @@ task automatic check_errlog();
 endtask
 
 task automatic pop_errlog();
+  errlog_follow();
   while (errlog_expect.size() != 0) begin
     host.write(host.REG_ERRLOG_POP, 32'd1);
     void'(errlog_expect.pop_front());
