@@ -1254,7 +1254,10 @@ fails when no child receives a new result for 60,000 cycles, which is longer tha
 A chunk is opened by the first child that reaches it, and only while the bank 0 charges of the open chunks
 (``ceil(n/8)`` x ``B`` for ``n`` children and ``B`` beats) stay within a budget of 256 slots. It stays open
 until the engine has sent its result to every child. With more chunks open the ports' queues grow, and
-results take longer without more of them completing.
+results take longer without more of them completing. The budget is below the shared slots of bank 0, which
+are at least 448 (1,024 less 12 reserved slots for each of 48 groups), and the four CI seeds at this budget
+refuse no chunk charge. The refusal, notice and follower paths are therefore left to a seed whose budget is
+raised above the shared slots.
 
 The hosts acknowledge every result they receive. A child that gets a retry notice acknowledges again every
 result of a later chunk that it holds, and sends the chunk again after a random delay of 16 to 96 cycles.
@@ -1395,6 +1398,8 @@ Every seed runs the traffic of section 10.1 for the chunks given below. A group'
 chunk in eight, so at 40 chunks every entry of every group serves five chunks, and is reused four times, and
 at 256 chunks it serves 32. The seeds of CI are run by ``make test``. The long seeds are registered only when
 ``TESTS`` names them, and are run by ``make test TESTS="top_stress_long_1 top_stress_long_2" TEST_TIMEOUT=7200``.
+``top_stress_refuse`` raises the bank 0 budget to 1,024 slots, and it fails at the end when no chunk charge
+was refused.
 
 ===================  ====  ======  ===================================  ===============
 Test                 Seed  Chunks  Groups                               Run by
@@ -1403,6 +1408,7 @@ top_stress_1         131   40      48, one in four not root             CI
 top_stress_2         132   40      48, one in four not root             CI
 top_stress_3         133   40      48, one in four not root             CI
 top_stress_4         134   40      48, one in two not root, 30% wide    CI
+top_stress_refuse    137   40      48, one in four not root             CI
 top_stress_long_1    135   256     48, one in four not root             outside CI
 top_stress_long_2    136   256     48, one in two not root, 30% wide    outside CI
 ===================  ====  ======  ===================================  ===============

@@ -195,6 +195,7 @@ longint         st_parent_late;
 longint         st_replays_seen;
 longint         st_results_total;
 longint         st_refusals;
+longint         st_min_refusals;
 longint         st_pair_duplicates;
 longint         st_caught_count;
 longint         st_straddles;
@@ -1756,6 +1757,7 @@ task automatic test_stress();
   st_header_rate      = 1;
   limit               = 60000;
   st_budget           = 256;
+  st_min_refusals     = 0;
   st_rto_first        = STRESS_RTO_FIRST;
   st_rto_min          = STRESS_RTO_MIN;
   void'($value$plusargs("rto_first=%d", st_rto_first));
@@ -1767,6 +1769,7 @@ task automatic test_stress();
   void'($value$plusargs("ready_min=%d", ready_min));
   void'($value$plusargs("credit_period_max=%d", credit_period_max));
   void'($value$plusargs("budget=%d", st_budget));
+  void'($value$plusargs("min_refusals=%d", st_min_refusals));
   void'($value$plusargs("max_beats=%d", st_max_beats));
   void'($value$plusargs("long=%d", st_long_percent));
   void'($value$plusargs("loss=%d", st_loss_rate));
@@ -2037,6 +2040,9 @@ task automatic test_stress();
     if (outcome_count[r] != 0) $display("stress: model outcome %-14s %0d", drop_name(r), outcome_count[r]);
   end
   st_problems = 0;
+  if (st_refusals < st_min_refusals) begin
+    st_problem($sformatf("stress: %0d chunk charges refused, fewer than %0d", st_refusals, st_min_refusals));
+  end
   stress_check_reuse();
   stress_check_counters();
   stress_check_log();

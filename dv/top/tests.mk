@@ -121,6 +121,9 @@ $(eval $(call kin_test,top_stress_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=st
 # Half the groups not root and about a third with 32 children
 $(eval $(call kin_test,top_stress_4,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress +nonroot_every=2 +wide=30,134,$(TOP_VFLAGS)))
 
+# A bank 0 budget above the shared slots, so that chunk charges are refused
+$(eval $(call kin_test,top_stress_refuse,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=stress +budget=1024 +min_refusals=1,137,$(TOP_VFLAGS)))
+
 # The same traffic over 256 chunks a group, run by make measure outside CI
 STRESS_LONG := +chunks=256 +watchdog=20000000
 
