@@ -434,6 +434,11 @@ the engine does.
   ``pool_margin``. Where the readings differ the charge is uncertain. The model admits the
   contribution, marks the chunk uncertain and admits every later copy of the chunk on trust.
   Replays and resends of an uncertain chunk are optional.
+* The model returns the operand slots of a complete chunk, other than the result child's, when the
+  last child is stored. The engine frees them as the reduction reads them, and issue can wait
+  thousands of cycles while the result job queue is nearly full. The reading that takes recent frees
+  away therefore also takes away these slots, from completion until a packet of the chunk's result or
+  partial is seen on a port or its entry is released, and for 1,000 cycles after that.
 * A contribution whose header arrives within 3 cycles of a refused charge of its entry follows it, and
   a copy of the refused child's contribution is a duplicate.
 * The engine decides at the header and the model at the last beat, so where the specification lets
@@ -491,8 +496,22 @@ the engine does.
   is no longer open. Apart from these choices and the repeats that may be replays, every counter must
   equal the model's. The measurement windows are the exception: while any choice is open they leave
   the accepted, ``NO_SPACE``, ``DUPLICATE`` and ``REPLAY`` counts unchecked and compare only the others.
+* The error log follows the same open choices. A packet whose choice is open may or may not be
+  logged, or logged under either of two reasons, and it is placed among the expected entries by the
+  cycle of its last beat and then by port. Each entry the engine logged is matched in order: a settled
+  entry must equal it, and an open one of the same port, child, group and sequence with an allowed
+  reason takes that reason. An open entry it passes over takes its unlogged choice, and one that has
+  none fails the test. Open entries after the last logged one were not logged when the log has room or
+  shows no overflow. Every choice settled this way moves the predicted counters before they are
+  compared.
 * A retry notice is optional where the half-free bound cannot tell, and none is expected while a test
   holds more than half of the result job queue.
+* A drop decided at the header writes nothing, so a packet dropped by the group checks or by the
+  chunk tracker as ``STALE``, ``OVERRUN``, ``UNEXPECTED``, ``COUNT``, ``NO_SPACE`` or ``DUPLICATE`` is
+  predicted under that reason whatever its ``tlast``, ``tkeep`` or poison. A length error or poison
+  is predicted only for an admitted contribution or parent's result. A retransmission of a final result
+  or a partial, and an acknowledgement or notice, still take the length error or poison first, because
+  no test has shown the engine's order for them.
 * The model takes it that the engine decides a header at the latest when the header leaves the port's
   credit FIFO, which the port driver sees through the credits returned. Under load that can be over a
   hundred cycles after the packet's last beat arrived. A repeat that the model drops as ``DUPLICATE``
@@ -1235,7 +1254,10 @@ fails when no child receives a new result for 60,000 cycles, which is longer tha
 A chunk is opened by the first child that reaches it, and only while the bank 0 charges of the open chunks
 (``ceil(n/8)`` x ``B`` for ``n`` children and ``B`` beats) stay within a budget of 256 slots. It stays open
 until the engine has sent its result to every child. With more chunks open the ports' queues grow, and
-results take longer without more of them completing.
+results take longer without more of them completing. The budget is below the shared slots of bank 0, which
+are at least 448 (1,024 less 12 reserved slots for each of 48 groups), and the four CI seeds at this budget
+refuse no chunk charge. The refusal, notice and follower paths are therefore left to a seed whose budget is
+raised above the shared slots.
 
 The hosts acknowledge every result they receive. A child that gets a retry notice acknowledges again every
 result of a later chunk that it holds, and sends the chunk again after a random delay of 16 to 96 cycles.
@@ -1376,6 +1398,8 @@ Every seed runs the traffic of section 10.1 for the chunks given below. A group'
 chunk in eight, so at 40 chunks every entry of every group serves five chunks, and is reused four times, and
 at 256 chunks it serves 32. The seeds of CI are run by ``make test``. The long seeds are registered only when
 ``TESTS`` names them, and are run by ``make test TESTS="top_stress_long_1 top_stress_long_2" TEST_TIMEOUT=7200``.
+``top_stress_refuse`` raises the bank 0 budget to 1,024 slots, and it fails at the end when no chunk charge
+was refused.
 
 ===================  ====  ======  ===================================  ===============
 Test                 Seed  Chunks  Groups                               Run by
@@ -1384,6 +1408,7 @@ top_stress_1         131   40      48, one in four not root             CI
 top_stress_2         132   40      48, one in four not root             CI
 top_stress_3         133   40      48, one in four not root             CI
 top_stress_4         134   40      48, one in two not root, 30% wide    CI
+top_stress_refuse    137   40      48, one in four not root             CI
 top_stress_long_1    135   256     48, one in four not root             outside CI
 top_stress_long_2    136   256     48, one in two not root, 30% wide    outside CI
 ===================  ====  ======  ===================================  ===============

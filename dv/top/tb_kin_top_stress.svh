@@ -147,6 +147,9 @@ stress_parent_t st_parent_wake[WAKE_SLOTS][$];
 kin_packet      st_events[$];
 bit             st_event_out[$];
 int             st_event_delay[$];
+kin_packet      st_event_cause[$];
+kin_packet      st_reply[$];
+kin_packet      st_reply_cause[$];
 stress_log_t    st_log[$];
 longint         st_log_cycle;
 longint         st_log_read[NUM_PORTS][NUM_DROP_REASONS];
@@ -192,6 +195,7 @@ longint         st_parent_late;
 longint         st_replays_seen;
 longint         st_results_total;
 longint         st_refusals;
+longint         st_min_refusals;
 longint         st_pair_duplicates;
 longint         st_caught_count;
 longint         st_straddles;
@@ -523,7 +527,8 @@ function automatic void st_try_send(input int id);
   end
 endfunction
 
-function automatic void st_acknowledge(input int index, input int child, input int seq);
+// An acknowledgement is decided after the packet that caused it (Events)
+function automatic void st_acknowledge(input int index, input int child, input int seq, kin_packet cause);
   kin_packet ack;
   if ($urandom_range(99) < st_result_loss_rate) begin
     st_acks_lost++;
@@ -532,6 +537,8 @@ function automatic void st_acknowledge(input int index, input int child, input i
   ack = acknowledgement(st_gid[index], seq, child);
   ack.port = st_port[index][child];
   send(ack);
+  st_reply.push_back(ack);
+  st_reply_cause.push_back(cause);
 endfunction
 
 // First payload word for the traces, which tells copies of one chunk apart
@@ -589,7 +596,7 @@ function automatic void st_host_out(kin_packet packet);
           $display("stress: cycle %0d group %0d chunk %0d result to child %0d", cycle, packet.hdr.group, chunk,
                    child);
         end
-        st_acknowledge(index, child, packet.hdr.seq);
+        st_acknowledge(index, child, packet.hdr.seq, packet);
         if (st_blocked[index][child] && st_next[index][child] - CHUNK_WINDOW == chunk) begin
           st_blocked[index][child] = 1'b0;
           st_ready_q[st_port[index][child]].push_back(index * MAX_CHILDREN + child);
@@ -605,7 +612,7 @@ function automatic void st_host_out(kin_packet packet);
       for (int later = chunk + 1; later < chunk + CHUNK_WINDOW && later < st_chunks; later++) begin
         if (!st_holds(index, child, later)) continue;
         st_reacks++;
-        st_acknowledge(index, child, st_real_seq(index, later));
+        st_acknowledge(index, child, st_real_seq(index, later), packet);
       end
       if (st_chunk[index][slot] != chunk || st_notice_due[index][child][slot] > cycle) return;
       due = cycle + $urandom_range(STRESS_NOTICE_MAX, STRESS_NOTICE_MIN);
@@ -1218,9 +1225,22 @@ endfunction
 function automatic void stress_collect();
   for (int p = 0; p < NUM_PORTS; p++) begin
     while (drv[p].done.size() != 0) begin
-      st_events.push_back(drv[p].done.pop_front());
+      kin_packet packet;
+      kin_packet cause;
+      packet = drv[p].done.pop_front();
+      cause  = null;
+      foreach (st_reply[i]) begin
+        if (st_reply[i] == packet) begin
+          cause = st_reply_cause[i];
+          st_reply.delete(i);
+          st_reply_cause.delete(i);
+          break;
+        end
+      end
+      st_events.push_back(packet);
       st_event_out.push_back(1'b0);
       st_event_delay.push_back(0);
+      st_event_cause.push_back(cause);
     end
   end
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1230,6 +1250,7 @@ function automatic void stress_collect();
       st_events.push_back(packet);
       st_event_out.push_back(1'b1);
       st_event_delay.push_back(0);
+      st_event_cause.push_back(null);
       st_host_out(packet);
     end
   end
@@ -1243,9 +1264,34 @@ endfunction
 // A received packet also waits until the log has been read past its decision,
 // and every later event waits for it and for headers of packets still being
 // sent.
+//
+// A sent packet that nothing expects is held for a few cycles (below). An
+// acknowledgement that a child sent for such a packet can reach its decision
+// within the hold, so it goes after the packet that caused it, which the
+// model must see first to expect it.
 function automatic longint st_event_key(input int i);
+  longint key;
   if (st_event_out[i]) return st_events[i].first_cycle + st_event_delay[i];
-  return (st_events[i].header_exit < 0) ? cycle : st_events[i].header_exit;
+  key = (st_events[i].header_exit < 0) ? cycle : st_events[i].header_exit;
+  if (st_event_cause[i] != null) begin
+    foreach (st_events[j]) begin
+      if (st_events[j] == st_event_cause[i]) return (st_event_key(j) < key) ? key : st_event_key(j) + 1;
+    end
+    st_event_cause[i] = null;
+  end
+  return key;
+endfunction
+
+// The replies to a packet that leaves the queue follow the usual order
+function automatic void st_release_replies(kin_packet cause);
+  foreach (st_event_cause[i]) if (st_event_cause[i] == cause) st_event_cause[i] = null;
+  for (int i = 0; i < st_reply.size(); i++) begin
+    if (st_reply_cause[i] == cause) begin
+      st_reply.delete(i);
+      st_reply_cause.delete(i);
+      i--;
+    end
+  end
 endfunction
 
 function automatic void stress_dispatch();
@@ -1292,8 +1338,10 @@ function automatic void stress_dispatch();
     end
     st_events.delete(next);
     st_event_delay.delete(next);
+    st_event_cause.delete(next);
     if (st_event_out[next]) begin
       st_event_out.delete(next);
+      st_release_replies(packet);
       if (packet.hdr.kind == KIND_RETRY) st_check_notice(packet);
       else model.check_out(packet);
       continue;
@@ -1709,6 +1757,7 @@ task automatic test_stress();
   st_header_rate      = 1;
   limit               = 60000;
   st_budget           = 256;
+  st_min_refusals     = 0;
   st_rto_first        = STRESS_RTO_FIRST;
   st_rto_min          = STRESS_RTO_MIN;
   void'($value$plusargs("rto_first=%d", st_rto_first));
@@ -1720,6 +1769,7 @@ task automatic test_stress();
   void'($value$plusargs("ready_min=%d", ready_min));
   void'($value$plusargs("credit_period_max=%d", credit_period_max));
   void'($value$plusargs("budget=%d", st_budget));
+  void'($value$plusargs("min_refusals=%d", st_min_refusals));
   void'($value$plusargs("max_beats=%d", st_max_beats));
   void'($value$plusargs("long=%d", st_long_percent));
   void'($value$plusargs("loss=%d", st_loss_rate));
@@ -1841,6 +1891,9 @@ task automatic test_stress();
   st_events.delete();
   st_event_out.delete();
   st_event_delay.delete();
+  st_event_cause.delete();
+  st_reply.delete();
+  st_reply_cause.delete();
   st_log.delete();
   st_notice_want.delete();
   st_notice_got.delete();
@@ -1987,6 +2040,9 @@ task automatic test_stress();
     if (outcome_count[r] != 0) $display("stress: model outcome %-14s %0d", drop_name(r), outcome_count[r]);
   end
   st_problems = 0;
+  if (st_refusals < st_min_refusals) begin
+    st_problem($sformatf("stress: %0d chunk charges refused, fewer than %0d", st_refusals, st_min_refusals));
+  end
   stress_check_reuse();
   stress_check_counters();
   stress_check_log();
