@@ -15,23 +15,43 @@ endfunction
 // log. Each logged entry is matched in order: an open entry of the same
 // packet key and an allowed reason takes that reason, one that does not match
 // takes its unlogged choice, and a settled entry must match as before. Open
-// entries beyond a log with room were not logged.
+// entries beyond a log with room were not logged. The register reads are kept
+// apart from the matching, because Verilator copies a task with timing into
+// every caller's coroutine, and the matching is large.
 task automatic errlog_follow();
-  logic [31:0] value;
-  logic [31:0] entry;
-  logic [31:0] sequence_word;
-  errlog_t     kept[$];
-  int          next;
-  bit          any_open;
-  bit          sure_left;
-  bit          open_left;
+  logic [31:0] status;
+  logic [31:0] entries  [16];
+  logic [31:0] sequences[16];
+  if (!errlog_prune()) return;
+  host.read(host.REG_ERRLOG_STATUS, status);
+  for (int i = 0; i < status[4:0]; i++) begin
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entries[i]);
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequences[i]);
+  end
+  errlog_settle(status, entries, sequences);
+endtask
+
+// Drops the unlogged outcomes whose alternative has closed, and tells whether
+// any expected entry is still open
+function automatic bit errlog_prune();
+  bit any_open;
   // An unlogged outcome stays only while its alternative is open
   for (int i = errlog_expect.size() - 1; i >= 0; i--) begin
     if (!logged_reason(errlog_expect[i].reason) && !errlog_open(errlog_expect[i])) errlog_expect.delete(i);
   end
   any_open = 1'b0;
   foreach (errlog_expect[i]) if (errlog_open(errlog_expect[i])) any_open = 1'b1;
-  if (!any_open) return;
+  return any_open;
+endfunction
+
+function automatic void errlog_settle(input logic [31:0] value, input logic [31:0] entries[16],
+                                      input logic [31:0] sequences[16]);
+  logic [31:0] entry;
+  logic [31:0] sequence_word;
+  errlog_t     kept[$];
+  int          next;
+  bit          sure_left;
+  bit          open_left;
 
   // The engine logs a drop when it decides the header, which the model
   // takes as the cycle the header left the credit FIFO
@@ -47,12 +67,11 @@ task automatic errlog_follow();
     errlog_expect[k] = moved;
   end
 
-  host.read(host.REG_ERRLOG_STATUS, value);
   next = 0;
   for (int i = 0; i < value[4:0]; i++) begin
     bit matched;
-    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entry);
-    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequence_word);
+    entry         = entries[i];
+    sequence_word = sequences[i];
     matched = 1'b0;
     while (!matched && next < errlog_expect.size()) begin
       errlog_t candidate;
@@ -122,7 +141,7 @@ task automatic errlog_follow();
   errlog_maybe_overflow = 1'b0;
   errlog_expect         = kept;
   errlog_take_model();
-endtask
+endfunction
 
 task automatic check_errlog();
   logic [31:0] value;
