@@ -15,9 +15,9 @@ endfunction
 // log. Each logged entry is matched in order: an open entry of the same
 // packet key and an allowed reason takes that reason, one that does not match
 // takes its unlogged choice, and a settled entry must match as before. Open
-// entries beyond a log with room were not logged. The register reads are kept
-// apart from the matching, because Verilator copies a task with timing into
-// every caller's coroutine, and the matching is large.
+// entries beyond a log with room were not logged. The matching is kept in
+// functions that Verilator does not inline, because it otherwise copies the
+// whole of it into the coroutine of every caller.
 task automatic errlog_follow();
   logic [31:0] status;
   logic [31:0] entries  [16];
@@ -34,6 +34,7 @@ endtask
 // Drops the unlogged outcomes whose alternative has closed, and tells whether
 // any expected entry is still open
 function automatic bit errlog_prune();
+  /*verilator no_inline_task*/
   bit any_open;
   // An unlogged outcome stays only while its alternative is open
   for (int i = errlog_expect.size() - 1; i >= 0; i--) begin
@@ -46,6 +47,7 @@ endfunction
 
 function automatic void errlog_settle(input logic [31:0] value, input logic [31:0] entries[16],
                                       input logic [31:0] sequences[16]);
+  /*verilator no_inline_task*/
   logic [31:0] entry;
   logic [31:0] sequence_word;
   errlog_t     kept[$];
