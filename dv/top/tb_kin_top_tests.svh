@@ -15,26 +15,43 @@ endfunction
 // log. Each logged entry is matched in order: an open entry of the same
 // packet key and an allowed reason takes that reason, one that does not match
 // takes its unlogged choice, and a settled entry must match as before. Open
-// entries beyond a log with room were not logged. The matching is kept in
-// functions that Verilator does not inline, because it otherwise copies the
-// whole of it into the coroutine of every caller.
+// entries beyond a log with room were not logged.
+//
+// The callers hand the work to one process and wait for it. Verilator copies
+// a task or function into every caller, and the matching copied into each of
+// the many callers of the error-log checks made one generated function too
+// large to compile in reasonable time.
+int errlog_follow_asked = 0;
+int errlog_follow_done  = 0;
+
 task automatic errlog_follow();
-  logic [31:0] status;
-  logic [31:0] entries  [16];
-  logic [31:0] sequences[16];
-  if (!errlog_prune()) return;
-  host.read(host.REG_ERRLOG_STATUS, status);
-  for (int i = 0; i < status[4:0]; i++) begin
-    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entries[i]);
-    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequences[i]);
-  end
-  errlog_settle(status, entries, sequences);
+  int ticket;
+  errlog_follow_asked++;
+  ticket = errlog_follow_asked;
+  wait (errlog_follow_done >= ticket);
 endtask
+
+initial begin : errlog_follower
+  forever begin
+    logic [31:0] status;
+    logic [31:0] entries  [16];
+    logic [31:0] sequences[16];
+    wait (errlog_follow_asked > errlog_follow_done);
+    if (errlog_prune()) begin
+      host.read(host.REG_ERRLOG_STATUS, status);
+      for (int i = 0; i < status[4:0]; i++) begin
+        host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entries[i]);
+        host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequences[i]);
+      end
+      errlog_settle(status, entries, sequences);
+    end
+    errlog_follow_done++;
+  end
+end
 
 // Drops the unlogged outcomes whose alternative has closed, and tells whether
 // any expected entry is still open
 function automatic bit errlog_prune();
-  /*verilator no_inline_task*/
   bit any_open;
   // An unlogged outcome stays only while its alternative is open
   for (int i = errlog_expect.size() - 1; i >= 0; i--) begin
@@ -47,7 +64,6 @@ endfunction
 
 function automatic void errlog_settle(input logic [31:0] value, input logic [31:0] entries[16],
                                       input logic [31:0] sequences[16]);
-  /*verilator no_inline_task*/
   logic [31:0] entry;
   logic [31:0] sequence_word;
   errlog_t     kept[$];
