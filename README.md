@@ -90,8 +90,8 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | 76 of 82 pass on the final design; the two claim tests, the three tests of results under backpressure and the result length fail (listed) | every test passes | `make test` |
-| Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 4 run to their end and fail their end checks on the final design | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4"` |
+| Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
+| Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
@@ -106,39 +106,49 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +28 ps, the tracker +119 ps, a replicator lane +40 ps, the replicator -79 ps (29 failing endpoints), the slot allocator -420 ps (1,215) and -461 ps with chunk control (1,139); a bank's crossbar block +98 ps and the ingress port +426 ps with reset timed on earlier designs; eight ingress ports with a crossbar block +279 ps and a bank +99 ps with the read lane's bypasses that the final design leaves out, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +26 ps, the tracker +77 ps, the replicator +183 ps, the slot allocator -420 ps (1,215), and -461 ps with chunk control (1,139) before the spared mark; a replicator lane +40 ps before its served report was taken from registers; a bank's crossbar block +98 ps and the ingress port +426 ps with reset timed on earlier designs; eight ingress ports with a crossbar block +279 ps and a bank +99 ps with the read lane's bypasses that the final design leaves out, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 1,893 s on the final design, whose critical path is the engine build and top-level tests (1,887 s, with `top_charge_claim_off` at its 1,200 s limit) | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 2,149 s on the final design: the engine build and top-level tests took 2,099 s (an 895 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 2,131 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
 Failing tests are listed with the kind of their failure, the failure line they must show and their reasons in
 `dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
-* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a lone result to one child
-  that the reference model did not predict, not traced to the model or the design. The late-child skew window
-  with acknowledging hosts (`top_skew_lag_ci`) stops at a retry notice to a later child, after an earlier
-  child's charge was refused in one bank by the fair share or a claim with no notice. Both outcomes are
-  allowed, but whether that bank's refusal or the model's account of it is wrong was not traced.
+* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a lone result to child 29 of
+  group 0 chunk 10 that the reference model did not predict, not traced. Its earlier stop, a replay for a
+  child whose older copy the engine had admitted after a refusal with no notice, was traced to the model and
+  mended there. The late-child skew window with acknowledging hosts (`top_skew_lag_ci`) stops at a retry
+  notice to a later child after an earlier child's charge was refused in bank 7 with no notice. The interface
+  allows that refusal, and the model does not yet rate such a charge uncertain.
 * With a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 started chunks
-  are still refused for space when the drain ends (`top_throughput_timeout_ci`, `top_skew_timeout_ci`). This
-  is inferred to be the hold that the specification allows when the chunk timeout is below the hosts' loss
-  timeout, and was not traced.
-* The results under transmit backpressure and the single copy per child (`top_result_backpressure`,
-  `top_result_backpressure_long`, `top_result_copy_once`) run to their end without a hang, an `UNEXPECTED`
-  or an `OVERRUN` drop, and then fail port 0's counters: 576 packets taken where the model counts 555 or 558,
-  and 44 refusals for space where the model allows 33. Part of the difference was traced to chunk charges
-  refused with no notice under the half-free rule, which the model rated uncertain and admitted, so the
-  engine takes the loss-timeout copy where the model counts a replay. The rest was not traced.
-* A result whose entry completes, or is released, while its multicast still waits in the tracker's job queue
-  keeps its slots until that spared job reaches the replicator, which under transmit backpressure takes
-  thousands of cycles and holds the entry's next chunk.
-* The four stress seeds run to their end and fail their end checks. Each port shows a few packets accepted
-  where the model counts a duplicate or replay, a few error-log entries match no predicted packet, and a
-  POISON count is off by one. Not traced to the model or the design. The long seeds are not run.
-* A send-up that its prepared job has sent keeps its place in the tracker's job queue until the tracker's
-  job is absorbed, although it reads nothing more. This makes replays and resends wait slightly longer, and
-  was found by reading, not run.
+  are still refused for space when the drain ends (`top_throughput_timeout_ci`, `top_skew_timeout_ci`). One
+  group was traced (seed 122, group 17): its chunk was discarded by the chunk timeout, which is below the
+  hosts' 30,000-cycle loss timeout, and its new charge was then refused for room in bank 7, where the results
+  retained for hosts that never acknowledge leave 20 shared slots, until a few thousand cycles before the
+  drain ended. The group's slot account matched its retained results after every discard, so no slot leaks.
+  A fourth chunk (group 49) fits by room and fair share but is refused while the claims of the chunks that do
+  not fit stand, because each retakes its claim at every refusal. The specification does not bound how long
+  a claim may starve another charge.
+* Under transmit backpressure the tracker's job queue never has half its places free, so no retry notice or
+  replay is queued, as the half-free rule allows. Every refusal for space is then repaired only by the hosts'
+  loss timeout. In `top_result_copy_once` port 0 carries every result at the rate its 2 credits allow (2
+  beats in 11 cycles with the testbench's 8-cycle credit return), and results reach the children 5,000 to
+  13,000 cycles after their first copy, past the hosts' 8,000-cycle loss timeout.
+* An acknowledgement up still waiting in the tracker's job queue holds back the result free of its non-root
+  entry, although it reads no result slot. It cannot take the spared mark of multicasts and send-ups, because
+  the replicator would then drop it. Found by reading, not run.
+* `top_stress_1` fails two end checks on port 7: a copy of the late-error kind that the test's late-error
+  rule does not cover is taken as a replay (test side, not mended). `top_stress_3` stops at a result data
+  mismatch, a test fault that was traced: the test never clears its mark of a parent's result that failed
+  its length check, so a later good answer takes the logged duplicate of another. The long seeds are not run.
+* The four CI stress seeds refuse no chunk charge, because the test opens chunks only while their bank 0
+  charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
+  a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
+  and follower paths of the stress scoreboard are not yet run to an end.
+* A send-up handed to the replicator before its served report keeps counting in the upward query until its
+  done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
+  back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
 * Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children
   is sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so
   `top_result_length` and `egress_round_length` fail. Two designs were tried and left out. Holding a round's
@@ -166,9 +176,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * Timed-out chunks that find no discard slot wait in a queue of 16 per tracker lane, and a further one is
   freed only at a later sweep visit, up to 32,768 cycles later.
 * The slot allocator fails 480 MHz before placement by 420 ps at 1,215 endpoints, on paths from the share
-  register into the claims, and by 461 ps with chunk control. The replicator fails by 79 ps at 29 endpoints,
-  on paths from its job input into the served send-up report of the prepared jobs, which leaves the tracker
-  from a register in the engine, a path that was not timed.
+  register into the claims, and by 461 ps with chunk control, measured before the spared mark was added.
 * The synthesis figures of the ingress ports with a crossbar block, a bank, the scheduler and the lane
   operators were measured with reset as a false path, which the synthesis timing no longer sets, and were
   not run again.
@@ -179,8 +187,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 1,893 s against 30 minutes, because `top_charge_claim_off` runs to its 1,200 s limit beside
-  the engine build.
+* `.ci/run` takes 2,149 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
+  895 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 2,131 s on the
+  shared 8 cores.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
