@@ -1986,11 +1986,11 @@ package kin_model_pkg;
       distance = 16'(seq - entry.seq);
       distance = (distance >= 32768) ? distance - 65536 : distance;
 
-      // Sequence checks of a result, acknowledgement or notice. A drop decided
-      // at the header writes nothing, so it keeps its own reason whatever the
-      // packet's tlast, tkeep or poison.
-      if (packet.hdr.kind != KIND_CONTRIB && distance < 0) return DROP_STALE;
-      if (packet.hdr.kind != KIND_CONTRIB && distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
+      // Sequence checks of every kind. A drop decided at the header writes
+      // nothing, so it keeps its own reason whatever the packet's tlast, tkeep
+      // or poison.
+      if (distance < 0) return DROP_STALE;
+      if (distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
 
       // Acknowledgement
       if (packet.hdr.kind == KIND_ACK) begin
@@ -2054,8 +2054,6 @@ package kin_model_pkg;
 
       // Contribution. The release of s - 4 follows the seen bitmap of s
       // becoming full, once.
-      if (distance < 0) return DROP_STALE;
-      if (distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
       if (!entry.seen[child]) begin
         entry.seen[child] = 1'b1;
         if (all_set(entry.seen, group[g].ctx.children)) release_entry(g, (seq - CHUNK_WINDOW) & 16'hFFFF);
