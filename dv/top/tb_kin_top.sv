@@ -1015,6 +1015,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("charge_return",     test_charge_return())
   `KIN_TOP_TEST("charge_registers",  test_charge_registers())
   `KIN_TOP_TEST("latency",         test_latency())
+  `KIN_TOP_TEST("latency_phases",  test_latency_phases())
   `KIN_TOP_TEST("throughput",      test_throughput(0))
   `KIN_TOP_TEST("one_beat_rate",   test_throughput(1))
   `KIN_TOP_TEST("skew",            test_throughput(2))

@@ -125,6 +125,124 @@ task automatic test_latency();
 endtask
 
 // -----------------------------------------------------------------------------
+// Unloaded latency at every offset of the engine's periodic work
+// -----------------------------------------------------------------------------
+// Each case of the together kind is repeated at LATENCY_OFFSETS consecutive
+// offsets, taken as the cycle of the last contribution beat less the cycle at
+// which the engine was enabled, modulo LATENCY_OFFSETS. The offset is read
+// from the beats sent, and a case whose offsets are not all measured fails, so
+// every phase of internal activity with a period of up to 16 cycles is met
+// whatever its origin.
+localparam int LATENCY_OFFSETS  = 16;
+localparam int LATENCY_SETTLE   = 64;
+
+task automatic test_latency_phases();
+  int     sizes[$] = '{1, 32};
+  int     seen[8][2][LATENCY_OFFSETS];
+  int     worst;
+  int     worst_children;
+  int     worst_beats;
+  int     worst_offset;
+  int     above;
+  int     g;
+  longint origin;
+  string  row;
+
+  start_engine();
+  origin = cycle;
+  foreach (seen[c, s, o]) seen[c][s][o] = -1;
+  worst        = 0;
+  worst_offset = -1;
+  above        = 0;
+  g            = 0;
+
+  // Cases
+  for (int children = 1; children <= 8; children++) begin
+    foreach (sizes[s]) begin
+      for (int step = 0; step < LATENCY_OFFSETS; step++) begin
+        kin_packet packets[$];
+        longint    first;
+        longint    last;
+        int        count;
+        int        latency;
+        int        offset;
+
+        install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 32), CST_OK);
+        count = random_count(DT_FP32, sizes[s]);
+        packets.delete();
+        for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
+        hold_ports(1'b1);
+        for (int c = 0; c < children; c++) begin
+          packets.push_back(contribution(g, 0, c, count));
+          send(packets[c]);
+        end
+        repeat (LATENCY_SETTLE) @(posedge clk);
+        while ((cycle - origin) % LATENCY_OFFSETS != step) @(posedge clk);
+        probe_arm(g * 8);
+        release_ports();
+        drain();
+
+        latency_first_beat(first);
+        last = packets[0].last_cycle;
+        foreach (packets[c]) begin
+          if (packets[c].first_cycle != packets[0].first_cycle || packets[c].last_cycle != last) begin
+            kin_fail($sformatf("latency_phases: contributions of %0d children did not arrive in the same cycles",
+                               children));
+          end
+        end
+        latency = int'(first - last);
+        offset  = int'((last - origin) % LATENCY_OFFSETS);
+        if (seen[children-1][s][offset] >= 0) begin
+          kin_fail($sformatf("latency_phases: offset %0d met twice for %0d children, %0d beats", offset, children,
+                             sizes[s]));
+        end
+        seen[children-1][s][offset] = latency;
+        probe_report(children, sizes[s], last, first);
+        $display("latency_phases: %0d children, %0d beats, offset %0d: %0d cycles", children, sizes[s], offset,
+                 latency);
+        if (latency > LATENCY_TARGET) above++;
+        if (latency > worst) begin
+          worst          = latency;
+          worst_children = children;
+          worst_beats    = sizes[s];
+          worst_offset   = offset;
+        end
+        retire_group(g);
+        g++;
+      end
+    end
+  end
+  check_counters();
+
+  // Table by offset
+  row = "latency_phases: children beats |";
+  for (int o = 0; o < LATENCY_OFFSETS; o++) row = {row, $sformatf(" %3d", o)};
+  $display("%s", row);
+  for (int children = 1; children <= 8; children++) begin
+    foreach (sizes[s]) begin
+      row = $sformatf("latency_phases: %8d %5d |", children, sizes[s]);
+      for (int o = 0; o < LATENCY_OFFSETS; o++) begin
+        if (seen[children-1][s][o] < 0) begin
+          kin_fail($sformatf("latency_phases: offset %0d not measured for %0d children, %0d beats", o, children,
+                             sizes[s]));
+        end
+        row = {row, $sformatf(" %3d", seen[children-1][s][o])};
+      end
+      $display("%s", row);
+    end
+  end
+
+  $display("latency_phases: %0d of %0d cases above %0d cycles", above, g, LATENCY_TARGET);
+  $display("latency_phases: worst case %0d cycles, %0d children together, %0d beats, offset %0d (target %0d)", worst,
+           worst_children, worst_beats, worst_offset, LATENCY_TARGET);
+  $display("figure latency_phase_cycles %0d (target %0d)", worst, LATENCY_TARGET);
+  if (worst > LATENCY_TARGET) begin
+    kin_fail($sformatf("latency_phases: %0d cycles above the target of %0d, %0d children together, %0d beats, offset %0d",
+                       worst, LATENCY_TARGET, worst_children, worst_beats, worst_offset));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Root traffic at full rate on every port
 // -----------------------------------------------------------------------------
 // Mode 0 sends chunks of 1 to 32 beats to 64 groups of 8 children, mode 1

@@ -103,6 +103,7 @@ $(eval $(call kin_test,top_ack_up_port,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test
 TOP_ACK := +ack
 
 $(eval $(call kin_test,top_latency,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency,121,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_latency_phases,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=latency_phases,128,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_throughput,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=throughput $(TOP_ACK),122,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_one_beat_rate,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=one_beat_rate,123,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_skew,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=skew $(TOP_ACK),124,$(TOP_VFLAGS)))
