@@ -92,7 +92,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | --- | --- | --- | --- |
 | Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
-| Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat | 49 cycles worst case, eight children sent together on eight ports, at 2 of 16 offsets of the last beat and 48 cycles at the others (1 and 32 beats, `top_latency_phases`); 40 to 41 cycles for a single late child (final design, `top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
@@ -157,9 +157,11 @@ Failing tests are listed with the kind of their failure, the failure line they m
   slot of result beat 0 as the chain head and a bypass of the read lane's output FIFO gave B + 1 for up to 8
   children and 8 beats, B + 2 for 32 beats and 48 cycles of latency, but made `top_port_mix` hang with one
   group undrained, not traced.
-* The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
-  share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
-  reasoned from the sweep's rules, not covered by a run of every sweep phase.
+* Eight children sent together take 49 cycles against the latency target of 48 at 2 of 16 offsets, for 1 and
+  32 beats, and 48 cycles at the others (`top_latency_phases`). In those cases the latency path probe shows the
+  first admission response and every later step a cycle late. Their headers share one tracker lane that decides
+  one header per cycle, and the figures for 1 to 8 children fit a forced sweep every 8 cycles that takes the
+  lane, so the bound of one forced sweep among the eight headers does not hold in every phase.
 * The eight-child window reaches 89.81% against 95%, lost to credit stalls behind heads waiting for their
   admission decision and to the credit round trip after a blocked head, and its 161 refusals for space leave
   chunks to the hosts' loss timeout.
