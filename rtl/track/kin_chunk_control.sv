@@ -150,6 +150,7 @@ module kin_chunk_control
   logic [GROUP_W-1:0] abort_group;
   logic [1:0] sweep_valid;
   logic [1:0] sweep_due;
+  logic [1:0] sweep_urgent;
   kin_int_op_t [1:0] sweep_op;
   logic [1:0] sweep_take;
   logic [1:0] rec_valid;
@@ -186,6 +187,7 @@ module kin_chunk_control
       .o_release_query_hit  (release_query_hit),
       .i_sweep_valid        (sweep_valid),
       .i_sweep_due          (sweep_due),
+      .i_sweep_urgent       (sweep_urgent),
       .i_sweep_op           (sweep_op),
       .o_sweep_take         (sweep_take),
       .i_rec_valid          (rec_valid),
@@ -297,6 +299,7 @@ module kin_chunk_control
       .o_now              (now),
       .o_sweep_valid      (sweep_valid),
       .o_sweep_due        (sweep_due),
+      .o_sweep_urgent     (sweep_urgent),
       .o_sweep_op         (sweep_op),
       .i_sweep_take       (sweep_take),
       .o_rec_valid        (group_rec_valid),
