@@ -33,6 +33,7 @@ module kin_admission
     // recovery sources
     input logic [1:0] i_sweep_valid,
     input logic [1:0] i_sweep_due,
+    input logic [1:0] i_sweep_urgent,
     input kin_int_op_t [1:0] i_sweep_op,
     output logic [1:0] o_sweep_take,
     input logic [1:0] i_rec_valid,
@@ -473,14 +474,17 @@ module kin_admission
     );
   end
 
-  // Due sweeps first, then internal operations, then headers, then idle sweeps
+  // Urgent sweeps first, then due sweeps while no header waits, then
+  // internal operations, then headers, then idle sweeps
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic sweep_ok;
       kin_int_op_t chosen;
       // An idle sweep runs only with a discard slot, and leaves one for a due sweep
       sweep_ok = i_sweep_valid[lane] && (i_sweep_due[lane] || idle_sweep_ok[lane]);
-      pick_sweep[lane] = sweep_ok && (i_sweep_due[lane] || (!int_found[lane] && !port_found[lane]));
+      // The header request arrives late, so it gates the sweep last
+      pick_sweep[lane] = (sweep_ok && i_sweep_urgent[lane]) ||
+          (!port_found[lane] && sweep_ok && (i_sweep_due[lane] || !int_found[lane]));
       pick_int[lane] = !pick_sweep[lane] && int_found[lane];
       pick_port[lane] = !pick_sweep[lane] && !int_found[lane] && port_found[lane];
       chosen = pick_sweep[lane] ? i_sweep_op[lane] : int_ops[lane][int_index[lane]];

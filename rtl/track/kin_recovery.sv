@@ -16,6 +16,7 @@ module kin_recovery
     // sweep operations, one source per lane
     output logic             [            1:0]                              o_sweep_valid,
     output logic             [            1:0]                              o_sweep_due,
+    output logic             [            1:0]                              o_sweep_urgent,
     output kin_int_op_t      [            1:0]                              o_sweep_op,
     input  logic             [            1:0]                              i_sweep_take,
     // discard end, install and probe operations
@@ -93,7 +94,9 @@ module kin_recovery
   logic [                TICK_W-1:0]                             tick_r;
   logic [                TIME_W-1:0]                             now_r;
   logic [$clog2(SWEEP_INTERVAL)-1:0]                             interval_r;
-  logic [                       1:0]                             due_r;
+  logic [                       1:0][                       1:0] owed_r;
+  logic [                       1:0]                             due;
+  logic [                       1:0]                             urgent;
   logic [                       1:0][                HALF_W-1:0] sweep_index_r;
 
   // Timed-out chunks that found no discard slot, one queue per lane. A chunk
@@ -103,6 +106,8 @@ module kin_recovery
   logic [                       1:0][               ENTRY_W-1:0] expire_entry;
   logic [                       1:0]                             expire_offer;
   logic                                                          lane1_expire_due;
+  logic                                                          lane0_hold;
+  logic                                                          lane0_hold_r;
   logic [                       1:0]                             expire_take;
   logic [                       1:0]                             expire_used_r;
   logic                                                          slot_free;
@@ -130,44 +135,70 @@ module kin_recovery
   end
 
   assign slot_free = (disc_count_r != (DISCARD_DEPTH + 1)'(DISCARD_DEPTH));
-  assign lane1_expire_due = expire_offer[1] && due_r[1];
 
+  // Forced sweeps owed
+  // Every interval owes each lane one forced sweep, and any sweep taken pays
+  // the oldest. An owed sweep yields to waiting headers, so that the headers
+  // of one chunk that arrive together are decided back to back. Once the next
+  // interval begins with it still owed (two owed), it is urgent and is taken
+  // ahead of everything.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      due[lane]    = (owed_r[lane] != '0);
+      urgent[lane] = owed_r[lane][1];
+    end
+  end
+
+  // Expire queue heads
   // A waiting chunk takes its lane's forced sweep slot once per interval,
   // where the due sweep would take a free discard slot, and the due sweep
-  // follows a cycle later. Lane 0 holds its due sweep back for that cycle
-  // when lane 1 offers, or it would keep the last free slot from lane 1.
-  // Outside the forced slots the waiting chunk stands in for idle sweeps.
+  // follows a cycle later. Outside the forced slots the waiting chunk stands
+  // in for idle sweeps.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       expire_offer[lane] = expire_valid[lane] &&
-          (!due_r[lane] || (!expire_used_r[lane] && slot_free));
+          (!due[lane] || (!expire_used_r[lane] && slot_free));
       expire_take[lane] = i_sweep_take[lane] && expire_offer[lane];
     end
   end
+
+  // Lane 0 hold for lane 1's expire
+  // Lane 0 holds its due sweep back while the head of lane 1 has the forced
+  // slot and lane 0 has no head of its own, or lane 0 would keep the last
+  // free slot from lane 1. An urgent sweep of lane 0 is held one cycle at
+  // most unless lane 1 is urgent too, which bounds its delay.
+  assign lane1_expire_due = expire_offer[1] && due[1];
+  assign lane0_hold = lane1_expire_due && !expire_offer[0] &&
+      (urgent[1] || !urgent[0] || !lane0_hold_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tick_r        <= '0;
       now_r         <= '0;
       interval_r    <= '0;
-      due_r         <= '0;
+      owed_r        <= '0;
       sweep_index_r <= '0;
       expire_used_r <= '0;
+      lane0_hold_r  <= 1'b0;
     end else begin
-      tick_r     <= tick_r + TICK_W'(1);
-      interval_r <= interval_r + 1'b1;
+      tick_r       <= tick_r + TICK_W'(1);
+      interval_r   <= interval_r + 1'b1;
+      lane0_hold_r <= lane0_hold;
       if (tick_r == '1) begin
         now_r <= now_r + TIME_W'(1);
       end
       for (int lane = 0; lane < 2; lane++) begin
-        if (i_sweep_take[lane] && !expire_offer[lane]) begin
+        logic boundary;
+        logic swept;
+        boundary = (interval_r == '1);
+        swept    = i_sweep_take[lane] && !expire_offer[lane];
+        // A sweep in the last cycle of an interval serves the next one
+        owed_r[lane] <= owed_r[lane] + 2'(boundary) - 2'(swept && (due[lane] || boundary));
+        if (swept) begin
           sweep_index_r[lane] <= sweep_index_r[lane] + HALF_W'(1);
-          due_r[lane]         <= 1'b0;
           expire_used_r[lane] <= 1'b0;
-        end else if (interval_r == '1) begin
-          due_r[lane] <= 1'b1;
         end
-        if (expire_take[lane] && due_r[lane]) begin
+        if (expire_take[lane] && due[lane]) begin
           expire_used_r[lane] <= 1'b1;
         end
       end
@@ -179,15 +210,17 @@ module kin_recovery
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       o_sweep_valid[lane] = 1'b1;
-      o_sweep_due[lane] = due_r[lane];
+      o_sweep_due[lane] = due[lane];
+      o_sweep_urgent[lane] = urgent[lane];
       o_sweep_op[lane].op = expire_offer[lane] ? LOP_EXPIRE : LOP_SWEEP;
       o_sweep_op[lane].entry = expire_offer[lane] ? expire_entry[lane] :
           {sweep_index_r[lane], 1'(lane)};
       o_sweep_op[lane].seq = '0;
       o_sweep_op[lane].epoch = '0;
     end
-    if (lane1_expire_due && !expire_offer[0]) begin
-      o_sweep_due[0] = 1'b0;
+    if (lane0_hold) begin
+      o_sweep_due[0]    = 1'b0;
+      o_sweep_urgent[0] = 1'b0;
     end
   end
 
@@ -873,13 +906,18 @@ module kin_recovery
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_discard_valid[0] |-> !disc_give_r[disc_alloc_index[0]]);
 
-  // A waiting chunk delays its lane's forced sweep by one cycle at most
+  // An owed sweep is paid within SWEEP_DUE_BOUND cycles of its interval's
+  // start. Two owed sweeps mean the oldest has waited a full interval, and
+  // from then on lane 1 pays within two cycles and lane 0 within four.
+  localparam int SWEEP_DUE_BOUND = SWEEP_INTERVAL + 3;
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_sweep_due
     a_sweep_due_taken :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-        due_r[lane]
-    ) &&
-        !(i_sweep_take[lane] && !expire_offer[lane]) |=> i_sweep_take[lane] && !expire_offer[lane]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        urgent[lane] [* (SWEEP_DUE_BOUND - SWEEP_INTERVAL + 1)] |=> !urgent[lane]);
+
+    a_sweep_owed_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r[lane] != 2'd3);
   end
 
   a_withdraw_with_stop :
