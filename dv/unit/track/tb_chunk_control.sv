@@ -25,6 +25,7 @@ module tb_chunk_control;
   import kin_track_pkg::LATE_PATH;
   import kin_track_pkg::FINAL_BOUND;
   import kin_track_pkg::JOB_QUEUE_DEPTH;
+  import kin_track_pkg::SWEEP_INTERVAL;
   import tb_track_model::*;
 
   localparam int P = NUM_PORTS;
@@ -1984,6 +1985,124 @@ module tb_chunk_control;
     drain(5000);
   endtask
 
+  // ===========================================================================
+  // Eight headers of one chunk in every sweep phase
+  // ===========================================================================
+  // The eight children send chunk s in the same cycle, one per port, so their
+  // headers share a lane, and they are sent at each of the sixteen offsets
+  // from the start of a sweep interval. Offsets 8 to 15 follow a longer idle
+  // gap, which changes the pattern of idle sweeps before the headers.
+  int unsigned burst_entry = 0;
+  int          burst_first = -1;
+  int          burst_last = -1;
+  int unsigned burst_count = 0;
+  bit          burst_watch = 0;
+
+  always @(posedge clk) begin
+    if (burst_watch) begin
+      for (int child = 0; child < P; child++) begin
+        int unsigned stream;
+        stream = stream_of(child, KIND_CONTRIB);
+        if (rsp_valid[stream/V][stream%V] && rsp[stream/V][stream%V].entry == ENTRY_W'(burst_entry)) begin
+          if (burst_first < 0) burst_first = int'(cycle);
+          burst_last = int'(cycle);
+          burst_count++;
+        end
+      end
+    end
+  end
+
+  task automatic test_sweep_phase();
+    int unsigned group = 410;
+    int unsigned seq;
+    int unsigned waited;
+    int unsigned missed = 0;
+
+    install(group, P, 1, 0, 1, 0, 0);
+    for (int offset = 0; offset < 2 * SWEEP_INTERVAL; offset++) begin
+      seq = offset;
+      drain(5000);
+      step((offset < SWEEP_INTERVAL) ? 3 : 40);
+      while (u_dut.u_recovery.interval_r != '0) step();
+      step(offset % SWEEP_INTERVAL);
+      burst_entry = group * 8 + seq % 8;
+      burst_first = -1;
+      burst_last  = -1;
+      burst_count = 0;
+      burst_watch = 1;
+      send_chunk(group, seq);
+      waited = 0;
+      while (burst_count < P) begin
+        step();
+        if (++waited > 100) fail($sformatf("offset %0d: decisions missing", offset));
+      end
+      burst_watch = 0;
+      $display("offset %0d: %0d decisions in %0d cycles", offset, burst_count,
+               burst_last - burst_first + 1);
+      if (burst_last - burst_first + 1 != P) missed++;
+      groups[group].next_seq = seq + 1;
+    end
+    groups[group].chunks = 2 * SWEEP_INTERVAL;
+    run_until_delivered(5000);
+    if (missed != 0)
+      fail($sformatf("%0d of %0d offsets took more than %0d cycles for %0d decisions", missed,
+                     2 * SWEEP_INTERVAL, P, P));
+  endtask
+
+  // ===========================================================================
+  // Forced sweeps under a full lane
+  // ===========================================================================
+  // Sixteen groups of eight children send their even chunks at once, which
+  // keeps headers waiting on lane 0 for hundreds of cycles. The owed sweeps
+  // yield to them for one interval at most, so the longest run of waiting
+  // headers must still take one forced sweep per interval.
+  bit          load_watch = 0;
+  int unsigned load_run = 0;
+  int unsigned load_run_sweeps = 0;
+  int unsigned load_run_headers = 0;
+  int unsigned load_longest = 0;
+  int unsigned load_longest_sweeps = 0;
+  int unsigned load_longest_headers = 0;
+
+  always @(posedge clk) begin
+    if (load_watch) begin
+      if (u_dut.u_admission.port_found[0]) begin
+        load_run++;
+        load_run_sweeps += u_dut.u_admission.pick_sweep[0];
+        load_run_headers += u_dut.u_admission.pick_port[0];
+      end else begin
+        load_run         = 0;
+        load_run_sweeps  = 0;
+        load_run_headers = 0;
+      end
+      if (load_run > load_longest) begin
+        load_longest         = load_run;
+        load_longest_sweeps  = load_run_sweeps;
+        load_longest_headers = load_run_headers;
+      end
+    end
+  end
+
+  task automatic test_sweep_load();
+    int unsigned first_group = 420;
+    int unsigned expected;
+
+    for (int group = first_group; group < first_group + 16; group++) install(group, P, 1, 0, 1, 0, 0);
+    load_watch = 1;
+    for (int group = first_group; group < first_group + 16; group++) begin
+      for (int seq = 0; seq < 8; seq += 2) send_chunk(group, seq);
+    end
+    drain(20000);
+    load_watch = 0;
+    expected = load_longest / SWEEP_INTERVAL;
+    $display("longest run of waiting headers on lane 0: %0d cycles, %0d sweeps, %0d headers",
+             load_longest, load_longest_sweeps, load_longest_headers);
+    if (load_longest < 20 * SWEEP_INTERVAL) fail("lane 0 was never kept full");
+    if (load_longest_sweeps + 1 < expected || load_longest_sweeps > expected + 1)
+      fail($sformatf("%0d sweeps in %0d cycles of waiting headers, %0d expected", load_longest_sweeps,
+                     load_longest, expected));
+  endtask
+
   task automatic test_late();
     int unsigned frees_before = n_free_mode[FREE_ENTRY];
     int unsigned stops_before = n_stops;
@@ -2489,13 +2608,16 @@ module tb_chunk_control;
 
   // The last contribution of a timed-out chunk is offered as the sweep reaches
   // its entry. Idle sweeps wait for discard reservations, so the gap between
-  // the two varies, and eight chunks are tried. Where the sweep is decided
-  // within three cycles of the contribution, the completion is still in flight
-  // and the sweep must leave the chunk to issue.
+  // the two varies. Sixteen chunks are tried, each offered zero to three
+  // cycles after the sweep's index reaches its entry. Where the sweep is
+  // decided within three cycles of the contribution, the completion is still
+  // in flight and the sweep must leave the chunk to issue. A chunk whose
+  // sweep comes first times out and is not expected to deliver.
   task automatic test_sweep_complete();
     int unsigned waited;
     int unsigned races = 0;
-    for (int attempt = 0; attempt < 8; attempt++) begin
+    int unsigned early = 0;
+    for (int attempt = 0; attempt < 16; attempt++) begin
       int unsigned group = 250 + 10 * attempt;
       install(group, 2, 1, 0, 1, 1, 1);
       groups[group].chunks   = 0;
@@ -2504,12 +2626,13 @@ module tb_chunk_control;
     end
     step(20);
 
-    for (int attempt = 0; attempt < 8; attempt++) begin
+    for (int attempt = 0; attempt < 16; attempt++) begin
       int unsigned group = 250 + 10 * attempt;
       int unsigned entry = group * 8;
       int unsigned timeouts_before;
       int          header_at = -1;
       int          sweep_at = -1;
+      bit          swept_first = 0;
       waited = 0;
       while (!(tb_now() - resolved[entry].start > 1 &&
                u_dut.u_recovery.sweep_index_r[0] == kin_track_pkg::HALF_W'(entry >> 1))) begin
@@ -2517,11 +2640,14 @@ module tb_chunk_control;
         if (++waited > 40000) fail("sweep never reached the timed-out entry");
       end
       timeouts_before = n_timeouts;
-      send(make_req(group, 0, 1, KIND_CONTRIB, 16, stream_of(1, KIND_CONTRIB)));
-      for (int index = 0; index < 12; index++) begin
+      for (int index = 0; index < 12 + attempt % 4; index++) begin
+        if (index == attempt % 4) send(make_req(group, 0, 1, KIND_CONTRIB, 16, stream_of(1, KIND_CONTRIB)));
         step();
         if (op_hist[0][0].valid && op_hist[0][0].entry == ENTRY_W'(entry)) begin
-          if (op_hist[0][0].op == int'(LOP_PORT)) header_at = int'(cycle);
+          if (op_hist[0][0].op == int'(LOP_PORT)) begin
+            header_at  = int'(cycle);
+            swept_first = u_dut.u_recovery.sweep_index_r[0] != kin_track_pkg::HALF_W'(entry >> 1);
+          end
           if (op_hist[0][0].op == int'(kin_track_pkg::LOP_SWEEP) && sweep_at < 0) sweep_at = int'(cycle);
         end
       end
@@ -2531,10 +2657,16 @@ module tb_chunk_control;
         if (n_timeouts != timeouts_before)
           fail($sformatf("group %0d: sweep timed out a chunk whose completion was in flight", group));
       end
-      groups[group].chunks   = 1;
-      groups[group].next_seq = 1;
+      // A sweep ahead of the contribution times the chunk out, which is right
+      if (swept_first) begin
+        early++;
+      end else begin
+        groups[group].chunks   = 1;
+        groups[group].next_seq = 1;
+      end
     end
-    $display("%0d of 8 sweeps were decided while the completion was in flight", races);
+    $display("%0d of 16 sweeps were decided while the completion was in flight, %0d before it",
+             races, early);
     if (races == 0) fail("no sweep met a completion in flight");
     run_until_delivered(20000);
   endtask
@@ -3928,6 +4060,22 @@ module tb_chunk_control;
   end
 
   initial begin
+    wait (tests_go);
+    if (test_name == "sweep_phase") begin
+      test_sweep_phase();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
+    if (test_name == "sweep_load") begin
+      test_sweep_load();
+      tests_done = 1;
+    end
+  end
+
+  initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     debug = $test$plusargs("debug");
@@ -3977,7 +4125,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

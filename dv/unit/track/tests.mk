@@ -49,3 +49,7 @@ $(eval $(call kin_test,track_free_spared,tb_chunk_control,$(TRACK_F),$(TRACK_SRC
 $(eval $(call kin_test,track_served_place,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_place,58))
 # Spared mark of a multicast handed over in the cycle of its entry's cancel
 $(eval $(call kin_test,track_spare_handover,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=spare_handover,59))
+# Eight headers of one chunk in every phase of the sweep interval
+$(eval $(call kin_test,track_sweep_phase,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_phase,60))
+# Forced sweeps while headers wait on a lane for hundreds of cycles
+$(eval $(call kin_test,track_sweep_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_load,61))
