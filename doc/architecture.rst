@@ -213,7 +213,7 @@ stall, so decisions leave in request order.
 =====  =====================================================================
 Stage  Work
 =====  =====================================================================
-s0     Select: due sweep, then internal operations, then headers round-robin
+s0     Select: urgent sweep, owed sweep, internal operations, headers round-robin
 s1     Tracker RAM read and context lookup
 s2     Tracker word
 s3     Context checks
@@ -338,32 +338,56 @@ the chunks past issue never exceed the queue and that no result start waits more
 ``track_start_blocked`` sends both acknowledgements of a root result 12 cycles after its result start
 while the multicast queue is held full, and fails when one is dropped as ``UNEXPECTED``.
 
-Recovery keeps a coarse time in units of 1,024 cycles. The sweep gets a forced slot every 8 cycles in each
-lane plus every idle slot, so each entry is visited at least every 32,768 cycles. A forced sweep takes a
-discard slot when one of the four is free and no late error waits for one. Otherwise it still times the
-chunk out: the entry goes to a timed-out state that refuses contributions as ``DISCARD``, the timeout is
-counted, and the entry joins its lane's expire queue of 16 entries in ``kin_recovery``. Late errors come
-first because the forced sweeps of both lanes arrive every 8 cycles and hold their slot for 8, so with two
-slots free they would keep a late error waiting for ever. An idle sweep runs only while two discard slots are
-free (three in lane 1) and takes one, so it leaves one for a forced sweep. Lane 1 needs two free slots for
-any discard, because lane 0 may take one in the same cycle, except when lane 0 has no late error waiting, no
-forced sweep and no idle sweep, in which case it takes the last slot.
+Recovery keeps a coarse time in units of 1,024 cycles. Every interval of 8 cycles owes each lane one forced
+sweep, and every sweep that the lane takes pays the oldest one owed, so an idle sweep in the last cycle of an
+interval serves the next one. An owed sweep is taken ahead of internal operations while no header waits in
+its lane. While headers wait, it yields to them until the next interval begins, and once two are owed the
+oldest is urgent and is taken ahead of everything. The headers of one chunk that arrive together are
+therefore decided in consecutive cycles, and under full load one forced sweep per interval still runs, so the
+header rate of a lane does not change. Lane 1 pays an urgent sweep within 2 cycles and lane 0 within 4 (see
+the expire queues below), so an owed sweep is paid at most 11 cycles after its interval begins and each entry
+is visited at least once every 32,768 + 11 cycles. ``a_sweep_due_taken`` checks the 11 cycles, and
+``a_sweep_owed_bound`` that no more than two sweeps are owed. The urgent flag is the upper bit of the owed
+count, so the selection reads it straight from a register.
+
+A forced sweep takes a discard slot when one of the four is free and no late error waits for one. Otherwise
+it still times the chunk out: the entry goes to a timed-out state that refuses contributions as
+``DISCARD``, the timeout is counted, and the entry joins its lane's expire queue of 16 entries in
+``kin_recovery``. Late errors come first because the forced sweeps of both lanes arrive every 8 cycles and
+hold their slot for 8, so with two slots free they would keep a late error waiting for ever. An idle sweep
+runs only while two discard slots are free (three in lane 1) and takes one, so it leaves one for a forced
+sweep. Lane 1 needs two free slots for any discard, because lane 0 may take one in the same cycle, except
+when lane 0 has no late error waiting, no sweep owed and no idle sweep, in which case it takes the last slot.
+An owed sweep of lane 0 that yields to headers still counts, because it can be taken in any of those cycles.
 
 The head of an expire queue is offered to its lane as an expire operation. While a discard slot is free, it
 takes the lane's forced sweep slot, where the slot rules of the forced sweep apply, and the forced sweep
 follows one cycle later. This is the cycle in which a forced sweep would otherwise take the slot that the
-previous one has just given back. Lane 0 holds its forced sweep back for that cycle when the head of lane 1
-takes the forced slot and lane 0 has no head of its own, or lane 0 would keep the last free slot from lane 1.
-Between forced slots the head stands in for the idle sweeps. An expire operation that finds the entry timed
-out starts its discard with a slot and goes back to the tail of the queue without one, and on any other
-entry it does nothing. An entry that finds its queue full waits for a sweep visit with a slot, as every
-timed-out entry did before the queues were added. ``a_sweep_due_taken`` checks that a forced sweep is
-delayed by one cycle at most, so the visit bound holds. ``track_timeout_wait`` frees the four slots held by
-late errors just after a chunk has timed out on lane 0 and requires its discard within 400 cycles, where the
-sweep's next visit is thousands of cycles away. ``track_timeout_wait_late`` does the same on lane 1 with a
-late error waiting, which must take a slot first. Without the queues both tests failed at the 400-cycle
-bound, and with them the discards started 25 and 30 cycles after the packets ended
-(``make test TESTS="track_timeout_wait track_timeout_wait_late"``).
+previous one has just given back. The head yields to headers as the forced sweep does. Lane 0 holds its
+forced sweep back while the head of lane 1 has the forced slot and lane 0 has no head of its own, or lane 0
+would keep the last free slot from lane 1. An urgent sweep of lane 0 is held for one cycle at most unless
+lane 1 is urgent too, which gives the 4 cycles above. Between forced slots the head stands in for the idle
+sweeps. An expire operation that finds the entry timed out starts its discard with a slot and goes back to
+the tail of the queue without one, and on any other entry it does nothing. An entry that finds its queue full
+waits for a sweep visit with a slot, as every timed-out entry did before the queues were added.
+``track_timeout_wait`` frees the four slots held by late errors just after a chunk has timed out on lane 0
+and requires its discard within 400 cycles, where the sweep's next visit is thousands of cycles away.
+``track_timeout_wait_late`` does the same on lane 1 with a late error waiting, which must take a slot
+first. Without the queues both tests failed at the 400-cycle bound, and with them the discards started 25
+and 30 cycles after the packets ended (``make test TESTS="track_timeout_wait track_timeout_wait_late"``).
+
+The sweep was once taken ahead of waiting headers as soon as it was owed. ``track_sweep_phase`` sends the
+eight headers of a chunk at 16 offsets from the start of an interval and fails unless the eight decisions
+leave in eight consecutive cycles. ``track_sweep_load`` keeps headers waiting on lane 0 for several hundred
+cycles and fails unless the longest run of waiting headers takes one forced sweep per interval, within one.
+The results of both rules are listed below (``make test TESTS="track_sweep_phase track_sweep_load"``).
+
+==============================================================  ==========================  ==========================
+Result                                                          Sweep ahead of headers      Sweep with grace
+==============================================================  ==========================  ==========================
+Cycles for eight decisions of one chunk, 16 offsets             9 at every offset           8 at every offset
+Forced sweeps in the longest run of waiting headers on lane 0   95 in 757 cycles            95 in 766 cycles
+==============================================================  ==========================  ==========================
 
 A result is freed by entry and bank, and the bank keeps the slots of a result in the entry's head word from
 result beat 0. A chunk is therefore not issued while a result free of its entry is queued or sent to its
