@@ -1908,10 +1908,14 @@ module tb_chunk_control;
   // given lane. Its discard must start as soon as a slot frees, not at the
   // sweep's next visit, which is thousands of cycles away once the sweep has
   // just passed the entry. With late_waits a further late error waits for a
-  // slot on the same lane and must take the first one.
+  // slot on the same lane and must take the first one. With loaded, sixteen
+  // groups keep headers waiting on both lanes as the slots free, so the owed
+  // sweeps and the waiting chunk yield to them, and lane 0 must hold its
+  // urgent sweep for lane 1's chunk.
   localparam int EXPIRE_BOUND = 400;
 
-  task automatic test_timeout_wait(input int unsigned lane, input bit late_waits);
+  task automatic test_timeout_wait(input int unsigned lane, input bit late_waits, input bit loaded = 0);
+    int unsigned held_urgent = 0;
     int unsigned waited;
     int unsigned group;
     int unsigned entry;
@@ -1958,12 +1962,21 @@ module tb_chunk_control;
       if (resolved[late_entry_id].state != M_COLLECT) fail("late error discarded with no slot free");
     end
 
+    if (loaded) begin
+      for (int group = 170; group < 186; group++) install(group, P, 1, 0, 1, 0, 0);
+      for (int group = 170; group < 186; group++) begin
+        for (int seq = 0; seq < 8; seq++) send_chunk(group, seq);
+      end
+      while (!u_dut.u_admission.port_found[0] || !u_dut.u_admission.port_found[1]) step();
+    end
+
     // The packets end, and their discards free the slots one by one
     for (int index = 0; index < 4; index++) landing[index][0][1] = '0;
     freed_at = cycle;
     waited = 0;
     while (discard_at < 0) begin
       step();
+      held_urgent += u_dut.u_recovery.lane0_hold && u_dut.u_recovery.urgent[0];
       if (late_waits && late_at < 0 && resolved[late_entry_id].state != M_COLLECT)
         late_at = int'(cycle);
       if (resolved[entry].state != M_TIMED_OUT) discard_at = int'(cycle);
@@ -1973,6 +1986,10 @@ module tb_chunk_control;
     end
     $display("timed-out chunk on lane %0d discarded %0d cycles after the late errors' packets ended",
              lane, discard_at - int'(freed_at));
+    if (loaded) begin
+      $display("lane 0 held an urgent sweep in %0d cycles", held_urgent);
+      if (held_urgent == 0) fail("lane 0 never held an urgent sweep for lane 1's chunk");
+    end
     if (late_waits) begin
       if (late_at < 0 || late_at > discard_at) fail("timed-out chunk took a slot ahead of a late error");
       $display("waiting late error discarded %0d cycles after the packets ended",
@@ -3316,6 +3333,14 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "timeout_wait_load") begin
+      test_timeout_wait(1, 0, 1);
+      tests_done = 1;
+    end
+  end
+
+  initial begin
+    wait (tests_go);
     if (test_name == "charge_places") begin
       test_charge_places();
       tests_done = 1;
@@ -4125,7 +4150,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "timeout_wait_load", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

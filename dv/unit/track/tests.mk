@@ -53,3 +53,5 @@ $(eval $(call kin_test,track_spare_handover,tb_chunk_control,$(TRACK_F),$(TRACK_
 $(eval $(call kin_test,track_sweep_phase,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_phase,60))
 # Forced sweeps while headers wait on a lane for hundreds of cycles
 $(eval $(call kin_test,track_sweep_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_load,61))
+# A timed-out chunk of lane 1 waiting for a slot while headers wait on both lanes
+$(eval $(call kin_test,track_timeout_wait_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_load,62))
