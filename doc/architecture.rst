@@ -821,17 +821,19 @@ The unloaded latency is counted from the cycle L in which the last beat of the l
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
 TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases, and prints
 the cycle of each step of the path. In the first set the other children are sent 200 cycles before the last,
-for chunks of 1, 2, 8 and 32 beats, and every case took 40 or 41 cycles. A case took 41 when the lane's
-forced sweep, which takes a selection slot once in 8 cycles, fell in the cycle of the last header. In the
-second set the n contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their
+for chunks of 1, 2, 8 and 32 beats, and every case took 40 cycles. An owed forced sweep yields to the
+waiting header (section 6). Before it did, 10 of the 32 cases took 41, when the lane's forced sweep fell in
+the cycle of the last header. In the second set the n contributions are sent in the same cycles on n ports,
+for chunks of 1 and 32 beats. Their
 headers share a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles
-after the first, and the cases took 40 to 48 cycles. Eight children took 48 cycles with one beat and with 32,
-one of them lost to a forced sweep, against the target of at most 48. Every chunk was issued by express
-issue.
+after the first, and the cases took 40 to 47 cycles. Eight children took 47 cycles with one beat and with 32,
+against the target of at most 48, and 48 while a forced sweep still took one of the headers' cycles. Every
+chunk was issued by express issue.
 
-By the sweep's rules of section 6 at most one forced sweep falls among the headers of an idle lane that
-arrive together, because the idle sweep of the cycle before them keeps the next due flag down, so eight
-children together are the worst unloaded case at 48 cycles.
+No forced sweep falls among the headers of a lane that arrive together, because an owed sweep yields to
+waiting headers until the next interval begins (section 6). ``top_latency`` does not set the phase of the
+sweep interval in which its contributions arrive, and ``track_sweep_phase`` checks the eight decisions at
+16 offsets from the start of the interval.
 
 The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child with no
 forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
