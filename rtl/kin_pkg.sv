@@ -316,11 +316,13 @@ package kin_pkg;
     logic [BEAT_W-1:0]     data;
   } kin_rwrite_t;
 
-  // Result read for the replicator
+  // Result read for the replicator. A whole read starts only once every beat
+  // of the result is written.
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
     logic [BEATS_W-1:0] beats;
     logic               lane;
+    logic               whole;
   } kin_rread_req_t;
 
   typedef struct packed {

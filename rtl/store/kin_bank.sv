@@ -37,6 +37,7 @@ module kin_bank
     output logic            [          1:0] o_rbeat_valid,
     input  logic            [          1:0] i_rbeat_ready,
     output kin_rread_beat_t [          1:0] o_rbeat,
+    output logic            [          1:0] o_rbeat_soon,
     // free walker
     input  logic                            i_free_valid,
     output logic                            o_free_ready,
@@ -691,7 +692,8 @@ module kin_bank
         .i_rlink           (q_rlink),
         .o_valid           (o_rbeat_valid[lane]),
         .i_ready           (i_rbeat_ready[lane]),
-        .o_beat            (o_rbeat[lane])
+        .o_beat            (o_rbeat[lane]),
+        .o_soon            (o_rbeat_soon[lane])
     );
   end
 

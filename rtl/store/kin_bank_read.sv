@@ -6,9 +6,10 @@ module kin_bank_read
   import kin_pkg::*;
   import kin_store_pkg::*;
 #(
-    parameter int CHAINS = 1,
-    parameter int DEPTH  = 4,
-    parameter int META_W = 1
+    parameter int   CHAINS = 1,
+    parameter int   DEPTH  = 4,
+    parameter int   META_W = 1,
+    parameter logic BYPASS = 1'b0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -114,6 +115,11 @@ module kin_bank_read
   logic                                       plan_limit;
   logic                                       pop;
   logic                                       fifo_ready;
+  logic                                       fifo_valid;
+  logic                                       fifo_push;
+  logic                                       pass;
+  tag_t                                       fifo_tag;
+  logic      [     BEAT_W-1:0]                fifo_data;
   tag_t                                       out_tag;
 
   // ---------------------------------------------------------------------------
@@ -300,32 +306,41 @@ module kin_bank_read
   // ---------------------------------------------------------------------------
   // Output FIFO
   // ---------------------------------------------------------------------------
+  // With BYPASS a beat returned to an empty FIFO is offered in the cycle it
+  // leaves the quarter, and enters the FIFO only when it is not taken there.
+  assign pass = BYPASS && return_r && !fifo_valid;
+  assign fifo_push = return_r && !(pass && i_ready);
+
   kin_fifo #(
       .WIDTH(TAG_W + BEAT_W),
       .DEPTH(DEPTH)
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(return_r),
+      .i_valid(fifo_push),
       .o_ready(fifo_ready),
       .i_data ({return_tag_r, i_rdata[return_quarter_r]}),
-      .o_valid(o_valid),
+      .o_valid(fifo_valid),
       .i_ready(i_ready),
-      .o_data ({out_tag, o_data}),
+      .o_data ({fifo_tag, fifo_data}),
       .o_count()
   );
 
-  assign o_slot = out_tag.slot;
-  assign o_beat = out_tag.beat;
-  assign o_meta = out_tag.meta;
-  assign o_last = out_tag.last;
+  assign o_valid = fifo_valid || pass;
+  assign out_tag = (fifo_valid || !BYPASS) ? fifo_tag : return_tag_r;
+  assign o_data  = (fifo_valid || !BYPASS) ? fifo_data : i_rdata[return_quarter_r];
+
+  assign o_slot  = out_tag.slot;
+  assign o_beat  = out_tag.beat;
+  assign o_meta  = out_tag.meta;
+  assign o_last  = out_tag.last;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) return_r |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> fifo_ready);
 
   a_occupancy_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occupancy_r <= OCC_W'(DEPTH));

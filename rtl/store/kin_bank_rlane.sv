@@ -37,7 +37,9 @@ module kin_bank_rlane
     // beats out
     output logic                                            o_valid,
     input  logic                                            i_ready,
-    output kin_rread_beat_t                                 o_beat
+    output kin_rread_beat_t                                 o_beat,
+    // a beat is offered next cycle unless one is taken now
+    output logic                                            o_soon
 );
 
   localparam int QUEUE = 4;
@@ -54,13 +56,18 @@ module kin_bank_rlane
   logic                         queued_valid;
   logic                         queued_pop;
   kin_rread_req_t               queued;
+  logic                         lookup_room;
+  logic                         lookup_take;
+  kin_rread_req_t               lookup;
   logic                         flight_valid;
   kin_rread_req_t               flight;
   logic           [QUEUE_W-1:0] flight_count;
   logic                         flight_room;
   logic                         found_valid;
+  logic                         found_queued;
   logic                         found_room;
   found_t                       found;
+  found_t                       found_head;
   found_t                       found_push;
   logic           [QUEUE_W-1:0] found_count;
   logic                         can_load;
@@ -70,14 +77,18 @@ module kin_bank_rlane
   logic           [BEATS_W-1:0] limit;
   logic           [ SLOT_W-1:0] out_slot;
   logic           [ENTRY_W-1:0] stream_entry_r;
+  logic                         stream_whole_r;
+  logic                         limit_whole;
 
+  // A request that finds the queue empty asks for its lookup at once, and is
+  // queued only when that lookup is not granted.
   kin_fifo #(
       .WIDTH($bits(kin_rread_req_t)),
       .DEPTH(QUEUE)
   ) u_requests (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_req_valid),
+      .i_valid(i_req_valid && (queued_valid || !lookup_take)),
       .o_ready(o_req_ready),
       .i_data (i_req),
       .o_valid(queued_valid),
@@ -87,11 +98,14 @@ module kin_bank_rlane
   );
 
   // A lookup leaves only when its answer has a place in the found queue
-  assign o_hreq_valid = queued_valid && (int'(flight_count) + int'(found_count) < QUEUE);
-  assign o_hreq.op    = HOP_READ;
-  assign o_hreq.entry = queued.entry;
-  assign o_hreq.slot  = '0;
-  assign queued_pop   = o_hreq_valid && i_hreq_grant;
+  assign lookup_room = (int'(flight_count) + int'(found_count) < QUEUE);
+  assign lookup = queued_valid ? queued : i_req;
+  assign o_hreq_valid = (queued_valid || i_req_valid) && lookup_room;
+  assign o_hreq.op = HOP_READ;
+  assign o_hreq.entry = lookup.entry;
+  assign o_hreq.slot = '0;
+  assign lookup_take = o_hreq_valid && i_hreq_grant;
+  assign queued_pop = lookup_take && queued_valid;
 
   kin_fifo #(
       .WIDTH($bits(kin_rread_req_t)),
@@ -99,9 +113,9 @@ module kin_bank_rlane
   ) u_flight (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(queued_pop),
+      .i_valid(lookup_take),
       .o_ready(flight_room),
-      .i_data (queued),
+      .i_data (lookup),
       .o_valid(flight_valid),
       .i_ready(i_hrsp_valid),
       .o_data (flight),
@@ -111,20 +125,26 @@ module kin_bank_rlane
   assign found_push.req  = flight;
   assign found_push.head = i_hrsp_word.kept;
 
+  // An answer that finds the found queue empty can load the reader at once
   kin_fifo #(
       .WIDTH($bits(found_t)),
       .DEPTH(QUEUE)
   ) u_found (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(i_hrsp_valid),
+      .i_valid(i_hrsp_valid && (found_queued || !load)),
       .o_ready(found_room),
       .i_data (found_push),
-      .o_valid(found_valid),
-      .i_ready(load),
-      .o_data (found),
+      .o_valid(found_queued),
+      .i_ready(load && found_queued),
+      .o_data (found_head),
       .o_count(found_count)
   );
+
+  always_comb begin
+    found_valid = found_queued || i_hrsp_valid;
+    found       = found_queued ? found_head : found_push;
+  end
 
   // ---------------------------------------------------------------------------
   // Chain reader
@@ -136,10 +156,12 @@ module kin_bank_rlane
   always_ff @(posedge i_clk) begin
     if (load) begin
       stream_entry_r <= found.req.entry;
+      stream_whole_r <= found.req.whole;
     end
   end
 
   assign limit_entry = load ? found.req.entry : stream_entry_r;
+  assign limit_whole = load ? found.req.whole : stream_whole_r;
 
   always_comb begin
     limit_on = 1'b0;
@@ -155,7 +177,8 @@ module kin_bank_rlane
   kin_bank_read #(
       .CHAINS(1),
       .DEPTH (4),
-      .META_W(1)
+      .META_W(1),
+      .BYPASS(1'b1)
   ) u_read (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -169,7 +192,7 @@ module kin_bank_rlane
       .i_meta            (LANE),
       .i_hold            (1'b0),
       .i_limit_on        (limit_on),
-      .i_limit           (limit),
+      .i_limit           (limit_whole ? '0 : limit),
       .o_plan_valid      (o_plan_valid),
       .o_plan_quarter    (o_plan_quarter),
       .i_plan_grant      (i_plan_grant),
@@ -192,6 +215,9 @@ module kin_bank_rlane
       .o_data            (o_beat.data)
   );
 
+  // A read issued now is offered next cycle, and a beat offered now stays
+  assign o_soon = o_valid || o_read;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -201,10 +227,13 @@ module kin_bank_rlane
       i_hrsp_valid |-> flight_valid && i_hrsp_word.kept_valid);
 
   a_lookup_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_pop |=> i_hrsp_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_take |=> i_hrsp_valid);
 
   a_flight_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queued_pop |-> flight_room);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_take |-> flight_room);
+
+  a_request_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_take && !queued_valid |-> i_req_valid);
 
   a_found_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hrsp_valid |-> found_room);

@@ -35,6 +35,7 @@ module kin_store
     output logic            [NUM_BANKS-1:0][          1:0]                 o_rbeat_valid,
     input  logic            [NUM_BANKS-1:0][          1:0]                 i_rbeat_ready,
     output kin_rread_beat_t [NUM_BANKS-1:0][          1:0]                 o_rbeat,
+    output logic            [NUM_BANKS-1:0][          1:0]                 o_rbeat_soon,
     // free walker
     input  logic            [NUM_BANKS-1:0]                                i_free_valid,
     output logic            [NUM_BANKS-1:0]                                o_free_ready,
@@ -107,6 +108,7 @@ module kin_store
         .o_rbeat_valid    (o_rbeat_valid[bank]),
         .i_rbeat_ready    (i_rbeat_ready[bank]),
         .o_rbeat          (o_rbeat[bank]),
+        .o_rbeat_soon     (o_rbeat_soon[bank]),
         .i_free_valid     (i_free_valid[bank]),
         .o_free_ready     (o_free_ready[bank]),
         .i_free_req       (i_free_req[bank]),

@@ -79,6 +79,7 @@ module tb_kin_bank;
   logic            [          1:0] rbeat_valid;
   logic            [          1:0] rbeat_ready;
   kin_rread_beat_t [          1:0] rbeat;
+  logic            [          1:0] rbeat_soon;
   logic                            free_valid;
   logic                            free_ready;
   kin_free_req_t                   free_req;
@@ -114,6 +115,7 @@ module tb_kin_bank;
       .o_rbeat_valid    (rbeat_valid),
       .i_rbeat_ready    (rbeat_ready),
       .o_rbeat          (rbeat),
+      .o_rbeat_soon     (rbeat_soon),
       .i_free_valid     (free_valid),
       .o_free_ready     (free_ready),
       .i_free_req       (free_req),
@@ -150,6 +152,7 @@ module tb_kin_bank;
   int                rwrite_written;
   int                row_beats_seen;
   int                result_beats_seen;
+  int                whole_beats_seen;
   int                max_stage;
 
   function automatic logic [BEAT_W-1:0] random_beat();
@@ -474,6 +477,24 @@ module tb_kin_bank;
     rbeat_ready[1] <= full_ready || ($urandom_range(99) < 90);
   end
 
+  // A lane's early flag promises a beat in the next cycle unless one is taken
+  logic [1:0] soon_kept;
+  int         soon_promises;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soon_kept <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (soon_kept[lane] && !rbeat_valid[lane]) begin
+          fail($sformatf("result lane %0d: no beat offered after its early flag", lane));
+        end
+        soon_promises += int'(soon_kept[lane]);
+      end
+      soon_kept <= rbeat_soon & ~(rbeat_valid & rbeat_ready);
+    end
+  end
+
   // In-place result, beat by beat into the kept slots
   int written_beats[int];
 
@@ -501,14 +522,16 @@ module tb_kin_bank;
   endtask
 
   task automatic read_result(input int entry, input int beats, input int lane,
-                             input logic [BEAT_W-1:0] expected[$]);
+                             input logic [BEAT_W-1:0] expected[$], input bit whole = 1'b0);
     int beat;
     if (verbose)
-      $display("%0d: result read entry %0d lane %0d beats %0d", cycle, entry, lane, beats);
+      $display("%0d: result read entry %0d lane %0d beats %0d whole %0d", cycle, entry, lane, beats,
+               whole);
     @(negedge clk);
     rread_req[lane].entry = ENTRY_W'(entry);
     rread_req[lane].beats = BEATS_W'(beats);
     rread_req[lane].lane  = 1'(lane);
+    rread_req[lane].whole = whole;
     rread_valid[lane]     = 1'b1;
     do @(posedge clk); while (!rread_ready[lane]);
     @(negedge clk);
@@ -530,6 +553,11 @@ module tb_kin_bank;
                written_beats[entry]
                ));
         end
+        if (whole && written_beats.exists(entry) && written_beats[entry] < beats) begin
+          fail($sformatf("whole result read before its write ended: entry %0d lane %0d beat %0d",
+                         entry, lane, beat));
+        end
+        whole_beats_seen += int'(whole);
         if (rbeat[lane].data !== expected[beat]) begin
           fail($sformatf("result data: entry %0d lane %0d beat %0d", entry, lane, beat));
         end
@@ -628,7 +656,7 @@ module tb_kin_bank;
             // start once beat 0 is in, as the replicator does
             rwrite_written = 0;
             while (rwrite_written == 0) @(posedge clk);
-            read_result(chunk.entry, chunk.beats, lane, data);
+            read_result(chunk.entry, chunk.beats, lane, data, 1'($urandom_range(1)));
           end
         join
         result_data[chunk.entry] = data;
@@ -933,7 +961,7 @@ module tb_kin_bank;
         end
         begin
           while (written_beats[combined.entry] == 0) @(posedge clk);
-          read_result(combined.entry, combined.beats, 0, data[combined.entry]);
+          read_result(combined.entry, combined.beats, 0, data[combined.entry], 1'b1);
         end
         begin
           while (written_beats[direct.entry] == 0) @(posedge clk);
@@ -1689,6 +1717,8 @@ module tb_kin_bank;
     check_free_count("after fill");
 
     if (fallbacks == 0) fail("no full-quarter fallback was exercised");
+    if (whole_beats_seen == 0) fail("no whole result read was exercised");
+    if (soon_promises == 0) fail("no early flag of a result lane was exercised");
     if (int'(free_count) != BANK_SLOTS) fail("slots left allocated at the end");
     for (int group = 0; group < NUM_GROUPS; group++) begin
       if (charged[group] != returned[group]) begin
@@ -1697,8 +1727,9 @@ module tb_kin_bank;
       end
     end
 
-    $display("row beats %0d, result beats %0d, fallbacks %0d, peak staging %0d, cycles %0d",
-             row_beats_seen, result_beats_seen, fallbacks, max_stage, cycle);
+    $display("row beats %0d, result beats %0d (%0d of whole reads), early flags kept %0d, fallbacks %0d, peak staging %0d, cycles %0d",
+             row_beats_seen, result_beats_seen, whole_beats_seen, soon_promises, fallbacks, max_stage,
+             cycle);
     $display("TEST PASSED");
     $finish;
   end

@@ -68,6 +68,7 @@ module tb_kin_store #(
   logic            [NUM_BANKS-1:0][          1:0]                 rread_ready;
   logic            [NUM_BANKS-1:0][          1:0]                 rbeat_valid;
   kin_rread_beat_t [NUM_BANKS-1:0][          1:0]                 rbeat;
+  logic            [NUM_BANKS-1:0][          1:0]                 rbeat_soon;
   logic            [NUM_BANKS-1:0]                                rwrite_valid;
   kin_rwrite_t     [NUM_BANKS-1:0]                                rwrite;
   logic            [NUM_BANKS-1:0][          1:0]                 rread_valid;
@@ -108,6 +109,7 @@ module tb_kin_store #(
       .o_rbeat_valid    (rbeat_valid),
       .i_rbeat_ready    ('1),
       .o_rbeat          (rbeat),
+      .o_rbeat_soon     (rbeat_soon),
       .i_free_valid     (free_valid),
       .o_free_ready     (free_ready),
       .i_free_req       (free_req),
