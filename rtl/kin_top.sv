@@ -181,6 +181,7 @@ module kin_top
   logic            [             K-1:0][          1:0]                 rbeat_valid;
   logic            [             K-1:0][          1:0]                 rbeat_ready;
   kin_rread_beat_t [             K-1:0][          1:0]                 rbeat;
+  logic            [             K-1:0][          1:0]                 rbeat_soon;
 
   // free walker
   logic            [             K-1:0]                                free_valid;
@@ -394,6 +395,7 @@ module kin_top
       .o_rbeat_valid    (rbeat_valid),
       .i_rbeat_ready    (rbeat_ready),
       .o_rbeat          (rbeat),
+      .o_rbeat_soon     (rbeat_soon),
       .i_free_valid     (free_valid),
       .o_free_ready     (free_ready),
       .i_free_req       (free_req),
@@ -468,6 +470,7 @@ module kin_top
       .i_rbeat_valid     (rbeat_valid),
       .o_rbeat_ready     (rbeat_ready),
       .i_rbeat           (rbeat),
+      .i_rbeat_soon      (rbeat_soon),
       .o_tx_tvalid       (o_tx_tvalid),
       .i_tx_tready       (i_tx_tready),
       .o_tx_tdata        (o_tx_tdata),

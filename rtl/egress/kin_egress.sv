@@ -40,6 +40,7 @@ module kin_egress
     input  logic            [NUM_BANKS-1:0][        1:0] i_rbeat_valid,
     output logic            [NUM_BANKS-1:0][        1:0] o_rbeat_ready,
     input  kin_rread_beat_t [NUM_BANKS-1:0][        1:0] i_rbeat,
+    input  logic            [NUM_BANKS-1:0][        1:0] i_rbeat_soon,
     // AXI4-Stream transmit and credits
     output logic            [NUM_PORTS-1:0]              o_tx_tvalid,
     input  logic            [NUM_PORTS-1:0]              i_tx_tready,
@@ -91,6 +92,7 @@ module kin_egress
       .i_rbeat_valid     (i_rbeat_valid),
       .o_rbeat_ready     (o_rbeat_ready),
       .i_rbeat           (i_rbeat),
+      .i_rbeat_soon      (i_rbeat_soon),
       .o_push            (lane_push),
       .i_port_ready      (lane_ready),
       .o_beat            (lane_beat)

@@ -18,6 +18,7 @@ module kin_rep_emit
     input  logic            [NUM_BANKS-1:0] i_rbeat_valid,
     output logic            [NUM_BANKS-1:0] o_rbeat_ready,
     input  kin_rread_beat_t [NUM_BANKS-1:0] i_rbeat,
+    input  logic            [NUM_BANKS-1:0] i_rbeat_soon,
     // last result beat taken, or the header of an ack or notice
     output logic                            o_end,
     // beats to the ports of the round
@@ -34,6 +35,8 @@ module kin_rep_emit
   logic            [   ROUND_W-1:0] round_r;
   logic            [   BEATS_W-1:0] position_r;  // 0 header, b + 1 payload beat b
   logic                             out_valid_r;
+  logic                             out_wait_r;
+  logic            [ NUM_BANKS-1:0] soon_r;
   logic            [ NUM_PORTS-1:0] out_mask_r;
   kin_lane_beat_t                   out_beat_r;
 
@@ -48,6 +51,7 @@ module kin_rep_emit
   logic                             job_last_round;
   logic                             beat_valid;
   kin_rread_beat_t                  beat;
+  logic                             out_ports;
   logic                             out_take;
   logic                             room;
   logic                             load;
@@ -69,7 +73,20 @@ module kin_rep_emit
   assign beat_valid = i_rbeat_valid[job.bank];
   assign beat = i_rbeat[job.bank];
 
-  assign out_take = out_valid_r && ((i_port_ready | ~out_mask_r) == '1);
+  // A round's header waits in the output register until the round's first
+  // beat is offered, and leaves in the cycle that beat is loaded behind it.
+  // The bank's early flag, registered here, tells that cycle, so the bank's
+  // valid never reaches the port FIFOs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soon_r <= '0;
+    end else begin
+      soon_r <= i_rbeat_soon;
+    end
+  end
+
+  assign out_ports = ((i_port_ready | ~out_mask_r) == '1);
+  assign out_take = out_valid_r && out_ports && (!out_wait_r || soon_r[job.bank]);
   assign room = i_job_valid && (!out_valid_r || out_take);
   assign load = room && (header || beat_valid);
 
@@ -178,6 +195,16 @@ module kin_rep_emit
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_wait_r <= 1'b0;
+    end else if (load) begin
+      out_wait_r <= header && !header_only;
+    end else if (out_take) begin
+      out_wait_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (load) begin
       out_mask_r          <= round_mask;
       out_beat_r.header   <= header;
@@ -235,6 +262,20 @@ module kin_rep_emit
   a_rbeat_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_rbeat_ready & i_rbeat_valid) != '0 |-> load && !header);
+
+  a_rbeat_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && !header |-> o_rbeat_ready[job.bank]);
+
+  // The header leaves with the round's first beat loaded behind it
+  a_header_with_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_take && out_wait_r |-> load && payload_index == '0);
+
+  // Nothing of the bank is taken while a header waits, so its early flag holds
+  a_wait_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_wait_r && !out_take |-> o_rbeat_ready == '0);
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,6 +48,7 @@ module kin_rep_lane
     input  logic            [NUM_BANKS-1:0] i_rbeat_valid,
     output logic            [NUM_BANKS-1:0] o_rbeat_ready,
     input  kin_rread_beat_t [NUM_BANKS-1:0] i_rbeat,
+    input  logic            [NUM_BANKS-1:0] i_rbeat_soon,
     // beats to the ports
     output logic            [NUM_PORTS-1:0] o_push,
     input  logic            [NUM_PORTS-1:0] i_port_ready,
@@ -189,13 +190,14 @@ module kin_rep_lane
   // ---------------------------------------------------------------------------
   // Result read requests
   // ---------------------------------------------------------------------------
-  // A job moves to the emit FIFO when its reads begin, so that the emit stage
-  // sends its header while the bank finds the chain. A header-only job reads
-  // nothing, so it does not count against the reading jobs of the emit FIFO.
+  // A job moves to the emit FIFO when its reads begin, so that the bank finds
+  // the chain while the jobs ahead are sent. A header-only job reads nothing,
+  // so it does not count against the reading jobs of the emit FIFO.
   logic         [     READS_W-1:0] reads_left_r;
   logic         [     ENTRY_W-1:0] read_entry_r;
   logic         [     BEATS_W-1:0] read_beats_r;
   logic         [      BANK_W-1:0] read_bank_r;
+  logic                            read_whole_r;
   logic                            read_accept;
   logic         [EMIT_READS_W-1:0] emit_reads_r;
   logic                            emit_ready;
@@ -234,6 +236,7 @@ module kin_rep_lane
   assign o_rread_req.entry = read_entry_r;
   assign o_rread_req.beats = read_beats_r;
   assign o_rread_req.lane  = LANE;
+  assign o_rread_req.whole = read_whole_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -260,6 +263,7 @@ module kin_rep_lane
       read_entry_r <= load_job.job.entry;
       read_beats_r <= load_job.job.beats;
       read_bank_r  <= load_job.job.bank;
+      read_whole_r <= (load_job.children > NCHILD_W'(NUM_PORTS));
     end
   end
 
@@ -295,6 +299,7 @@ module kin_rep_lane
       .i_rbeat_valid(i_rbeat_valid),
       .o_rbeat_ready(o_rbeat_ready),
       .i_rbeat      (i_rbeat),
+      .i_rbeat_soon (i_rbeat_soon),
       .o_end        (emit_end),
       .o_push       (o_push),
       .i_port_ready (i_port_ready),

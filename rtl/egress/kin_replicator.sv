@@ -41,6 +41,7 @@ module kin_replicator
     input  logic            [NUM_BANKS-1:0][          1:0] i_rbeat_valid,
     output logic            [NUM_BANKS-1:0][          1:0] o_rbeat_ready,
     input  kin_rread_beat_t [NUM_BANKS-1:0][          1:0] i_rbeat,
+    input  logic            [NUM_BANKS-1:0][          1:0] i_rbeat_soon,
     // lane beats to the ports
     output logic            [  NUM_VCS-1:0][NUM_PORTS-1:0] o_push,
     input  logic            [  NUM_VCS-1:0][NUM_PORTS-1:0] i_port_ready,
@@ -59,6 +60,7 @@ module kin_replicator
   logic            [1:0][NUM_BANKS-1:0] lane_rbeat_valid;
   logic            [1:0][NUM_BANKS-1:0] lane_rbeat_ready;
   kin_rread_beat_t [1:0][NUM_BANKS-1:0] lane_rbeat;
+  logic            [1:0][NUM_BANKS-1:0] lane_rbeat_soon;
   // Only the send-up lane reports a served job
   /* verilator lint_off UNUSEDSIGNAL */
   logic            [1:0]                served_valid;
@@ -103,6 +105,7 @@ module kin_replicator
         .i_rbeat_valid (lane_rbeat_valid[lane]),
         .o_rbeat_ready (lane_rbeat_ready[lane]),
         .i_rbeat       (lane_rbeat[lane]),
+        .i_rbeat_soon  (lane_rbeat_soon[lane]),
         .o_push        (o_push[lane]),
         .i_port_ready  (i_port_ready[lane]),
         .o_beat        (o_beat[lane])
@@ -115,6 +118,7 @@ module kin_replicator
       assign lane_rbeat_valid[lane][bank] = i_rbeat_valid[bank][lane];
       assign o_rbeat_ready[bank][lane]    = lane_rbeat_ready[lane][bank];
       assign lane_rbeat[lane][bank]       = i_rbeat[bank][lane];
+      assign lane_rbeat_soon[lane][bank]  = i_rbeat_soon[bank][lane];
     end
   end
 

@@ -19,6 +19,8 @@ module tb_kin_egress;
   localparam int RLANE_PENDING = 8;
   localparam int RLANE_LATENCY = 5;
   localparam int RLANE_LATENCY_SLOW = 8;
+  // Beat 0 offered in the third cycle after the request, head table free
+  localparam int RLANE_LATENCY_FREE = 2;
   // A stalled lane starts the reading jobs of its emit FIFO and started FIFO
   localparam int STARTED_AHEAD = kin_egress_pkg::EMIT_DEPTH + kin_egress_pkg::STARTED_DEPTH;
 
@@ -56,6 +58,7 @@ module tb_kin_egress;
   logic            [      K-1:0][        1:0] rbeat_valid;
   logic            [      K-1:0][        1:0] rbeat_ready;
   kin_rread_beat_t [      K-1:0][        1:0] rbeat;
+  logic            [      K-1:0][        1:0] rbeat_soon;
   logic            [      P-1:0]              tx_tvalid;
   logic            [      P-1:0]              tx_tready;
   logic            [      P-1:0][ BEAT_W-1:0] tx_tdata;
@@ -108,6 +111,7 @@ module tb_kin_egress;
       .i_rbeat_valid     (rbeat_valid),
       .o_rbeat_ready     (rbeat_ready),
       .i_rbeat           (rbeat),
+      .i_rbeat_soon      (rbeat_soon),
       .o_tx_tvalid       (tx_tvalid),
       .i_tx_tready       (tx_tready),
       .o_tx_tdata        (tx_tdata),
@@ -233,6 +237,7 @@ module tb_kin_egress;
     bit       prepared;      // registered at the arm, before the tracker's job
     bit       claimed;       // the tracker's job for it was accepted
     bit       orphan;        // the tracker's job never comes, so no done
+    int       orphan_cycle;
     int       arm_cycle;
     int       claim_cycle;
     int       served;        // reports that the emission ended before the claim
@@ -354,6 +359,7 @@ module tb_kin_egress;
         prepared: prepared,
         claimed: 0,
         orphan: 0,
+        orphan_cycle: -1,
         arm_cycle: prepared ? cyc : -1,
         claim_cycle: -1,
         served: 0,
@@ -410,8 +416,22 @@ module tb_kin_egress;
   endfunction
 
   // A served report names a prepared send-up whose tracker job has not come,
-  // and is repeated while that job stays away
+  // and is repeated while that job stays away. A send-up whose group is
+  // aborted after it ended can still be reported until the cancel arrives.
   int served_reports = 0;
+  int group_cancel_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && cancel_valid && cancel_group) group_cancel_cycle[int'(cancel_entry) / 8] = cyc;
+  end
+
+  function automatic bit served_before_cancel(input int id);
+    int group;
+    group = int'(jobs[id].job.entry) / 8;
+    return jobs[id].orphan && (!group_cancel_cycle.exists(group) ||
+                               group_cancel_cycle[group] <= jobs[id].orphan_cycle ||
+                               group_cancel_cycle[group] >= cyc);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && served_valid) begin
@@ -424,6 +444,14 @@ module tb_kin_egress;
             jobs[id].job.entry == served_entry && jobs[id].job.seq == served_seq &&
             (!jobs[id].claimed || jobs[id].claim_cycle == cyc))
           found = id;
+      end
+      if (found < 0) begin
+        foreach (jobs[id]) begin
+          if (jobs[id].prepared && jobs[id].job.kind == JOB_UP &&
+              jobs[id].job.entry == served_entry && jobs[id].job.seq == served_seq &&
+              served_before_cancel(id))
+            found = id;
+        end
       end
       if (found < 0) begin
         fail($sformatf("served report for entry %0d seq %0d with no waiting send-up", served_entry,
@@ -571,6 +599,7 @@ module tb_kin_egress;
     int beats;
     int start;
     int next;
+    bit whole;
   } read_t;
 
   typedef struct {
@@ -582,6 +611,8 @@ module tb_kin_egress;
   read_t  reads          [K][2][$];
   int     rbeats_read    [2];
   rbeat_t bank_out       [K][2][$];
+  rbeat_t returning      [K][2][$];
+  int     whole_reads;
   int     bank_stall_pct;
   int     bank_latency;
   int     bank_pending;
@@ -590,6 +621,8 @@ module tb_kin_egress;
     if (!rst_n) begin
       rread_ready <= '0;
       rbeat_valid <= '0;
+      rbeat_soon  <= '0;
+      foreach (returning[bank, lane]) returning[bank][lane].delete();
     end else begin
       // Results being written, a beat now and then
       foreach (writing[index]) begin
@@ -620,7 +653,14 @@ module tb_kin_egress;
                    results[int'(req.entry)].beats
                    ));
             end
-            reads[bank][lane].push_back('{int'(req.entry), int'(req.beats), cyc + bank_latency, 0});
+            if (ctx_table.exists(int'(req.entry) / 8) &&
+                req.whole != (int'(ctx_table[int'(req.entry) / 8].children) > P)) begin
+              fail($sformatf("result read of entry %0d with the whole flag %0d for %0d children",
+                             req.entry, req.whole, ctx_table[int'(req.entry) / 8].children));
+            end
+            whole_reads += int'(req.whole);
+            reads[bank][lane].push_back('{int'(req.entry), int'(req.beats), cyc + bank_latency - 1,
+                                          0, req.whole});
           end
 
           if (rbeat_valid[bank][lane] && rbeat_ready[bank][lane]) begin
@@ -628,20 +668,29 @@ module tb_kin_egress;
             rbeats_read[lane]++;
           end
 
-          // One beat per cycle, never past the written count
+          // A beat read last cycle is offered now
+          if (returning[bank][lane].size() != 0) begin
+            bank_out[bank][lane].push_back(returning[bank][lane].pop_front());
+          end
+
+          // One beat per cycle, never past the written count, and a whole read
+          // only once every beat is written
           if (reads[bank][lane].size() != 0 && bank_out[bank][lane].size() < BANK_FIFO_DEPTH &&
               cyc >= reads[bank][lane][0].start && $urandom_range(
                   0, 99
               ) >= bank_stall_pct) begin
             int entry;
             int b;
+            int beats;
             entry = reads[bank][lane][0].entry;
             b     = reads[bank][lane][0].next;
-            if (b < results[entry].written) begin
-              bank_out[bank][lane].push_back('{b, b == reads[bank][lane][0].beats - 1,
-                                             bank_data(entry, results[entry].seq, b)});
+            beats = reads[bank][lane][0].beats;
+            if (reads[bank][lane][0].whole ? results[entry].written >= beats :
+                b < results[entry].written) begin
+              returning[bank][lane].push_back('{b, b == beats - 1,
+                                              bank_data(entry, results[entry].seq, b)});
               reads[bank][lane][0].next++;
-              if (reads[bank][lane][0].next == reads[bank][lane][0].beats) begin
+              if (reads[bank][lane][0].next == beats) begin
                 void'(reads[bank][lane].pop_front());
               end
             end
@@ -651,6 +700,7 @@ module tb_kin_egress;
               0, 99
           ) >= bank_stall_pct);
           rbeat_valid[bank][lane] <= (bank_out[bank][lane].size() != 0);
+          rbeat_soon[bank][lane] <= (bank_out[bank][lane].size() + returning[bank][lane].size() != 0);
           if (bank_out[bank][lane].size() != 0) begin
             rbeat[bank][lane].lane <= 1'(lane);
             rbeat[bank][lane].beat <= BEAT_IDX_W'(bank_out[bank][lane][0].beat);
@@ -1582,6 +1632,7 @@ module tb_kin_egress;
         2: begin
           while (jobs[id].wire_cycle < 0) @(posedge clk);
           jobs[id].orphan = 1;
+          jobs[id].orphan_cycle = cyc;
           ctx_table[group].epoch++;
           cancel_q_group.push_back(1);
           cancel_q_entry.push_back(entry);
@@ -1929,8 +1980,8 @@ module tb_kin_egress;
     if (failed) fail($sformatf("%s: idle beat slots in a back-to-back stream of jobs", name));
   endtask
 
-  // The read lane answers 5 cycles after it takes a request when the bank's
-  // head table is free, and the slow case stands for a busy head table.
+  // The read lane answers 2 cycles after it takes a request when the bank's
+  // head table is free. The 5 and 8 cycles here stand for a busy head table.
   task automatic step_back_to_back();
     int latency[2] = '{RLANE_LATENCY, RLANE_LATENCY_SLOW};
     set_core(16, 2, 100, 0);
@@ -1970,6 +2021,8 @@ module tb_kin_egress;
   // is taken in cycle t ends in cycle t + B on every port of its round.
   bit round_on;
   int round_packets;
+  int round_accept_best;
+  int round_arm_best;
   int round_slow;
   int round_worst;
   int round_wrong_beats;
@@ -2017,14 +2070,16 @@ module tb_kin_egress;
     group = round_group;
     round_group++;
     ctx_table[group] = make_ctx(children[index%5], kind != int'(JOB_UP) && kind != int'(JOB_RESEND));
+    // A combined result is still being written when its job arrives
     queue_job((kind == int'(JOB_MULTICAST) || kind == int'(JOB_REPLAY)) ? 1 : 0, kin_job_e'(kind),
               group, next_seq, beats * 32, int'(DT_FP32), $urandom_range(0, 19), $urandom_range(
-              0, K - 1), beats);
+              0, K - 1), (children[index%5] > P) ? 1 : beats);
     next_seq++;
   endtask
 
-  // Prepared at issue and armed with the whole result written, then claimed
-  // by the tracker's job
+  // Prepared at issue and armed with beat 0 written, then claimed by the
+  // tracker's job. The eight-child result is written whole, the combined one
+  // slowly.
   task automatic round_prepare(input int beats, input bit root, output kin_job_t j,
                                output int group);
     int entry;
@@ -2043,7 +2098,7 @@ module tb_kin_egress;
     j.child = root ? '0 : ctx_table[group].parent_child;
     j.bank = BANK_W'($urandom_range(0, K - 1));
     next_seq++;
-    results[entry] = '{seq: int'(j.seq), beats: beats, written: beats};
+    add_result(entry, int'(j.seq), beats, root ? beats : 1);
     @(negedge clk);
     prep_valid = 1'b1;
     prep = '{
@@ -2136,7 +2191,15 @@ module tb_kin_egress;
     round_on = 0;
     check_jobs("round length");
     want_packets = 0;
-    for (int id = first; id < job_count; id++) want_packets += jobs[id].total;
+    for (int id = first; id < job_count; id++) begin
+      want_packets += jobs[id].total;
+      if (mode == 0 && jobs[id].wire_cycle - jobs[id].accept_cycle < round_accept_best) begin
+        round_accept_best = jobs[id].wire_cycle - jobs[id].accept_cycle;
+      end
+      if (mode == 2 && jobs[id].wire_cycle - jobs[id].arm_cycle < round_arm_best) begin
+        round_arm_best = jobs[id].wire_cycle - jobs[id].arm_cycle;
+      end
+    end
     $display("measured: %0d-beat results, %s: %0d packets, %0d longer than %0d cycles, worst by %0d",
              beats, names[mode], round_packets, round_slow, beats + 1, round_worst);
     if (round_packets != want_packets) begin
@@ -2156,14 +2219,21 @@ module tb_kin_egress;
     set_core(64, 2, 100, 0);
     bank_stall_pct = 0;
     bank_pending   = RLANE_PENDING;
-    bank_latency   = RLANE_LATENCY;
+    bank_latency   = RLANE_LATENCY_FREE;
     round_group    = 600;
     round_open     = '{default: 0};
     relink();
+    whole_reads       = 0;
+    round_accept_best = WATCHDOG_CYCLES;
+    round_arm_best    = WATCHDOG_CYCLES;
     foreach (sizes[index]) begin
       for (int mode = 0; mode < 4; mode++) round_phase(sizes[index], mode);
     end
-    $display("step round length: every packet of B beats took B + 1 cycles");
+    if (whole_reads == 0) fail("round length: no read of a combined result waited for its write");
+    $display("measured: header on the bus %0d cycles at best after its job is accepted, %0d after the arm of a prepared job",
+             round_accept_best, round_arm_best);
+    $display("step round length: every packet of B beats took B + 1 cycles, %0d whole reads",
+             whole_reads);
   endtask
 
   // ---------------------------------------------------------------------------
