@@ -548,12 +548,31 @@ back to back, and the looked-up requests wait in a second queue of 4 until the c
 reader loads the next chain in the cycle of the last read of the current one, so back-to-back one-beat results
 are read at one beat per cycle. A result read moves one beat per cycle and never passes the written-beat count.
 
+Each stage of the read lane is passed in the cycle a request reaches it when nothing waits there. A request
+that finds the first queue empty asks for its head lookup in the cycle it arrives, an answer that finds the
+second queue empty loads the chain reader at once, and a beat read into an empty output FIFO is offered in the
+cycle it leaves its quarter. With the head table and the quarter free, beat 0 is therefore offered in the third
+cycle after the request is taken. The row reader keeps its output FIFO in the path.
+
 A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
 being written. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
 direct and one combined result can be taken and unfinished at a time, and the buffer can still hold the last
 beat of one more. The bank therefore keeps three counts, a beat 0 waits for a free one, and the bank asserts
 the order of the beats of each result (``a_result_order``).
+
+A request with the whole flag, which the replicator sets for a result of more than eight children, is loaded
+as usual, but its chain reader plans no read while the bank holds a written-beat count for its entry, so the
+read starts only after the last beat is written. Each lane gives the replicator the signals below.
+
+==================  ======================================================================================
+Signal              Meaning
+==================  ======================================================================================
+``o_rbeat_valid``   A beat of the lane is offered, from the output FIFO or straight from its quarter
+``o_rbeat``         The offered beat, with its index and last flag
+``o_rbeat_soon``    A beat is offered in the next cycle unless one is taken in this cycle, asserted while a
+                    beat is offered or a read of the lane is issued
+==================  ======================================================================================
 
 7.5 Measured figures
 --------------------
@@ -593,8 +612,8 @@ ready.
 =================================================  ================================
 Case                                               Measured
 =================================================  ================================
-16 one-beat results, back to back on one lane      16 beats in 22 cycles
-16 one- and two-beat results on one lane           25 beats in 31 cycles
+16 one-beat results, back to back on one lane      16 beats in 19 cycles
+16 one- and two-beat results on one lane           25 beats in 28 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
 =================================================  ================================
 
@@ -849,18 +868,54 @@ moves the job into the emit FIFO, from whose head the emit stage forms the heade
 round's beats. The emit FIFO holds up to 6 jobs that read and 4 more places that only header-only jobs
 (acknowledgements and notices) can fill. The lane keeps the group and entry of every started job until it
 ends in a table of 16 places, one more than the lookup, the started FIFO and the emit FIFO hold together, so
-the table never holds a job back. For a job accepted in cycle t the context lookup starts at t+1, the read
-request leaves at t+5 and the header is on the bus at t+8 when the port holds a credit. A multicast round moves only when every port of the round has room. Each egress
-port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per channel. A beat pushed into an
-empty FIFO can be sent in the same cycle, and is then not written.
+the table never holds a job back. A multicast round moves only when every port of the round has room. Each
+egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per channel. A beat pushed
+into an empty FIFO can be sent in the same cycle, and is then not written.
+
+The emit stage loads a round's header into the lane's output register and holds it there until the bank
+offers the round's first result beat. The header is pushed to the ports in the cycle that beat is loaded
+behind it, and the beats follow at one per cycle while the bank keeps up. The push is decided from the bank's
+early flag of the cycle before (section 7.4), which the lane registers, because the bank's valid must not
+reach the port FIFOs in the same cycle. No beat is taken from the bank while a header waits, so the flag
+still holds when it is used. Acknowledgements and notices read nothing and are pushed at once. For a job
+accepted in cycle t the context lookup starts at t+1, the read request leaves at t+5, beat 0 is offered at
+t+8 with the bank's head table free, and the header is on the bus at t+9 when the port holds a credit.
+
+A result of more than eight children is written by the partial combiner slower than one beat per cycle, so
+its reads are whole reads, which the bank starts only once the last beat is written (section 7.4). The
+first round's header then waits in the output register for the whole write. The lane marks a read as whole
+from the group's child count in the context. A result of up to eight children is read while it is written,
+four beats behind the write on an idle engine.
+
+``make test TESTS=top_result_length`` sends one chunk at a time to an idle engine with every transmit port
+ready and 64 credits per channel. The longest result packet on any port, from header to last beat, is
+listed below in cycles.
+
+=============  =====  =====  =====  ======
+Children       B = 1  B = 2  B = 8  B = 32
+=============  =====  =====  =====  ======
+1, 3, 8        2      3      9      34
+9, 16, 32      2      3      9      33
+=============  =====  =====  =====  ======
+
+A 32-beat result of up to eight children therefore takes B + 2 cycles, against the B + 1 of the
+specification, with one idle cycle inside the packet. Its cause was not traced. The read and the in-place
+write of the result meet in the same quarter of the bank while the row reader of the chunk is still
+reading, which can delay the read by a cycle, but this was reasoned from the design and not seen in a run.
+The same test then runs sixteen eight-child groups at full rate with acknowledging hosts for 6,000 cycles,
+where 2,424 results took 1.13 cycles above B + 1 on average and 12 at most, and the 33-beat results 3 at
+most. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
+8 and 20 children, send-ups, resends, replays and prepared jobs, one at a time and back to back, with the
+20-child results still being written when their jobs arrive, and fails on any packet longer than B + 1
+cycles.
 
 When jobs wait, the reads of a job are issued while the jobs ahead of it in the emit FIFO are still being sent,
 so the next header follows the last beat of a round and the job's first result beat is back before its header
 has left. The shortest rounds set the depth of the emit FIFO. A run of one-beat results takes two cycles per
 job, and six jobs cover a read latency of up to 8 cycles from the request taken by the bank to beat 0 offered,
-against 5 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
+against 2 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
 (unit) sends 400 eight-child jobs and 120 jobs of 9 to 32 children back to back, with chunks of 1 to 32 beats
-and runs of one-beat chunks, at read latencies of 5 and 8 cycles. After the first job no port and no cycle of
+and runs of one-beat chunks, at read latencies of 5 and 8 cycles, as with a busy head table. After the first job no port and no cycle of
 the result lane is idle. With the emit FIFO of 4 jobs of the previous revision the 8-cycle case left 213 idle
 cycles inside packets on every port. The test lets a bank take 8 requests ahead of its reads, as the read lane
 does with 4 requests queued and 4 looked up. While the head table holds the lookups back the lane takes only 4,
@@ -906,9 +961,9 @@ job with the context's epoch, which is the epoch that the tracker captured for t
 changes only by an abort, and an abort writes the context as closing before it cancels jobs.
 
 The write-back's result-start, which also goes to the tracker, arms the slot with the same entry. An armed job
-goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 3
-cycles after result-start arrives (4 after beat 0 is written) when the port holds a credit, and never before
-beat 0 is written. The tracker handles the same result-start a few cycles later and sends its own job, which
+goes to the read and emit stages ahead of the queue's started jobs, so the header is taken on the egress port 5
+cycles after result-start arrives (6 after beat 0 is written) when the port holds a credit and the bank's head
+table is free, and never before beat 0 is written. The tracker handles the same result-start a few cycles later and sends its own job, which
 can wait in the tracker's job queue for as long as the ports stall. The job is matched to the slot by entry
 and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
 and its done is given when the prepared job's last beat leaves, or at once if that has happened. A send-up
