@@ -94,7 +94,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
-| Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
+| Result packet length, idle engine | B + 1 cycles for 1 to 32 children and 1, 2, 8 and 32 beats, except 32 beats to 1 to 8 children at B + 2, and under load 1.13 cycles above B + 1 on average and 12 at most | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
@@ -149,14 +149,11 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A send-up handed to the replicator before its served report keeps counting in the upward query until its
   done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
   back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
-* Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children
-  is sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so
-  `top_result_length` and `egress_round_length` fail. Two designs were tried and left out. Holding a round's
-  header until its first beat met B + 1 for up to 8 children but moved the first result beat 2 cycles past
-  the 48-cycle latency target. Adding to it an early start of the prepared job, a first read that takes the
-  slot of result beat 0 as the chain head and a bypass of the read lane's output FIFO gave B + 1 for up to 8
-  children and 8 beats, B + 2 for 32 beats and 48 cycles of latency, but made `top_port_mix` hang with one
-  group undrained, not traced.
+* A round's header waits in the replicator until the bank offers result beat 0, and a result of more than
+  8 children is read only once it is fully written. A 32-beat result of up to 8 children still takes B + 2
+  cycles on an idle engine, not traced, so `top_result_length` fails. The wait adds 2 cycles to the unloaded
+  latency, so eight children sent together take 50 cycles and `top_latency` fails. `top_result_copy_once`
+  fails on 3 contributions dropped as `DUPLICATE` that the reference model does not predict, not traced.
 * The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
   share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
   reasoned from the sweep's rules, not covered by a run of every sweep phase.
