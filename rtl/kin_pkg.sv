@@ -24,8 +24,8 @@ package kin_pkg;
   localparam int CONTRIB_FIFO_DEPTH = 32;
   localparam int RESULT_FIFO_DEPTH = 16;
   // Landing registers of a port, exported as LAND_SLOTS per VC
-  localparam int LAND_SLOTS = 4;
-  localparam int CONTRIB_LAND_SLOTS = 6;
+  localparam int LAND_SLOTS = 5;
+  localparam int CONTRIB_LAND_SLOTS = 8;
   localparam int RESULT_LAND_SLOTS = NUM_VCS * LAND_SLOTS - CONTRIB_LAND_SLOTS;
   localparam int ROWS = MAX_CHILDREN / NUM_BANKS;
 
@@ -47,7 +47,8 @@ package kin_pkg;
   localparam int COUNT_W = 13;
   localparam int BYTES_W = 8;
   localparam int EXT_PORT_W = 6;
-  localparam int LAND_TAG_W = $clog2(NUM_VCS * LAND_SLOTS);
+  localparam int LAND_TAG_W = $clog2((CONTRIB_LAND_SLOTS > RESULT_LAND_SLOTS) ?
+                                      CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS);
   localparam int ACCOUNT_W = SLOT_W + 1;
   localparam int TIMEOUT_W = 12;
   localparam int FAIR_W = 4;

@@ -255,7 +255,8 @@ module kin_ingress_vc
   assign request_ready  = queue_valid || parse_valid_r;
   assign request        = queue_valid ? queue_req : parse_req_r;
   assign request_only   = (request.kind == 2'(KIND_ACK)) || (request.kind == 2'(KIND_RETRY));
-  assign tag_free       = request_only || (slot_state_r[request_tag_r] == SLOT_FREE);
+  assign tag_free       = request_only || (slot_state_r[request_tag_r] == SLOT_FREE) ||
+      ((slot_state_r[request_tag_r] == SLOT_LAND) && !o_landing[request_tag_r].valid);
   assign o_adm_valid    = request_ready && tag_free;
   assign request_take   = o_adm_valid && i_adm_ready;
   assign request_direct = request_take && !queue_valid;
@@ -632,10 +633,6 @@ module kin_ingress_vc
       slot_fresh_nxt[slot]  = slot_fresh_r[slot];
     end
 
-    if (request_take && !request_only) begin
-      slot_state_nxt[request_tag_r] = SLOT_WAIT;
-    end
-
     if (rsp_land) begin
       slot_stop_nxt[decide_tag_r]   = 1'b0;
       slot_late_nxt[decide_tag_r]   = 1'b0;
@@ -680,6 +677,11 @@ module kin_ingress_vc
           !(slot_over_r[slot] && !slot_landed_r[slot])) begin
         slot_state_nxt[slot] = SLOT_FREE;
       end
+    end
+
+    // A register shown clear is taken again in the same cycle
+    if (request_take && !request_only) begin
+      slot_state_nxt[request_tag_r] = SLOT_WAIT;
     end
   end
 
@@ -846,12 +848,12 @@ module kin_ingress_vc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_load && !wr_beat_nxt.stop |-> {1'b0, wr_beat_nxt.beat} < beats_r);
 
-  // A register shown clear early is free in the next cycle
+  // A register shown clear early is free in the next cycle, or taken by a request
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_early_clear
     a_landing_clear_early :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         slot_state_r[slot] == SLOT_LAND && !o_landing[slot].valid |=>
-        slot_state_r[slot] == SLOT_FREE);
+        slot_state_r[slot] == SLOT_FREE || slot_state_r[slot] == SLOT_WAIT);
   end
 
   if (VC == int'(VC_CONTRIB)) begin : g_contrib_checks

@@ -536,6 +536,15 @@ module tb_kin_ingress_port;
   int        dec_delay_max;
   // Fixed delays that overlap, as in the engine, instead of random ones in turn
   bit        pipelined = 1'b0;
+  // Decisions drawn per packet, overlapping and in order, and the cycles of
+  // each contribution's request and header for the hold figures
+  bit        drawn = 1'b0;
+  int        dec_delay_min;
+  int        header_left[$];
+  int        request_cycle[CONTRIB_LAND_SLOTS][$];
+  int        header_cycle[CONTRIB_LAND_SLOTS][$];
+  int        hold_count[64];
+  int        header_count[64];
   int        write_pct;
   bit        overwrite_all = 1'b0;
 
@@ -601,7 +610,11 @@ module tb_kin_ingress_port;
               (overwrite_all || $urandom_range(0, 1) == 1);
           last_due = (pending_dec[vc].size() > 0) ? pending_dec[vc][$].due : cycle;
           dec.pkt = pkt;
-          if (pipelined) begin
+          if (drawn && vc == 0 && pkt.kind < 2) request_cycle[pkt.tag].push_back(cycle);
+          if (drawn) begin
+            dec.due = cycle + $urandom_range(dec_delay_min, dec_delay_max);
+            if (dec.due <= last_due) dec.due = last_due + 1;
+          end else if (pipelined) begin
             // Admission as a pipeline: a fixed delay from the request, in order
             dec.due = cycle + dec_delay_max;
             if (dec.due <= last_due) dec.due = last_due + 1;
@@ -711,6 +724,10 @@ module tb_kin_ingress_port;
             int last_due;
             void'(store_expect[vc].pop_front());
             last_due = (landed_due[vc].size() > 0) ? landed_due[vc][$] : cycle;
+            if (drawn && vc == 0) begin
+              if (header_left.size() == 0) fail("packet closed before its header left");
+              header_cycle[pkt.tag].push_back(header_left.pop_front());
+            end
             if (pipelined) begin
               landed_due[vc].push_back(
                   (cycle + land_delay_max > last_due) ? cycle + land_delay_max : last_due + 1);
@@ -897,6 +914,13 @@ module tb_kin_ingress_port;
         if (landed_valid[vc]) begin
           int tag;
           tag = landed_tags[vc].pop_front();
+          if (drawn && vc == 0) begin
+            int hold;
+            hold = cycle - request_cycle[tag].pop_front();
+            hold_count[(hold > 63) ? 63 : hold]++;
+            hold = cycle - header_cycle[tag].pop_front();
+            header_count[(hold > 63) ? 63 : hold]++;
+          end
           void'(landed_due[vc].pop_front());
           void'(land_pkt_ids[vc].pop_front());
           if (vc == 1) begin
@@ -928,6 +952,13 @@ module tb_kin_ingress_port;
       end
     end
   endtask
+
+  // Headers of the contribution VC leaving the credit FIFO
+  always @(posedge clk) begin
+    if (rst_n && drawn && u_dut.g_vc[0].u_vc.o_pop && u_dut.g_vc[0].u_vc.head_header) begin
+      header_left.push_back(cycle);
+    end
+  end
 
   // One ordered pass of every model per rising edge
   always @(posedge clk) begin
@@ -1150,6 +1181,69 @@ module tb_kin_ingress_port;
     if (stream_beats != 3 * PACKETS) fail("stream beats miscounted");
     if (stream_last - stream_first + 1 != stream_beats)
       fail("three-beat packets did not stream at one beat per cycle");
+    drawn_stream();
+  endtask
+
+  // Decisions 7 to 16 cycles after the request, as on a busy engine, and
+  // landed events 6 cycles after the last beat. After the first WARMUP packets
+  // every beat must be taken in its own cycle.
+  task automatic drawn_stream();
+    localparam int PACKETS = 1200;
+    localparam int WARMUP = 100;
+    int window_first;
+    int window_cycles;
+    int window_beats;
+    int stalls;
+    int hold_sum;
+    int holds;
+    dec_delay_min  = 7;
+    dec_delay_max  = 16;
+    land_delay_max = 6;
+    foreach (hold_count[index]) begin
+      hold_count[index]   = 0;
+      header_count[index] = 0;
+    end
+    foreach (request_cycle[tag]) begin
+      request_cycle[tag].delete();
+      header_cycle[tag].delete();
+    end
+    header_left.delete();
+    drawn        = 1'b1;
+    stream_beats = 0;
+    window_first = -1;
+    stream_on    = 1'b1;
+    for (int index = 0; index < PACKETS; index++) begin
+      send_queue[0].push_back(make_three_beat());
+    end
+    while (stream_beats < 3 * PACKETS) begin
+      @(posedge clk);
+      if (stream_beats >= 3 * WARMUP && window_first < 0) window_first = stream_last;
+    end
+    window_cycles = stream_last - window_first;
+    window_beats  = stream_beats - 3 * WARMUP;
+    wait_drained(20000);
+    stream_on = 1'b0;
+    drawn     = 1'b0;
+    check_counts("drawn stream");
+
+    hold_sum = 0;
+    holds    = 0;
+    foreach (hold_count[index]) begin
+      hold_sum += index * hold_count[index];
+      holds += hold_count[index];
+      if (hold_count[index] > 0 || header_count[index] > 0) begin
+        $display("drawn stream: %2d cycles, %4d packets from request to landed, %4d from header to landed",
+                 index, hold_count[index], header_count[index]);
+      end
+    end
+    if (holds != PACKETS) fail("drawn stream: landed events miscounted");
+    stalls = window_cycles - window_beats;
+    $display("drawn stream: request to landed %0d.%02d cycles on average", hold_sum / holds,
+             ((hold_sum % holds) * 100) / holds);
+    $display("drawn stream: %0d beats in %0d cycles after the first %0d packets, %0d credit-stall cycles",
+             window_beats, window_cycles, WARMUP, stalls);
+    if (stalls != 0)
+      fail($sformatf("drawn stream: %0d cycles without a beat for want of credit", stalls));
   endtask
 
   task automatic expect_first_transfer();
