@@ -92,9 +92,10 @@ after reset is the first cycle after reset ends when enable is already set.
 
 Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
 tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle in
-which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle
-and freed at the next edge. A late packet keeps it until the stop broadcast, and a parent's result keeps it
-one cycle longer, for its final event, which leaves the port from a register.
+which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle,
+and a request waiting for its tag takes it in that cycle. Otherwise it is freed at the next edge. A late packet
+keeps it until the stop broadcast, and a parent's result keeps it one cycle longer, for its final event, which
+leaves the port from a register.
 
 A header whose request has been taken leaves the FIFO head before its decision and waits in the head's
 registers, so the first payload beat is at the head when the decision arrives. That beat leaves for the store
@@ -103,27 +104,33 @@ in the landing register only at the next edge. A stop broadcast in that cycle is
 for a header that leaves the head together with its decision. A header decided before it reaches the head
 leaves in a cycle of its own, and the payload follows.
 
-A port has eight landing registers, six for the contribution channel and two for the result channel. They are
-exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
+A port has ten landing registers, eight for the contribution channel and two for the result channel. They are
+exported as the five per channel that chunk control and the scheduler read, as listed below. Both compare every
 register with an entry and never take the channel from its place in the array. The landing tags and the
 landed events carry three bits.
 
 ===============================  ====================================
 Exported place (channel, index)  Landing register
 ===============================  ====================================
-0, 0 to 3                        Contribution channel, tags 0 to 3
-1, 0 and 1                       Contribution channel, tags 4 and 5
-1, 2 and 3                       Result channel, tags 0 and 1
+0, 0 to 4                        Contribution channel, tags 0 to 4
+1, 0 to 2                        Contribution channel, tags 5 to 7
+1, 3 and 4                       Result channel, tags 0 and 1
 ===============================  ====================================
 
 A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With
-the engine idle a three-beat packet holds it for 17 cycles: 8 to the decision, 2 for its payload beats to
-leave, 6 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
-packet every three cycles. ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then
-streams 300 three-beat contributions on one channel with decisions 8 cycles after the request and landed
-events 6 cycles after the last beat. Each lone request left one cycle after its header was on the wire, each
-first payload beat one cycle after its decision, and the 900 beats were taken in 900 cycles. The result
-channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
+the engine idle a three-beat packet holds it for 16 cycles: 8 to the decision, 2 for its payload beats to
+leave and 6 until the bank reports the last beat written. On a busy engine the decision takes 7 to 16 cycles.
+In a stream of three-beat packets a tag passes to the packet eight places later, whose first payload beat is
+due at the head 24 cycles after that of the packet before it. Its request leaves in the cycle of the landed
+event, so its decision is in time when it takes at most 16 cycles. A decision of 17 cycles, or one of 16
+cycles behind a landing that took longer than when idle, leaves the head without a beat for one cycle.
+
+``make test TESTS=ingress_port_stream`` (unit) times lone packets and then streams three-beat contributions on
+one channel, first 300 with decisions 8 cycles after the request and then 1,200 with decisions drawn from 7 to
+16 cycles, both with landed events 6 cycles after the last beat. Each lone request left one cycle after its
+header was on the wire and each first payload beat one cycle after its decision. The 900 beats of the first
+stream were taken in 900 cycles, and the 3,300 beats after the first 100 packets of the second in 3,300
+cycles. The result channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
 one packet behind the one landing.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2

@@ -10,7 +10,7 @@ $(eval $(call kin_test,ingress_port_seed2,tb_kin_ingress_port,$(INGRESS_TB_F),$(
 $(eval $(call kin_test,ingress_port_seed3,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,,2))
 
 # Request and first-beat timing of lone packets, and back-to-back three-beat
-# contributions at one beat per cycle
+# contributions at one beat per cycle, with fixed and with drawn decision delays
 $(eval $(call kin_test,ingress_port_stream,tb_kin_ingress_port,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_ingress_port.sv,+stream,38))
 $(eval $(call kin_test,ingress_gct,tb_kin_gct,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_gct.sv,,33))
 $(eval $(call kin_test,ingress_slot_alloc,tb_kin_slot_alloc,$(INGRESS_TB_F),$(INGRESS_TB)/tb_kin_slot_alloc.sv,,34))
