@@ -1392,6 +1392,39 @@ module tb_kin_ingress_port;
              "%0d parent's results final after the cut ones, expected 4", finals - finals_before));
     end
 
+    // A parent's result cut by link-ready falling while it is written, which
+    // must not become final either
+    begin
+      int   finals_before;
+      pkt_t pkt;
+      finals_before  = finals;
+      write_pct      = 100;
+      overwrite_all  = 1'b1;
+      pkt            = make_kind(1, 1);
+      pkt.count      = (32 * 128) / elem_bytes(pkt.dtype);
+      pkt.beats      = 32;
+      pkt.wire_beats = 32;
+      pkt.last_bytes = 128;
+      send_queue[1].push_back(pkt);
+      while (send_index[1] < 12) @(posedge clk);
+      @(negedge clk);
+      enable = 1'b0;
+      @(posedge clk);
+      @(negedge clk);
+      traffic_on = 1'b0;
+      abandon();
+      repeat (100) @(posedge clk);
+      @(negedge clk);
+      traffic_on = 1'b1;
+      enable     = 1'b1;
+      wait_link_up(5000);
+      wait_drained(20000);
+      check_counts("result cut by link-down");
+      write_pct     = 70;
+      overwrite_all = 1'b0;
+      if (finals != finals_before) fail("a parent's result cut by link-down became final");
+    end
+
     // Back-to-back packets, no backpressure, decisions in a few cycles
     adm_ready_pct  = 100;
     wr_ready_pct   = 100;
