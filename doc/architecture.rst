@@ -95,7 +95,10 @@ tag is free. The tag's landing register is valid from the cycle after an admitti
 which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle,
 and a request waiting for its tag takes it in that cycle. Otherwise it is freed at the next edge. A late packet
 keeps it until the stop broadcast, and a parent's result keeps it one cycle longer, for its final event, which
-leaves the port from a register.
+leaves the port from a register. The landed event therefore reaches the admission request (``i_landed_valid``
+to ``o_adm_valid``) through a tag compare and a few gates, which take 340 ps in the port's synthesis (section
+11.2). The event leaves the crossbar from a register. The path from that register through the port into
+chunk control has not been timed as one.
 
 A header whose request has been taken leaves the FIFO head before its decision and waits in the head's
 registers, so the first payload beat is at the head when the decision arrives. That beat leaves for the store
