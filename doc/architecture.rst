@@ -1091,8 +1091,8 @@ were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY
 row of ``kin_replicator`` with the same options on commit 7a88b7e (section 9.3). The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of
-``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
-``SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
+``kin_ingress_port`` is of the port with eight contribution landing registers (section 4), run with
+``SYN_MEMORY=6000 SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
 block, and was not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
@@ -1104,7 +1104,7 @@ kin_tracker             123,387    128     52,471      +71      +459     0      
 kin_replicator          106,018    0       13,789      +183     +597     0        Two lanes, part of ``kin_egress``
 kin_rep_lane (0)        54,942     0       6,991       +227     +621     0        Contribution lane, ``LANE=0``
 kin_rep_lane (1)        54,919     0       6,994       +252     +612     0        Result lane, ``SYN_FLAGS=-GLANE=1``
-kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
+kin_ingress_port        67,867     52      15,273      +443     +620     0        Eight contribution landing registers
 kin_ingress             508,597    416     118,342     +574     n/m      0        Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573     n/m      0        ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534     n/m      0        ``SYN_FLAGS=-GFORMATS=30``
@@ -1135,7 +1135,7 @@ kin_tracker             ``u_free.slot_r`` (free entry list)            Output ``
 kin_replicator          Input ``i_job``                                Lane 0 emit FIFO entry              +183        35 (18)
 kin_rep_lane (0)        Input ``i_job``                                Emit FIFO entry                     +227        33 (16)
 kin_rep_lane (1)        Input ``i_arm_entry``                          Emit FIFO entry                     +252        31 (15)
-kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
+kin_ingress_port        Input ``i_landed_valid`` (landed event)        Output ``o_adm_valid`` (request)    +443        10 (3)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
@@ -1248,11 +1248,10 @@ through selection into the reservation counts.
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised, so no path runs from ``i_landed_tag`` to ``o_final_entry``. The landed
 event does reach ``o_landing`` through a tag compare and two gates, because a register is shown clear in the
-event's cycle (section 4). That path was not reported apart. The row is the run with six contribution landing
-registers, the header check on the wire and the held header (``make synth SYN_TOP=kin_ingress_port
-SYN_NAME=kin_ingress_port``, 354 s). Its worst path runs from the admission decision (``i_rsp``) through the
-head's pop into the count of the result channel's credit FIFO output registers, with 426 ps of slack, and from
-register to register the port has 807 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
+event's cycle (section 4). That path was not reported apart. The row is the run with eight contribution
+landing registers (``make synth SYN_TOP=kin_ingress_port SYN_NAME=ingress_port``, 136 s). Its worst path runs
+from the landed event (``i_landed_valid``) through the tag compare of a waiting request to ``o_adm_valid``,
+with 443 ps of slack, and from register to register the port has 798 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
 2.6 GB) were run on an earlier revision. Their worst path runs from a decision into the second output register
 of a port's contribution FIFO, and they have 885 ps from register to register.
 
