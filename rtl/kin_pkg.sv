@@ -47,8 +47,9 @@ package kin_pkg;
   localparam int COUNT_W = 13;
   localparam int BYTES_W = 8;
   localparam int EXT_PORT_W = 6;
-  localparam int LAND_TAG_W = $clog2((CONTRIB_LAND_SLOTS > RESULT_LAND_SLOTS) ?
-                                      CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS);
+  localparam int LAND_TAG_W = $clog2(
+      (CONTRIB_LAND_SLOTS > RESULT_LAND_SLOTS) ? CONTRIB_LAND_SLOTS : RESULT_LAND_SLOTS
+  );
   localparam int ACCOUNT_W = SLOT_W + 1;
   localparam int TIMEOUT_W = 12;
   localparam int FAIR_W = 4;

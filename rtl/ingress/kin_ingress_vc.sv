@@ -252,13 +252,13 @@ module kin_ingress_vc
       .o_count(queue_count)
   );
 
-  assign request_ready  = queue_valid || parse_valid_r;
-  assign request        = queue_valid ? queue_req : parse_req_r;
-  assign request_only   = (request.kind == 2'(KIND_ACK)) || (request.kind == 2'(KIND_RETRY));
+  assign request_ready = queue_valid || parse_valid_r;
+  assign request = queue_valid ? queue_req : parse_req_r;
+  assign request_only = (request.kind == 2'(KIND_ACK)) || (request.kind == 2'(KIND_RETRY));
   assign tag_free       = request_only || (slot_state_r[request_tag_r] == SLOT_FREE) ||
       ((slot_state_r[request_tag_r] == SLOT_LAND) && !o_landing[request_tag_r].valid);
-  assign o_adm_valid    = request_ready && tag_free;
-  assign request_take   = o_adm_valid && i_adm_ready;
+  assign o_adm_valid = request_ready && tag_free;
+  assign request_take = o_adm_valid && i_adm_ready;
   assign request_direct = request_take && !queue_valid;
 
   // Header-only packets never land, so they take no landing tag and an
