@@ -92,9 +92,13 @@ after reset is the first cycle after reset ends when enable is already set.
 
 Every request of a packet with payload takes a landing tag of its channel in rotation and waits until that
 tag is free. The tag's landing register is valid from the cycle after an admitting decision until the cycle in
-which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle
-and freed at the next edge. A late packet keeps it until the stop broadcast, and a parent's result keeps it
-one cycle longer, for its final event, which leaves the port from a register.
+which the bank reports the packet's last beat or stop beat written. The register is shown clear in that cycle,
+and a request waiting for its tag takes it in that cycle. Otherwise it is freed at the next edge. A late packet
+keeps it until the stop broadcast, and a parent's result keeps it one cycle longer, for its final event, which
+leaves the port from a register. The landed event therefore reaches the admission request (``i_landed_valid``
+to ``o_adm_valid``) through a tag compare and a few gates, which take 340 ps in the port's synthesis (section
+11.2). The event leaves the crossbar from a register. The path from that register through the port into
+chunk control has not been timed as one.
 
 A header whose request has been taken leaves the FIFO head before its decision and waits in the head's
 registers, so the first payload beat is at the head when the decision arrives. That beat leaves for the store
@@ -103,27 +107,33 @@ in the landing register only at the next edge. A stop broadcast in that cycle is
 for a header that leaves the head together with its decision. A header decided before it reaches the head
 leaves in a cycle of its own, and the payload follows.
 
-A port has eight landing registers, six for the contribution channel and two for the result channel. They are
-exported as the four per channel that chunk control and the scheduler read, as listed below. Both compare every
+A port has ten landing registers, eight for the contribution channel and two for the result channel. They are
+exported as the five per channel that chunk control and the scheduler read, as listed below. Both compare every
 register with an entry and never take the channel from its place in the array. The landing tags and the
 landed events carry three bits.
 
 ===============================  ====================================
 Exported place (channel, index)  Landing register
 ===============================  ====================================
-0, 0 to 3                        Contribution channel, tags 0 to 3
-1, 0 and 1                       Contribution channel, tags 4 and 5
-1, 2 and 3                       Result channel, tags 0 and 1
+0, 0 to 4                        Contribution channel, tags 0 to 4
+1, 0 to 2                        Contribution channel, tags 5 to 7
+1, 3 and 4                       Result channel, tags 0 and 1
 ===============================  ====================================
 
 A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With
-the engine idle a three-beat packet holds it for 17 cycles: 8 to the decision, 2 for its payload beats to
-leave, 6 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
-packet every three cycles. ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then
-streams 300 three-beat contributions on one channel with decisions 8 cycles after the request and landed
-events 6 cycles after the last beat. Each lone request left one cycle after its header was on the wire, each
-first payload beat one cycle after its decision, and the 900 beats were taken in 900 cycles. The result
-channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
+the engine idle a three-beat packet holds it for 16 cycles: 8 to the decision, 2 for its payload beats to
+leave and 6 until the bank reports the last beat written. On a busy engine the decision takes 7 to 16 cycles.
+In a stream of three-beat packets a tag passes to the packet eight places later, whose first payload beat is
+due at the head 24 cycles after that of the packet before it. Its request leaves in the cycle of the landed
+event, so its decision is in time when it takes at most 16 cycles. A decision of 17 cycles, or one of 16
+cycles behind a landing that took longer than when idle, leaves the head without a beat for one cycle.
+
+``make test TESTS=ingress_port_stream`` (unit) times lone packets and then streams three-beat contributions on
+one channel, first 300 with decisions 8 cycles after the request and then 1,200 with decisions drawn from 7 to
+16 cycles, both with landed events 6 cycles after the last beat. Each lone request left one cycle after its
+header was on the wire and each first payload beat one cycle after its decision. The 900 beats of the first
+stream were taken in 900 cycles, and the 3,300 beats after the first 100 packets of the second in 3,300
+cycles. The result channel carries a parent's result only at a non-root engine, where its FIFO of 16 beats rarely holds more than
 one packet behind the one landing.
 
 An acknowledgement and a retry notice are header-only packets and share one path. The header check takes kind 2
@@ -1162,8 +1172,8 @@ were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY
 row of ``kin_replicator`` with the same options on commit 7a88b7e (section 9.3). The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of
-``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
-``SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
+``kin_ingress_port`` is of the port with eight contribution landing registers (section 4), run with
+``SYN_MEMORY=6000 SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
 block, and was not run again.
 
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
@@ -1175,7 +1185,7 @@ kin_tracker             123,387    128     52,471      +71      +459     0      
 kin_replicator          106,018    0       13,789      +183     +597     0        Two lanes, part of ``kin_egress``
 kin_rep_lane (0)        54,942     0       6,991       +227     +621     0        Contribution lane, ``LANE=0``
 kin_rep_lane (1)        54,919     0       6,994       +252     +612     0        Result lane, ``SYN_FLAGS=-GLANE=1``
-kin_ingress_port        66,052     52      15,124      +426     +647     0        Six contribution landing registers
+kin_ingress_port        67,867     52      15,273      +443     +620     0        Eight contribution landing registers
 kin_ingress             508,597    416     118,342     +574     n/m      0        Eight ports, before the FIFO change
 kin_lane_op (all)       2,828      0       342         +573     n/m      0        ``SYN_FLAGS=-GFORMATS=63``
 kin_lane_op (narrow)    2,695      0       327         +534     n/m      0        ``SYN_FLAGS=-GFORMATS=30``
@@ -1206,7 +1216,7 @@ kin_tracker             ``u_free.slot_r`` (free entry list)            Output ``
 kin_replicator          Input ``i_job``                                Lane 0 emit FIFO entry              +183        35 (18)
 kin_rep_lane (0)        Input ``i_job``                                Emit FIFO entry                     +227        33 (16)
 kin_rep_lane (1)        Input ``i_arm_entry``                          Emit FIFO entry                     +252        31 (15)
-kin_ingress_port        Input ``i_rsp`` (admission decision)           Result channel FIFO output count    +426        29 (15)
+kin_ingress_port        Input ``i_landed_valid`` (landed event)        Output ``o_adm_valid`` (request)    +443        10 (3)
 kin_ingress             Input ``i_rsp`` (decision, port 1)             Credit FIFO second output register  +574        25 (11)
 kin_lane_op (all)       Input ``i_b``                                  Classify stage register             +573        21 (4)
 kin_lane_op (narrow)    Input ``i_b``                                  Classify stage register             +534        21 (6)
@@ -1319,11 +1329,10 @@ through selection into the reservation counts.
 The ingress port registers its final event, and a parent's result keeps its landing register for one more
 cycle, until that event is raised, so no path runs from ``i_landed_tag`` to ``o_final_entry``. The landed
 event does reach ``o_landing`` through a tag compare and two gates, because a register is shown clear in the
-event's cycle (section 4). That path was not reported apart. The row is the run with six contribution landing
-registers, the header check on the wire and the held header (``make synth SYN_TOP=kin_ingress_port
-SYN_NAME=kin_ingress_port``, 354 s). Its worst path runs from the admission decision (``i_rsp``) through the
-head's pop into the count of the result channel's credit FIFO output registers, with 426 ps of slack, and from
-register to register the port has 807 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
+event's cycle (section 4). That path was not reported apart. The row is the run with eight contribution
+landing registers (``make synth SYN_TOP=kin_ingress_port SYN_NAME=ingress_port``, 136 s). Its worst path runs
+from the landed event (``i_landed_valid``) through the tag compare of a waiting request to ``o_adm_valid``,
+with 443 ps of slack, and from register to register the port has 798 ps to spare. The eight ports together (``kin_ingress``, 1,044 s and
 2.6 GB) were run on an earlier revision. Their worst path runs from a decision into the second output register
 of a port's contribution FIFO, and they have 885 ps from register to register.
 
