@@ -338,6 +338,82 @@ task automatic test_three_beat();
 endtask
 
 // -----------------------------------------------------------------------------
+// Three-beat streaming from the start of traffic
+// -----------------------------------------------------------------------------
+// The traffic of test_three_beat, measured over 3,000 cycles after only 500
+// cycles of traffic. Children keep the window and send no acknowledgements.
+// Credit-stall cycles are also reported for each 500-cycle part of the window.
+localparam int STREAM_START_WARMUP = 500;
+localparam int STREAM_START_CYCLES = 3000;
+localparam int STREAM_PART_CYCLES  = 500;
+
+task automatic test_three_beat_stream();
+  int     warmup;
+  int     window;
+  longint beats;
+  longint stalls;
+  longint starved;
+  longint part_start;
+  longint first_stall;
+  int     rate_x1000;
+  string  parts;
+  warmup = STREAM_START_WARMUP;
+  window = STREAM_START_CYCLES;
+  void'($value$plusargs("warmup=%d", warmup));
+  void'($value$plusargs("cycles=%d", window));
+  if (window < 3000) kin_fail($sformatf("window of %0d cycles, at least 3,000 needed", window));
+  start_engine();
+  lim_clear(2, 2, 4);
+  for (int i = 0; i < STREAM_GROUPS; i++) begin
+    install(200 + i, root_context(8, $urandom_range(2), DT_FP32, 1, 0, 16), CST_OK);
+    lim_add(200 + i, 0, 1'b1);
+  end
+  lim_on = 1'b1;
+  fork
+    lim_run();
+  join_none
+  repeat (warmup) @(negedge clk);
+
+  // Measured window
+  beats       = drv[0].beats_sent[VC_CONTRIB];
+  stalls      = drv[0].credit_stall_cycles;
+  starved     = 0;
+  part_start  = stalls;
+  first_stall = -1;
+  parts       = "";
+  for (int k = 1; k <= window; k++) begin
+    @(negedge clk);
+    if (drv[0].idle()) starved++;
+    if (first_stall < 0 && drv[0].credit_stall_cycles != stalls) first_stall = warmup + k;
+    if (k % STREAM_PART_CYCLES == 0 || k == window) begin
+      parts      = {parts, $sformatf(" %0d", drv[0].credit_stall_cycles - part_start)};
+      part_start = drv[0].credit_stall_cycles;
+    end
+  end
+  beats  = drv[0].beats_sent[VC_CONTRIB] - beats;
+  stalls = drv[0].credit_stall_cycles - stalls;
+  lim_finish();
+  check_counters();
+
+  rate_x1000 = int'((beats * 1000) / window);
+  $display("three-beat stream: %0d beats taken on port 0 in %0d cycles after %0d cycles of traffic, %0d credit-stall cycles, %0d cycles with nothing to send",
+           beats, window, warmup, stalls, starved);
+  $display("three-beat stream: credit-stall cycles per %0d cycles of the window:%s, first at traffic cycle %0d",
+           STREAM_PART_CYCLES, parts, first_stall);
+  $display("three-beat stream: %0d.%03d beats per cycle", rate_x1000 / 1000, rate_x1000 % 1000);
+  $display("figure three_beat_stream_beats_per_cycle %0d.%02d (target 1.00)", rate_x1000 / 1000,
+           (rate_x1000 % 1000) / 10);
+  $display("figure three_beat_stream_credit_stall_cycles %0d (target 0)", stalls);
+  if (starved != 0 && stalls == 0) begin
+    kin_fail($sformatf("three-beat stream: port 0 had nothing to send in %0d cycles, waiting for results", starved));
+  end
+  if (beats < window || stalls != 0) begin
+    kin_fail($sformatf("three-beat stream: port 0 took %0d.%02d beats per cycle with %0d credit-stall cycles, target 1.00 and none",
+                       rate_x1000 / 1000, (rate_x1000 % 1000) / 10, stalls));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
 // Ready outputs in reset
 // -----------------------------------------------------------------------------
 // With the links up, i_rst_n falls at the edge at which every port's driver
