@@ -343,6 +343,8 @@ endtask
 // The traffic of test_three_beat, measured over 3,000 cycles after only 500
 // cycles of traffic. Children keep the window and send no acknowledgements.
 // Credit-stall cycles are also reported for each 500-cycle part of the window.
+// +reserve, +order and +round_trip set the groups' reservation, the order of
+// the children on the port and the switch core's credit round trip.
 localparam int STREAM_START_WARMUP = 500;
 localparam int STREAM_START_CYCLES = 3000;
 localparam int STREAM_PART_CYCLES  = 500;
@@ -356,18 +358,42 @@ task automatic test_three_beat_stream();
   longint part_start;
   longint first_stall;
   int     rate_x1000;
+  int     reserve;
+  int     order;
+  int     round_trip;
+  longint fifo_most;
   string  parts;
-  warmup = STREAM_START_WARMUP;
-  window = STREAM_START_CYCLES;
+  warmup  = STREAM_START_WARMUP;
+  window  = STREAM_START_CYCLES;
+  reserve = 16;
+  order   = 0;
   void'($value$plusargs("warmup=%d", warmup));
   void'($value$plusargs("cycles=%d", window));
+  void'($value$plusargs("reserve=%d", reserve));
+  void'($value$plusargs("order=%d", order));
   if (window < 3000) kin_fail($sformatf("window of %0d cycles, at least 3,000 needed", window));
   start_engine();
-  lim_clear(2, 2, 4);
+  if ($value$plusargs("round_trip=%d", round_trip)) drv[0].round_trip = round_trip;
+  lim_clear(2, 2, 0);
   for (int i = 0; i < STREAM_GROUPS; i++) begin
-    install(200 + i, root_context(8, $urandom_range(2), DT_FP32, 1, 0, 16), CST_OK);
+    install(200 + i, root_context(8, $urandom_range(2), DT_FP32, 1, 0, reserve), CST_OK);
     lim_add(200 + i, 0, 1'b1);
   end
+
+  // Order of the first chunks on the port, which later chunks keep. Order 0
+  // sends the children of one group in a row, 1 one child of every group in
+  // a row, and 2 a random order.
+  lim_feed();
+  if (order == 1) begin
+    lim_queue[0].delete();
+    for (int c = 0; c < MAX_CHILDREN; c++) begin
+      for (int i = 0; i < STREAM_GROUPS; i++) lim_queue[0].push_back(i * MAX_CHILDREN + c);
+    end
+  end
+  if (order == 2) lim_queue[0].shuffle();
+  lim_depth = 4;
+  $display("three-beat stream: reserve %0d, order %0d, credit round trip %0d cycles", reserve, order,
+           drv[0].round_trip);
   lim_on = 1'b1;
   fork
     lim_run();
@@ -380,10 +406,14 @@ task automatic test_three_beat_stream();
   starved     = 0;
   part_start  = stalls;
   first_stall = -1;
+  fifo_most   = 0;
   parts       = "";
   for (int k = 1; k <= window; k++) begin
     @(negedge clk);
     if (drv[0].idle()) starved++;
+    if (drv[0].fifo_in[VC_CONTRIB] - drv[0].fifo_out[VC_CONTRIB] > fifo_most) begin
+      fifo_most = drv[0].fifo_in[VC_CONTRIB] - drv[0].fifo_out[VC_CONTRIB];
+    end
     if (first_stall < 0 && drv[0].credit_stall_cycles != stalls) first_stall = warmup + k;
     if (k % STREAM_PART_CYCLES == 0 || k == window) begin
       parts      = {parts, $sformatf(" %0d", drv[0].credit_stall_cycles - part_start)};
@@ -400,7 +430,8 @@ task automatic test_three_beat_stream();
            beats, window, warmup, stalls, starved);
   $display("three-beat stream: credit-stall cycles per %0d cycles of the window:%s, first at traffic cycle %0d",
            STREAM_PART_CYCLES, parts, first_stall);
-  $display("three-beat stream: %0d.%03d beats per cycle", rate_x1000 / 1000, rate_x1000 % 1000);
+  $display("three-beat stream: %0d.%03d beats per cycle, at most %0d beats in the contribution FIFO of port 0",
+           rate_x1000 / 1000, rate_x1000 % 1000, fifo_most);
   $display("figure three_beat_stream_beats_per_cycle %0d.%02d (target 1.00)", rate_x1000 / 1000,
            (rate_x1000 % 1000) / 10);
   $display("figure three_beat_stream_credit_stall_cycles %0d (target 0)", stalls);
