@@ -170,7 +170,9 @@ $(eval $(call kin_test,top_skew_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test
 # of one edge and installs under traffic
 $(eval $(call kin_test,top_result_length,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length,190,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_three_beat,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat,191,$(TOP_VFLAGS)))
-$(eval $(call kin_test,top_three_beat_stream,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat_stream,197,$(TOP_VFLAGS)))
+# The three-beat stream from 500 cycles of traffic, the children of the groups
+# in a random order on the port
+$(eval $(call kin_test,top_three_beat_stream,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat_stream +order=2,197,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_reset_readies,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_readies,192,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_reset_one_cycle,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=reset_one_cycle,193,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_install_traffic,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=install_traffic,194,$(TOP_VFLAGS)))

@@ -93,7 +93,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
-| Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
+| Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle, with each group's children in a row (`top_three_beat`); 0.989 beats per cycle and 32 credit-stall cycles in 3,000 with the children in a random order (`top_three_beat_stream`, final design) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
@@ -157,6 +157,11 @@ Failing tests are listed with the kind of their failure, the failure line they m
   slot of result beat 0 as the chain head and a bypass of the read lane's output FIFO gave B + 1 for up to 8
   children and 8 beats, B + 2 for 32 beats and 48 cycles of latency, but made `top_port_mix` hang with one
   group undrained, not traced.
+* A port does not stream back-to-back three-beat contributions at full rate when the children of the 24
+  groups arrive in a random order (`top_three_beat_stream`, 0.984 to 0.989 beats per cycle and 32 to 47
+  credit-stall cycles in 3,000 on seeds 197, 1 and 2), and port 0's contribution FIFO fills to 24 to 27
+  beats. With each group's children in a row it holds at most 10 beats and the target is met. The cause
+  was not traced.
 * The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
   share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
   reasoned from the sweep's rules, not covered by a run of every sweep phase.
