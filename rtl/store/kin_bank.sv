@@ -547,20 +547,30 @@ module kin_bank
       .o_credit      (credit_item[CREDIT_COMMIT])
   );
 
+  // A landed event passes straight to the crossbar when none waits
+  logic        landed_held;
+  logic        landed_store;
+  kin_landed_t landed_head;
+
+  assign landed_store = landed_push && (landed_held || !i_landed_ready);
+
   kin_fifo #(
       .WIDTH($bits(kin_landed_t)),
       .DEPTH(2)
   ) u_landed (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(landed_push),
+      .i_valid(landed_store),
       .o_ready(landed_room),
       .i_data (landed_item),
-      .o_valid(o_landed_valid),
+      .o_valid(landed_held),
       .i_ready(i_landed_ready),
-      .o_data (o_landed),
+      .o_data (landed_head),
       .o_count()
   );
+
+  assign o_landed_valid = landed_held || landed_push;
+  assign o_landed       = landed_held ? landed_head : landed_item;
 
   // ---------------------------------------------------------------------------
   // Head table and descriptors

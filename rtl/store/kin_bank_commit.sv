@@ -41,6 +41,9 @@ module kin_bank_commit
   kin_commit_t back_r;
   logic        back_done;
   logic        back_free;
+  logic        back_late;
+  logic        head_early;
+  logic        head_go;
 
   kin_fifo #(
       .WIDTH($bits(kin_commit_t)),
@@ -60,15 +63,23 @@ module kin_bank_commit
   // ---------------------------------------------------------------------------
   // Head table update
   // ---------------------------------------------------------------------------
-  assign back_done = back_valid_r && i_landed_ready && (back_r.credit == '0 || i_credit_ready);
-  assign back_free = !back_valid_r || back_done;
+  // A packet with no credit to return reports landed as it leaves the queue,
+  // a cycle before its head word is written. The reduction reads the chain no
+  // earlier than three cycles after the report, so the write always comes
+  // first. A stopped packet reports with its credit from the back stage, and
+  // the queue head waits while it does, so the events keep their order.
+  assign back_late  = back_valid_r && (back_r.credit != '0);
+  assign back_done  = back_valid_r && (!back_late || (i_landed_ready && i_credit_ready));
+  assign back_free  = !back_valid_r || back_done;
+  assign head_early = (queue_head.credit == '0);
+  assign head_go    = back_free && (!head_early || (i_landed_ready && !back_late));
 
-  assign o_hreq_valid = queue_valid && queue_head.chain && back_free;
+  assign o_hreq_valid = queue_valid && queue_head.chain && head_go;
   assign o_hreq.op = HOP_COMMIT;
   assign o_hreq.entry = queue_head.entry;
   assign o_hreq.slot = queue_head.head;
 
-  assign queue_pop = queue_valid && back_free && (!queue_head.chain || i_hreq_grant);
+  assign queue_pop = queue_valid && head_go && (!queue_head.chain || i_hreq_grant);
 
   // Descriptor written with the head table response
   assign o_dwrite_valid = back_valid_r && back_first_r && back_r.chain;
@@ -80,13 +91,13 @@ module kin_bank_commit
   // ---------------------------------------------------------------------------
   // Landed event and credit
   // ---------------------------------------------------------------------------
-  assign o_landed_valid = back_valid_r && (back_r.credit == '0 || i_credit_ready);
+  assign o_landed_valid = back_late ? i_credit_ready : (queue_pop && head_early);
   assign o_landed.valid = 1'b1;
-  assign o_landed.port = back_r.port;
-  assign o_landed.vc = back_r.vc;
-  assign o_landed.tag = back_r.tag;
+  assign o_landed.port = back_late ? back_r.port : queue_head.port;
+  assign o_landed.vc = back_late ? back_r.vc : queue_head.vc;
+  assign o_landed.tag = back_late ? back_r.tag : queue_head.tag;
 
-  assign o_credit_valid = back_valid_r && (back_r.credit != '0) && i_landed_ready;
+  assign o_credit_valid = back_late && i_landed_ready;
   assign o_credit.group = back_r.entry[ENTRY_W-1-:GROUP_W];
   assign o_credit.count = back_r.credit;
 
