@@ -63,7 +63,7 @@ always @(posedge clk) begin
     end
     probe_mark(8, dut.u_reduce.u_scheduler.pick_valid &&
                   dut.u_reduce.u_scheduler.pick_entry == probe_entry);
-    probe_mark(9, dut.u_reduce.u_scheduler.push && dut.u_reduce.u_scheduler.read_entry_r == probe_entry);
+    probe_mark(9, dut.u_reduce.u_scheduler.push && dut.u_reduce.u_scheduler.push_entry == probe_entry);
     probe_mark(10, |(dut.row_req_valid & dut.row_req_ready));
     probe_mark(11, |(dut.row_valid & dut.row_ready));
     probe_mark(12, dut.u_reduce.u_sequencer.o_dp_valid);

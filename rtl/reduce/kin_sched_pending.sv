@@ -16,7 +16,9 @@ module kin_sched_pending
     input  logic                                        i_withdraw_valid,
     input  logic         [    ENTRY_W-1:0]              i_withdraw_entry,
     output logic         [            1:0]              o_ready_valid,
-    output logic         [            1:0][ENTRY_W-1:0] o_ready_entry
+    output logic         [            1:0][ENTRY_W-1:0] o_ready_entry,
+    output logic                                        o_early_valid,
+    output logic         [    ENTRY_W-1:0]              o_early_entry
 );
 
   localparam int SLOT_IDX_W = $clog2(SLOTS);
@@ -195,6 +197,10 @@ module kin_sched_pending
 
   assign o_ready_valid = ready_valid_r;
   assign o_ready_entry = ready_entry_r;
+
+  // Lane 0's drain a cycle before it is registered, for the descriptor read
+  assign o_early_valid = drain_found_0;
+  assign o_early_entry = entry_r[drain_index_0];
 
   // ---------------------------------------------------------------------------
   // Assertions

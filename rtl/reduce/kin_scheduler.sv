@@ -63,6 +63,9 @@ module kin_scheduler
   // to k, so the entry itself names the current copy.
   logic                           pick_valid;
   logic [ENTRY_W-1:0]             pick_entry;
+  logic                           pick_read;
+  logic                           early_read;
+  logic [ENTRY_W-1:0]             early_entry;
   logic [        1:0][WORD_W-1:0] desc_rdata;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_desc
@@ -82,8 +85,8 @@ module kin_scheduler
         .WIDTH(WORD_W)
     ) u_desc (
         .i_clk  (i_clk),
-        .i_re   (pick_valid),
-        .i_raddr(pick_entry),
+        .i_re   (pick_read || early_read),
+        .i_raddr(pick_read ? pick_entry : early_entry),
         .o_rdata(desc_rdata[lane]),
         .i_we   (cand_valid_r[lane]),
         .i_waddr(cand_r[lane].entry),
@@ -99,6 +102,7 @@ module kin_scheduler
   logic [1:0][ENTRY_W-1:0] new_entry_r;
   logic [1:0]              drain_valid;
   logic [1:0][ENTRY_W-1:0] drain_entry;
+  logic                    early_valid;
 
   // One more cycle before the snapshot so that a landing register set in the
   // cycle after its candidate is still seen
@@ -128,7 +132,9 @@ module kin_scheduler
       .i_withdraw_valid(withdraw_valid_r),
       .i_withdraw_entry(withdraw_entry_r),
       .o_ready_valid   (drain_valid),
-      .o_ready_entry   (drain_entry)
+      .o_ready_entry   (drain_entry),
+      .o_early_valid   (early_valid),
+      .o_early_entry   (early_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -373,6 +379,10 @@ module kin_scheduler
   logic       [              ENTRY_W-1:0] read_entry_r;
   logic                                   read_lane_r;
   logic                                   read_kill;
+  logic                                   early_r;
+  logic                                   fast;
+  logic       [              ENTRY_W-1:0] push_entry;
+  logic                                   word_lane;
   logic       [               WORD_W-1:0] read_word;
   logic                                   push;
   kin_issue_t                             push_data;
@@ -380,11 +390,20 @@ module kin_scheduler
   logic                                   pop;
   logic       [$clog2(ISSUE_DEPTH+1)-1:0] queue_count;
 
+  // A lane 0 drain reads its descriptor in the drain cycle when no pick
+  // needs the port, so an express pick of it issues at once. An express pick
+  // that was read early leaves the port free, so a chain of drains one cycle
+  // apart keeps issuing one chunk per cycle.
+  assign pick_read  = pick_valid && !fast;
+  assign early_read = early_valid && !pick_read;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= 1'b0;
+      early_r      <= 1'b0;
     end else begin
-      read_valid_r <= pick_valid;
+      read_valid_r <= pick_read;
+      early_r      <= early_read;
     end
   end
 
@@ -393,10 +412,13 @@ module kin_scheduler
     read_lane_r  <= pick_lane;
   end
 
+  assign fast = express && early_r;
   assign read_kill = withdraw_valid_r && withdraw_entry_r == read_entry_r;
-  assign push = read_valid_r && !read_kill;
-  assign read_word = desc_rdata[read_lane_r];
-  assign push_data = '{entry: read_entry_r, desc: read_word[DESC_W-1:0]};
+  assign push = (read_valid_r && !read_kill) || fast;
+  assign push_entry = fast ? drain_entry[0] : read_entry_r;
+  assign word_lane = fast ? drain_entry[0][0] : read_lane_r;
+  assign read_word = desc_rdata[word_lane];
+  assign push_data = '{entry: push_entry, desc: read_word[DESC_W-1:0]};
 
   // Replicator job prepared as the chunk issues. It is registered so that the
   // descriptor RAM output does not reach the replicator's slot flops in one
@@ -411,8 +433,8 @@ module kin_scheduler
 
   always_ff @(posedge i_clk) begin
     o_prep <= '{
-        entry: read_entry_r,
-        seq: {read_word[WORD_W-1-:HIGH_W], read_entry_r[SUB_W-1:0]},
+        entry: push_entry,
+        seq: {read_word[WORD_W-1-:HIGH_W], push_entry[SUB_W-1:0]},
         count: push_data.desc.count,
         beats: push_data.desc.beats,
         opcode: push_data.desc.opcode,
@@ -502,6 +524,17 @@ module kin_scheduler
   a_group_mirror :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       group_mask == ready_bits[grant_group_r*GROUP_SIZE+:GROUP_SIZE]);
+
+  // The early read was of the entry that the express pick issues
+  logic [ENTRY_W-1:0] early_entry_r;
+
+  always_ff @(posedge i_clk) early_entry_r <= early_entry;
+
+  a_fast_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fast |-> early_entry_r == drain_entry[0]);
+
+  a_fast_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fast |-> !read_valid_r);
 
   a_wins_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_valid_r |-> $onehot0(wins));
