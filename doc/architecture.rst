@@ -117,8 +117,8 @@ Exported place (channel, index)  Landing register
 ===============================  ====================================
 
 A request holds its tag through its decision, its wait in the FIFO and the landing of its last beat. With
-the engine idle a three-beat packet holds it for 17 cycles: 8 to the decision, 2 for its payload beats to
-leave, 6 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
+the engine idle a three-beat packet holds it for 15 cycles: 8 to the decision, 2 for its payload beats to
+leave, 4 until the bank reports the last beat written and 1 to the free tag. Six tags therefore cover a
 packet every three cycles. ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then
 streams 300 three-beat contributions on one channel with decisions 8 cycles after the request and landed
 events 6 cycles after the last beat. Each lone request left one cycle after its header was on the wire, each
@@ -516,8 +516,16 @@ decision.
 The held registers add one cycle to every contribution, so its last beat is reported written one cycle later
 than without them, and the chunk becomes ready one cycle later. A parent's result is reported landed two
 cycles later, one cycle in the held registers and one in the commit register. Row reads, in-place result
-writes and result reads keep their latency. With them the unloaded latency of section 8.1 is 43 cycles in
-every case.
+writes and result reads keep their latency.
+
+A closed packet enters the commit queue (4 records) in the cycle of its last write decision. The head of the
+queue asks the head table to add its chain to the entry's head word, and the chain's descriptor is written
+with the table's response in the next cycle. A packet that returns no credit reports landed in the cycle its
+record leaves the queue, one cycle before its head word is written. This is safe because a row read can reach
+the bank no earlier than three cycles after the report (section 8). A stopped packet reports landed together
+with the credit of its unwritten beats after the response, and the queue head waits while it does, so a
+bank's landed events keep the order of its commits. An event passes to the crossbar in the cycle it is raised
+unless an older one waits in the bank's queue of two, and the crossbar registers it for the port.
 
 7.4 Tables and read engines
 ---------------------------
@@ -701,9 +709,12 @@ they always equal the array's bits of that group (``a_group_mirror``), and the p
 from flops instead of from two levels of 32-way multiplexers. No cycle is added.
 
 A chunk that drains while the ready array is empty and no grant is in flight is issued at once (express
-issue): it skips the array and the arbiter and its descriptor is read in the drain cycle. The array is known to
-be empty from 32 registered block flags together with the absence of any drain in the cycle before. Fairness
-is unaffected, because no other chunk is ready.
+issue): it skips the array and the arbiter. The array is known to be empty from 32 registered block flags
+together with the absence of any drain in the cycle before. Fairness is unaffected, because no other chunk is
+ready. The pending pool shows its lane 0 drain a cycle before the drain register, and the descriptor of that
+entry is read then whenever no pick uses the read port. An express pick whose descriptor was read this way
+goes to the issue queue in the cycle of the pick, and any other pick reads its descriptor in its own cycle and
+is queued in the next.
 
 When a chunk is pushed to the issue queue, the scheduler also hands the replicator a prepared job (entry,
 sequence, count, beats, opcode, type, root flag and result bank), described in section 9.
@@ -774,17 +785,16 @@ that cut is the one used. Two stages, classify with align (about 1,200 ps plus t
 with round (about 1,700 ps), were estimated in the same way and not synthesized.
 
 The stages of the control path are listed below, counted from the cycle c in which a port clears the last
-landing register of a chunk. A chunk that goes through the ready array takes two more cycles, or three or four
-when the arbiter changes block.
+landing register of a chunk. A chunk that goes through the ready array reaches the sequencer in c+5, three
+cycles after an express pick, or a cycle or two later when the arbiter changes block.
 
 =====  =====================================================================
 Cycle  Step
 =====  =====================================================================
 c      Landing register seen clear and removed from the pending masks
-c+1    Pending slot done and drained
-c+2    Express pick and descriptor read
-c+3    Chunk at the sequencer, row requests at the banks
-c+4    Prepared job at the replicator
+c+1    Pending slot done and drained, descriptor read
+c+2    Express pick, chunk at the sequencer, row requests at the banks
+c+3    Prepared job at the replicator
 =====  =====================================================================
 
 The write-back registers result-start, so it reaches the tracker and the replicator one cycle after beat 0 is
@@ -797,23 +807,21 @@ The unloaded latency is counted from the cycle L in which the last beat of the l
 its port to the cycle in which the first result beat is taken on an egress port. ``make test
 TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases, and prints
 the cycle of each step of the path. In the first set the other children are sent 200 cycles before the last,
-for chunks of 1, 2, 8 and 32 beats, and every case took 40 or 41 cycles. A case took 41 when the lane's
-forced sweep, which takes a selection slot once in 8 cycles, fell in the cycle of the last header. In the
-second set the n contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their
-headers share a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles
-after the first, and the cases took 40 to 48 cycles. Eight children took 48 cycles with one beat and with 32,
-one of them lost to a forced sweep, against the target of at most 48. Every chunk was issued by express
-issue.
-
-By the sweep's rules of section 6 at most one forced sweep falls among the headers of an idle lane that
-arrive together, because the idle sweep of the cycle before them keeps the next due flag down, so eight
-children together are the worst unloaded case at 48 cycles.
+for chunks of 1, 2, 8 and 32 beats, and every case took 37 or 38 cycles. A case took 38 when the lane's forced
+sweep, which takes a selection slot once in 8 cycles, fell in the cycle of the last header. In the second set
+the n contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their headers share
+a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles after the first,
+and the cases took 37 to 46 cycles. Eight children took 46 cycles with one beat, where the forced sweeps put
+the last decision one cycle later than with 32 beats, and 45 cycles with 32 beats, against the target of at
+most 48. Every chunk was issued by express issue. Each case runs in one phase of the forced sweeps, and other
+phases were not measured. These figures are of the design in which the egress stage pushes a round's header
+before result beat 0 is offered (section 9).
 
 The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child with no
-forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of
-the chunk. From the last beat written onward the path does not depend on the chunk size or the child count,
-because the beats that wait at the port's FIFO head for the landing decision stay queued until the packet
-ends.
+forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat
+refers to the earliest beat of the chunk. From the last beat written onward the path does not depend on the
+chunk size or the child count, because the beats that wait at the port's FIFO head for the landing decision
+stay queued until the packet ends.
 
 =========================================================  ========  =========
 Step                                                       One beat  32 beats
@@ -822,18 +830,26 @@ Header request taken by admission                          L         L-31
 Decision at the port                                       L+8       L-23
 Candidate to the scheduler                                 L+11      L-20
 Landing register set, first payload beat taken             L+9       L-22
-Bank reports the last beat written, register shown clear   L+15      L+15
-Pending slot drained, express pick                         L+17      L+17
-Descriptor read, chunk at the sequencer, row requests      L+18      L+18
-First row beat from the banks, pass into the datapath      L+24      L+24
-Result beat 0 written into the bank                        L+36      L+36
-Result-start at the tracker and the replicator             L+37      L+37
-Prepared job loaded into the read stage                    L+37      L+37
-Result read request taken by the bank                      L+38      L+38
-Header pushed to the egress port                           L+39      L+39
-First result beat taken on the egress port                 L+40      L+40
-Tracker's job at the replicator                            L+48      L+48
+Bank reports the last beat written, register shown clear   L+13      L+13
+Pending slot drained, express pick                         L+15      L+15
+Chunk at the sequencer, row requests                       L+15      L+15
+First row beat from the banks, pass into the datapath      L+21      L+21
+Result beat 0 written into the bank                        L+33      L+33
+Result-start at the tracker and the replicator             L+34      L+34
+Prepared job loaded into the read stage                    L+34      L+34
+Result read request taken by the bank                      L+35      L+35
+Header pushed to the egress port                           L+36      L+36
+First result beat taken on the egress port                 L+37      L+37
+Tracker's job at the replicator                            L+45      L+45
 =========================================================  ========  =========
+
+Three cycles of the path were taken out of the store and the scheduler, and the same test measured 40 or 41
+cycles for a single late child and 48 for eight children together before. The bank reports a packet with no
+credit landed as its commit record leaves the queue (section 7.3), one cycle before it did, and the event
+passes to the crossbar in the same cycle unless an older one waits, where it always spent a cycle in the
+bank's queue of two. The last beat is therefore reported written at L+13 in place of L+15. The descriptor of a
+lane 0 drain is read in the drain cycle, so an express pick is queued for the sequencer in its own cycle
+(section 8), and the row requests leave at L+15 in place of L+18. Every later step moves with them.
 
 The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
 result beat followed result beat 0 written by 18 cycles, because the replicator waited for the tracker's job
@@ -1080,7 +1096,8 @@ rows were measured, and a row without it (n/m) was not run again. The rows of ``
 were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``, and the
 row of ``kin_replicator`` with the same options on commit 7a88b7e (section 9.3). The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
-the RTL of commit 3fc7634 with the same options. The row of
+the RTL of commit 3fc7634 with the same options. The rows of ``kin_bank`` and ``kin_scheduler`` were measured
+with reset timed and ``SYN_CORES=2`` on the RTL of the latency changes of section 8.1. The row of
 ``kin_ingress_port`` is of the port with six contribution landing registers (section 4), run with
 ``SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
 block, and was not run again.
@@ -1101,9 +1118,9 @@ kin_lane_op (narrow)    2,695      0       327         +534     n/m      0      
 kin_lane_op (FP8)       2,567      0       309         +540     n/m      0        ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                228,594    56      84,865      +98      n/m      0
+kin_bank                229,652    56      84,984      +51      +631     0        Landed event at the commit pop
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
-kin_scheduler           239,452    128     66,793      +275     n/m      0        Ready array in 32 slices
+kin_scheduler           252,730    128     67,714      +230     +525     0        Early descriptor read
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607     n/m      0        ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807     n/m      0
@@ -1132,9 +1149,9 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                Link RAM output of a quarter                   Result read lane's occupancy        +98         46 (14)
+kin_bank                ``u_write.key_place_r`` (held beat's place)    ``u_alloc`` free count              +51         54 (29)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
-kin_scheduler           Ready bit of a slice                           ``group_mask`` (granted group)      +275        43 (16)
+kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +230        15 (7)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
@@ -1168,8 +1185,12 @@ steering fields selected by their own one-hot place (130 ps at 9 endpoints), the
 apart from the lanes' decisions and each stream's next quarter kept in a register (60 ps at 12 endpoints), the
 next quarter selected by a one-hot stream code and the takes met with the grants in the bank (4 ps at 20
 endpoints, all in the commit queue, through the choice of the commit record on lane 0's decision), and the
-commit record chosen without the grants. The last run meets 480 MHz by 98 ps with no failing endpoint, on a
-path from a link RAM output through a result lane's plan into its occupancy count. It took 583 s.
+commit record chosen without the grants. That run met 480 MHz by 98 ps with no failing endpoint, on a
+path from a link RAM output through a result lane's plan into its occupancy count, in 583 s. The run of the
+table adds the landed event raised at the commit pop and passed to the crossbar without a register (section
+7.3). It meets 480 MHz by 51 ps on the path of the payload decision into the free count, which it does not
+change, and the landed output, which now follows the head table's grant, has 53 ps of slack against its
+output delay. It took 394 s.
 
 One bank's block of the crossbar (``kin_xbar_bank``) meets by 98 ps, and by 460 ps at the fast corner, with its
 ranks counted in thermometer codes and reset timed. Its worst path runs from the rotating priority input
@@ -1194,9 +1215,13 @@ now has 32 words, in the same macros, and this revision of the queue was not syn
 the queue moved, with the queue in flops and ``SYNTH_MEMORY_MAX_BITS=32768``, gave 1,044,583 cells, 133,029
 um2 and 92 ps.
 
-The scheduler meets with 275 ps. Its worst path runs from a ready bit of one slice through the group summary,
-the arbiter's row select and find-first-set, and the granted group's read from the slices into the registered
-bits of that group. The run took 17 minutes and 3.2 GB. The scheduler as first built, with the whole ready
+The scheduler meets with 230 ps. Its worst path runs from the hold input through the express pick and the issue
+queue's bypass to the issue output, which an express pick with its descriptor read early now reaches in the
+cycle of the pick. From register to register it meets by 459 ps, on the path from a pending mask through the
+drain search into the descriptor RAM's read address. The run took 2,333 s on a loaded machine, 1,005 s of them
+in the flow at a peak of 3.2 GB. Before the early read the block met by 275 ps, on a path from a ready bit of
+one slice through the group summary, the arbiter's row select and find-first-set, and the granted group's read
+from the slices into the registered bits of that group. The scheduler as first built, with the whole ready
 array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
 
 Chunk control, with the install check, the result start and the resend rules of this revision, fails 480 MHz
