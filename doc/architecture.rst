@@ -1120,7 +1120,7 @@ kin_lane_op (narrow)    2,145      0       259         +481     n/m      0      
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
 kin_bank                229,652    56      84,984      +51      +631     0        Landed event at the commit pop
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
-kin_scheduler           252,730    128     67,714      +230     +525     0        Early descriptor read
+kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607     n/m      0        ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807     n/m      0
@@ -1151,7 +1151,7 @@ kin_lane_op (narrow)    Input ``i_a``, widened                         Classify 
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
 kin_bank                ``u_write.key_place_r`` (held beat's place)    ``u_alloc`` free count              +51         54 (29)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
-kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +230        15 (7)
+kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +235        17 (8)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
@@ -1215,11 +1215,12 @@ now has 32 words, in the same macros, and this revision of the queue was not syn
 the queue moved, with the queue in flops and ``SYNTH_MEMORY_MAX_BITS=32768``, gave 1,044,583 cells, 133,029
 um2 and 92 ps.
 
-The scheduler meets with 230 ps. Its worst path runs from the hold input through the express pick and the issue
+The scheduler meets with 235 ps. Its worst path runs from the hold input through the express pick and the issue
 queue's bypass to the issue output, which an express pick with its descriptor read early now reaches in the
-cycle of the pick. From register to register it meets by 459 ps, on the path from a pending mask through the
-drain search into the descriptor RAM's read address. The run took 2,333 s on a loaded machine, 1,005 s of them
-in the flow at a peak of 3.2 GB. Before the early read the block met by 275 ps, on a path from a ready bit of
+cycle of the pick. From register to register it meets by 443 ps, on the path from a ready bit into the granted
+group's mask. The run took 1,100 s, 946 s of them in the flow at a peak of 3.2 GB. A run without the read in
+the cycle of an express pick met by 230 ps, and its path from a pending mask through the drain search into the
+descriptor RAM's read address had 459 ps of slack. Before the early read the block met by 275 ps, on a path from a ready bit of
 one slice through the group summary, the arbiter's row select and find-first-set, and the granted group's read
 from the slices into the registered bits of that group. The scheduler as first built, with the whole ready
 array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
