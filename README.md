@@ -99,7 +99,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle, with each group's children in a row (`top_three_beat`); 0.989 beats per cycle and 32 credit-stall cycles in 3,000 with the children in a random order (`top_three_beat_stream`, final design) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 83.65% of beat slots, with 7,002 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
