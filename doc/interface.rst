@@ -534,8 +534,8 @@ result discards the chunk in the same way, and the children's retransmissions re
 
 A chunk times out when it is still collecting longer than the group's timeout after its first contribution
 was admitted. The timeout is checked by a background sweep that visits every entry at least once every
-32,768 cycles. A chunk with a timeout of ``T`` units is therefore timed out more than ``T`` x 1,024 cycles and
-at most (``T`` + 1) x 1,024 + 32,768 + 16 cycles after its first contribution was admitted, and the
+32,768 + 11 cycles. A chunk with a timeout of ``T`` units is therefore timed out more than ``T`` x 1,024 cycles
+and at most (``T`` + 1) x 1,024 + 32,768 + 26 cycles after its first contribution was admitted, and the
 ``TIMEOUTS`` counter and ``IRQ_STATUS.TIMEOUT`` follow within a few cycles. From then on the entry refuses
 contributions as ``DISCARD``. At most four discards run at once, and a late error takes a free discard slot
 ahead of a timeout. A chunk that times out while four run, or while a late error waits for a slot, is timed
@@ -1236,8 +1236,9 @@ chunks, so that sequence numbers do not alias.
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Lane k holds the entries whose lowest bit is k, so the two lanes never
-share an entry. A lane takes one request per cycle, a due sweep first, then
-internal operations, then headers, and handles its requests as if one were
+share an entry. A lane takes one request per cycle: a forced sweep that has
+waited a full interval, then a forced sweep while no header waits, then
+internal operations, then headers. It handles its requests as if one were
 applied at a time, with the two exceptions below. A request is decided in
 stage 4 on the decided word of the youngest older request of its entry in
 stages 5 to 7, or otherwise on the entry as every earlier write left it. It
