@@ -446,13 +446,13 @@ The final and late bounds rest on the ports. A port raises at most one event per
 the packet keeps its landing register until the event is raised. A port's headers wait while its final or
 late queue holds 2, and the flag is registered, so the last header is taken with one event queued and one
 more on its way. After that only the packets holding the port's landing registers can add an event: 2 on the
-result channel, within the final bound of 2 + 4, and 8 on both channels. A stop can also free the landing register of a late
+result channel, within the final bound of 2 + 5, and 10 on both channels. A stop can also free the landing register of a late
 packet whose event is still in the port's event path, which holds one event per virtual channel and one in the
 port's output register. New headers can take those registers, so up to three more late events can follow
-(late bound 2 + 8 + 3). The unit testbench acts as the ports under the same rule and releases a landing
+(late bound 2 + 10 + 3). The unit testbench acts as the ports under the same rule and releases a landing
 register as soon as its event is raised, which is the earliest that the rule allows. In ``track_event_bound``
 it also frees the registers of three late packets at their decisions and holds their events until the port's
-headers wait, which drives the late queue to 13.
+headers wait, which drives the late queue to 15.
 
 The timing of the block was checked with ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control`` at
 the full size, at the slow corner before placement (1,331 s), with the results below.

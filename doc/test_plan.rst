@@ -325,8 +325,8 @@ track_timeout_full        Four late errors in one cycle on ports 0 to 3 take eve
                           (T + 1) x 1,024 + 32,768 + 16 cycles after admission, and must be within 64 cycles
                           of the upper bound. Its slots are freed only after a discard ends.
 track_timeout_full_odd    The same on lane 1, where the fourth late error needs the last slot
-track_event_bound         Port 4 fills its late queue to 10 with every discard slot taken, and its final queue
-                          to 6 with the multicast queue filled by multicasts and the first six finals
+track_event_bound         Port 4 fills its late queue to its bound of 15 with every discard slot taken, and its
+                          final queue to its bound of 7 with the multicast queue filled by multicasts and finals
 track_start_bound         Every chunk on lane 0 with the job queues blocked and result starts 300 cycles after
                           issue. The chunks past issue must fill the job room without exceeding 16, and no
                           result start may wait more than 8 cycles for selection.

@@ -109,8 +109,9 @@ module kin_xbar
   // ---------------------------------------------------------------------------
   // Landed events back to their streams
   // ---------------------------------------------------------------------------
-  // The lowest bank wins a stream. A stream has at most LAND_SLOTS packets in
-  // flight, so a waiting bank is served within that many events.
+  // The lowest bank wins a stream. A stream has at most one packet in flight
+  // per landing register of its channel, so a waiting bank is served within
+  // that many events.
   logic [STREAMS-1:0]                 landed_valid_nxt;
   logic [STREAMS-1:0][LAND_TAG_W-1:0] landed_tag_nxt;
   logic [STREAMS-1:0]                 landed_valid_r;
