@@ -96,7 +96,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
 | Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 83.65% of beat slots, with 7,002 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 88.70% of beat slots, with 389 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
@@ -160,11 +160,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * Eight children sent together take 46 cycles, 2 below the latency target, because their headers share one
   tracker lane that decides one header per cycle and forced sweeps fall among them. `top_latency` runs each
   case in one sweep phase, and the other phases are not covered.
-* The eight-child window reaches 83.65% against 95%, lost to credit stalls behind heads waiting for their
-  admission decision, to the credit round trip after a blocked head and to refusals for space. The refusals
-  begin near cycle 16,000, when the free slots of the banks fall to about 550, and 7,002 of them with their
-  retry notices and retransmissions leave chunks to the hosts' loss timeout. The window swings with the seed:
-  seed 5 reached 91.00% with no refusal, and seed 7 reached 73.78% with 9,591 refusals.
+* The eight-child window reaches 88.70% against 95%, lost to credit stalls behind heads waiting for their
+  admission decision and to the credit round trip after a blocked head, and its 389 refusals for space leave
+  chunks to the hosts' loss timeout. The window swings with the seed when the banks' free slots run short.
 * One-beat chunks reach 0.08 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
   result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
