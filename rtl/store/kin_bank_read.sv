@@ -9,7 +9,8 @@ module kin_bank_read
     parameter int   CHAINS = 1,
     parameter int   DEPTH  = 4,
     parameter int   META_W = 1,
-    parameter logic BYPASS = 1'b0
+    parameter logic BYPASS = 1'b0,
+    parameter int   START  = 1
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -185,7 +186,9 @@ module kin_bank_read
   end
 
   assign plan_room = (occupancy_r < OCC_W'(DEPTH));
-  assign plan_limit = !i_limit_on || (BEATS_W'(next_beat) < i_limit);
+  // Under a written-beat count, beat 0 also waits for START beats written
+  assign plan_limit = !i_limit_on || (BEATS_W'(next_beat) < i_limit &&
+      (next_beat != '0 || i_limit >= BEATS_W'(START)));
   assign o_plan_valid = more && !i_hold && plan_room && plan_limit;
   assign o_plan_quarter = plan_quarter;
 

@@ -45,6 +45,12 @@ module kin_bank_rlane
   localparam int QUEUE = 4;
   localparam int QUEUE_W = $clog2(QUEUE + 1);
 
+  // A result being written is read once this many beats are written. The
+  // write loses its quarter to this read and to the row reader for a few
+  // cycles at the start, and a read that starts closer catches up with it
+  // and leaves an idle cycle inside the packet.
+  localparam int START_BEATS = 4;
+
   typedef struct packed {
     kin_rread_req_t    req;
     logic [SLOT_W-1:0] head;
@@ -178,7 +184,8 @@ module kin_bank_rlane
       .CHAINS(1),
       .DEPTH (4),
       .META_W(1),
-      .BYPASS(1'b1)
+      .BYPASS(1'b1),
+      .START (START_BEATS)
   ) u_read (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
