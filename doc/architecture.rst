@@ -554,8 +554,13 @@ second queue empty loads the chain reader at once, and a beat read into an empty
 cycle it leaves its quarter. With the head table and the quarter free, beat 0 is therefore offered in the third
 cycle after the request is taken. The row reader keeps its output FIFO in the path.
 
-A result is read from the cycle its beat 0 is written, so the bank keeps a written-beat count for each result
-being written. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
+A result can be read while it is written, so the bank keeps a written-beat count for each result being
+written. The read of such a result begins once four beats are written, or the whole result when it is
+shorter, and never passes the count after that. A read that began with fewer beats written would run four
+cycles behind the write, where the write's next beat meets the quarter reserved for the read and is
+buffered, and the buffered beat can then lose its quarter to the row reader. The read would catch up with
+the count and leave an idle cycle inside the packet. Begun at four beats, the read runs five cycles behind
+the write and out of its quarter. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
 direct and one combined result can be taken and unfinished at a time, and the buffer can still hold the last
 beat of one more. The bank therefore keeps three counts, a beat 0 waits for a free one, and the bank asserts
@@ -885,7 +890,7 @@ A result of more than eight children is written by the partial combiner slower t
 its reads are whole reads, which the bank starts only once the last beat is written (section 7.4). The
 first round's header then waits in the output register for the whole write. The lane marks a read as whole
 from the group's child count in the context. A result of up to eight children is read while it is written,
-four beats behind the write on an idle engine.
+from its fourth beat written (section 7.4).
 
 ``make test TESTS=top_result_length`` sends one chunk at a time to an idle engine with every transmit port
 ready and 64 credits per channel. The longest result packet on any port, from header to last beat, is
@@ -894,16 +899,13 @@ listed below in cycles.
 =============  =====  =====  =====  ======
 Children       B = 1  B = 2  B = 8  B = 32
 =============  =====  =====  =====  ======
-1, 3, 8        2      3      9      34
+1, 3, 8        2      3      9      33
 9, 16, 32      2      3      9      33
 =============  =====  =====  =====  ======
 
-A 32-beat result of up to eight children therefore takes B + 2 cycles, against the B + 1 of the
-specification, with one idle cycle inside the packet. Its cause was not traced. The read and the in-place
-write of the result meet in the same quarter of the bank while the row reader of the chunk is still
-reading, which can delay the read by a cycle, but this was reasoned from the design and not seen in a run.
-The same test then runs sixteen eight-child groups at full rate with acknowledging hosts for 6,000 cycles,
-where 2,424 results took 1.13 cycles above B + 1 on average and 12 at most, and the 33-beat results 3 at
+Every round therefore takes B + 1 cycles on an idle engine. The same test then runs sixteen eight-child
+groups at full rate with acknowledging hosts for 6,000 cycles, where 2,440 results took 0.77 cycles above
+B + 1 on average and 7 at most, and the 33-beat results 3 at
 most. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
 8 and 20 children, send-ups, resends, replays and prepared jobs, one at a time and back to back, with the
 20-child results still being written when their jobs arrive, and fails on any packet longer than B + 1

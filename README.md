@@ -92,9 +92,9 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | --- | --- | --- | --- |
 | Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
-| Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
+| Unloaded latency, last contribution beat to first result beat | 51 cycles worst case, eight children sent together on eight ports at 32 beats (50 at 1 beat); 42 to 44 cycles for a single late child | at most 48 cycles | `make test TESTS=top_latency` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
-| Result packet length, idle engine | B + 1 cycles for 1 to 32 children and 1, 2, 8 and 32 beats, except 32 beats to 1 to 8 children at B + 2, and under load 1.13 cycles above B + 1 on average and 12 at most | B + 1 cycles | `make test TESTS=top_result_length` |
+| Result packet length, idle engine | B + 1 cycles for 1 to 32 children and 1, 2, 8 and 32 beats, and under load 0.77 cycles above B + 1 on average and 7 at most | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.81% of beat slots (final design), with 161 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
@@ -149,11 +149,16 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A send-up handed to the replicator before its served report keeps counting in the upward query until its
   done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
   back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
-* A round's header waits in the replicator until the bank offers result beat 0, and a result of more than
-  8 children is read only once it is fully written. A 32-beat result of up to 8 children still takes B + 2
-  cycles on an idle engine, not traced, so `top_result_length` fails. The wait adds 2 cycles to the unloaded
-  latency, so eight children sent together take 50 cycles and `top_latency` fails. `top_result_copy_once`
-  fails on 3 contributions dropped as `DUPLICATE` that the reference model does not predict, not traced.
+* A round's header waits in the replicator until the bank offers result beat 0, a result of more than 8
+  children is read only once it is fully written, and the read of a result still being written starts at
+  its fourth beat written. Every round then takes B + 1 cycles on an idle engine. The waits add 2 cycles to
+  the unloaded latency at 1 beat and 3 at 32 beats, so eight children sent together take 50 and 51 cycles
+  and `top_latency` fails.
+* The reference model predicts a replay, or an admitted copy, for a retransmission that follows the copies
+  of other children which may have completed the chunk, although the engine may find that chunk with every
+  child stored and not yet final and drop the copy as `DUPLICATE`, as the chunk outcomes of the interface
+  allow. Traced on the revision before the read start, where `top_result_copy_once` failed on three such
+  copies. It passes now, but the model rule is unchanged.
 * The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
   share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
   reasoned from the sweep's rules, not covered by a run of every sweep phase.
