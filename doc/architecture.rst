@@ -125,8 +125,10 @@ the engine idle a three-beat packet holds it for 14 cycles: 8 to the decision, 2
 leave and 4 until the bank reports the last beat written. On a busy engine the decision takes 7 to 16 cycles.
 In a stream of three-beat packets a tag passes to the packet eight places later, whose first payload beat is
 due at the head 24 cycles after that of the packet before it. Its request leaves in the cycle of the landed
-event, so its decision is in time when it takes at most 16 cycles. A decision of 17 cycles, or one of 16
-cycles behind a landing that took longer than when idle, leaves the head without a beat for one cycle.
+event, so the decision and the landing of the packet eight places earlier share that budget. With landed
+events 6 cycles after the last beat a decision is in time when it takes at most 16 cycles, and with the 4
+cycles of an idle bank at most 18. A longer decision, or a landing slower by as much, leaves the head without
+a beat for a cycle.
 
 ``make test TESTS=ingress_port_stream`` (unit) times lone packets and then streams three-beat contributions on
 one channel, first 300 with decisions 8 cycles after the request and then 1,200 with decisions drawn from 7 to
@@ -862,36 +864,35 @@ written.
 ----------------
 
 The unloaded latency is counted from the cycle L in which the last beat of the last contribution is taken on
-its port to the cycle in which the first result beat is taken on an egress port. ``make test
-TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases, and prints
-the cycle of each step of the path. In the first set the other children are sent 200 cycles before the last,
-for chunks of 1, 2, 8 and 32 beats, and every case took 40 cycles. An owed forced sweep yields to the
-waiting header (section 6). Before it did, 10 of the 32 cases took 41, when the lane's forced sweep fell in
-the cycle of the last header. In the second set the n contributions are sent in the same cycles on n ports,
-for chunks of 1 and 32 beats. Their
-headers share a tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles
-after the first, and the cases took 40 to 47 cycles. Eight children took 47 cycles with one beat and with 32,
-against the target of at most 48, and 48 while a forced sweep still took one of the headers' cycles. Every
-chunk was issued by express issue.
+its port to the cycle in which the first result beat is taken on an egress port. The first result beat is the
+header of the result packet, which waits in the replicator until the bank offers result beat 0 (section 9).
+``make test TESTS=top_latency`` measures it for 1 to 8 children (FP32 sum at the root) in two sets of cases,
+and prints the cycle of each step of the path. In the first set the other children are sent 200 cycles before
+the last, for chunks of 1, 2, 8 and 32 beats, and the cases took 39 or 40 cycles. In the second set the n
+contributions are sent in the same cycles on n ports, for chunks of 1 and 32 beats. Their headers share a
+tracker lane, which selects one of them per cycle, so the last decision comes n - 1 cycles after the first,
+and the cases took 39 to 47 cycles. Every chunk was issued by express issue.
 
 No forced sweep falls among the headers of a lane that arrive together, because an owed sweep yields to
-waiting headers until the next interval begins (section 6). ``top_latency`` does not set the phase of the
-sweep interval in which its contributions arrive, and ``track_sweep_phase`` checks the eight decisions at
-16 offsets from the start of the interval.
+waiting headers until the next interval begins (section 6). ``make test TESTS=top_latency_phases`` repeats
+the second set at 16 consecutive offsets of the last beat from the engine's enable, so every phase of the
+sweep interval is met. Its 256 cases took 39 to 47 cycles, and eight children took 46 cycles with one beat
+and 47 with 32 at every offset, against the target of at most 48. A case of one beat takes one cycle more at
+2 of the 16 offsets when it has fewer than eight children.
 
-The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child with no
-forced sweep in its way, each as the cycle relative to L in which it was seen. A step named by its first beat
-refers to the earliest beat of the chunk. From the last beat written onward the path does not depend on the
-chunk size or the child count, because the beats that wait at the port's FIFO head for the landing decision
-stay queued until the packet ends.
+The steps are listed below for a chunk of one beat and a chunk of 32 beats of a single late child, each as the
+cycle relative to L in which it was seen. A step named by its first beat refers to the earliest beat of the
+chunk. From the last beat written onward the path does not depend on the chunk size or the child count up to
+the result read, because the beats that wait at the port's FIFO head for the landing decision stay queued
+until the packet ends.
 
 =========================================================  ========  =========
 Step                                                       One beat  32 beats
 =========================================================  ========  =========
 Header request taken by admission                          L         L-31
 Decision at the port                                       L+8       L-23
-Candidate to the scheduler                                 L+11      L-20
 Landing register set, first payload beat taken             L+9       L-22
+Candidate to the scheduler                                 L+11      L-20
 Bank reports the last beat written, register shown clear   L+13      L+13
 Pending slot drained, express pick                         L+15      L+15
 Chunk at the sequencer, row requests                       L+15      L+15
@@ -900,23 +901,18 @@ Result beat 0 written into the bank                        L+33      L+33
 Result-start at the tracker and the replicator             L+34      L+34
 Prepared job loaded into the read stage                    L+34      L+34
 Result read request taken by the bank                      L+35      L+35
-Header pushed to the egress port                           L+36      L+36
-First result beat taken on the egress port                 L+37      L+37
+Header pushed to the egress port with result beat 0        L+38      L+39
+First result beat taken on the egress port                 L+39      L+40
 Tracker's job at the replicator                            L+45      L+45
 =========================================================  ========  =========
 
-Three cycles of the path were taken out of the store and the scheduler, and the same test measured 40 or 41
-cycles for a single late child and 48 for eight children together before. The bank reports a packet with no
-credit landed as its commit record leaves the queue (section 7.3), one cycle before it did, and the event
-passes to the crossbar in the same cycle unless an older one waits, where it always spent a cycle in the
-bank's queue of two. The last beat is therefore reported written at L+13 in place of L+15. The descriptor of a
-lane 0 drain is read in the drain cycle, so an express pick is queued for the sequencer in its own cycle
-(section 8), and the row requests leave at L+15 in place of L+18. Every later step moves with them.
-
-The path as first built measured 65 to 67 cycles, with four stages per tree level. In that record the first
-result beat followed result beat 0 written by 18 cycles, because the replicator waited for the tracker's job
-and then looked up the context. The prepared job brings this to 4 cycles. On the revision with three-stage
-tree levels and without the changes of this section and section 4, ``top_latency`` measured 61 to 62 cycles.
+The bank reports a packet with no credit landed as its commit record leaves the queue (section 7.3), and the
+event passes to the crossbar in the same cycle unless an older one waits. The descriptor of a lane 0 drain is
+read in the drain cycle, so an express pick is queued for the sequencer in its own cycle (section 8). From the
+read request the header waits for result beat 0, which the bank offers 2 cycles after the request when its
+head table is free. A read of a result still being written starts once four beats are written (section 7.4),
+so a 32-beat result's header leaves a cycle later than a one-beat result's, whose single beat is written at
+L+33.
 
 9. Egress
 =========
