@@ -1183,12 +1183,13 @@ wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells a
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
 the failing endpoints are those at the slow corner. The fast corner was added to ``syn/time.tcl`` after most
 rows were measured, and a row without it (n/m) was not run again. The rows of ``kin_slot_alloc``,
-``kin_chunk_control``, ``kin_tracker``, ``kin_rep_lane`` and ``kin_bound_alloc_track``
-were measured on commit e30be22 with reset timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``, and the
-row of ``kin_replicator`` with the same options on commit 7a88b7e (section 9.3). The row
+``kin_tracker``, ``kin_rep_lane`` and ``kin_bound_alloc_track`` were measured on commit e30be22 with reset
+timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The rows of ``kin_chunk_control``, ``kin_bank`` and
+``kin_replicator`` were measured with the same options on the RTL of this revision, with the owed sweep of
+section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
-the RTL of commit 3fc7634 with the same options. The rows of ``kin_bank`` and ``kin_scheduler`` were measured
-with reset timed and ``SYN_CORES=2`` on the RTL of the latency changes of section 8.1. The row of
+the RTL of commit 3fc7634 with the same options. The row of ``kin_scheduler`` was measured with reset timed
+and ``SYN_CORES=2`` on the RTL of the early descriptor read of section 8. The row of
 ``kin_ingress_port`` is of the port with eight contribution landing registers (section 4), run with
 ``SYN_MEMORY=6000 SYN_CORES=2``. Every other row was measured with ``i_rst_n`` as a false path, on an earlier revision of its
 block, and was not run again.
@@ -1197,9 +1198,9 @@ block, and was not run again.
 Block                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Notes
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
 kin_slot_alloc          285,999    384     142,529     -420     +612     1,215    Chunk charges, see 11.3
-kin_chunk_control       209,388    128     63,780      -16      +786     1        See the text
+kin_chunk_control       215,446    128     64,356      +23      +778     0        See the text
 kin_tracker             123,387    128     52,471      +71      +459     0        Part of chunk control
-kin_replicator          106,018    0       13,789      +183     +597     0        Two lanes, part of ``kin_egress``
+kin_replicator          99,184     0       13,354      +180     +611     0        Two lanes, part of ``kin_egress``
 kin_rep_lane (0)        54,942     0       6,991       +227     +621     0        Contribution lane, ``LANE=0``
 kin_rep_lane (1)        54,919     0       6,994       +252     +612     0        Result lane, ``SYN_FLAGS=-GLANE=1``
 kin_ingress_port        67,867     52      15,273      +443     +620     0        Eight contribution landing registers
@@ -1209,7 +1210,7 @@ kin_lane_op (narrow)    2,695      0       327         +534     n/m      0      
 kin_lane_op (FP8)       2,567      0       309         +540     n/m      0        ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                229,652    56      84,984      +51      +631     0        Landed event at the commit pop
+kin_bank                236,089    56      85,477      +25      +534     0        Read lane bypasses, early landed event
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
 kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
@@ -1228,9 +1229,9 @@ buffers among them.
 Block                   Start                                          End                                 Slack (ps)  Levels
 ======================  =============================================  ==================================  ==========  ==========
 kin_slot_alloc          ``share_r`` (share of the free count)          Claim valid bit (``u_claims``)      -420        62 (29)
-kin_chunk_control       Tracker's job queue count for lane 1           ``issue_depth_r`` (job room)        -16         50 (15)
+kin_chunk_control       ``u_admission.resv_r`` (reserved places)       ``u_recovery`` discard count        +23         52 (18)
 kin_tracker             ``u_free.slot_r`` (free entry list)            Output ``o_release_query_entry``    +71         32 (19)
-kin_replicator          Input ``i_job``                                Lane 0 emit FIFO entry              +183        35 (18)
+kin_replicator          Input ``i_job``                                Lane 0 emit FIFO entry              +180        35 (18)
 kin_rep_lane (0)        Input ``i_job``                                Emit FIFO entry                     +227        33 (16)
 kin_rep_lane (1)        Input ``i_arm_entry``                          Emit FIFO entry                     +252        31 (15)
 kin_ingress_port        Input ``i_landed_valid`` (landed event)        Output ``o_adm_valid`` (request)    +443        10 (3)
@@ -1240,7 +1241,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                ``u_write.key_place_r`` (held beat's place)    ``u_alloc`` free count              +51         54 (29)
+kin_bank                Quarter 3 link macro read data                 Read lane 0 output FIFO occupancy   +25         45 (9)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
 kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +235        17 (8)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
@@ -1316,14 +1317,10 @@ one slice through the group summary, the arbiter's row select and find-first-set
 from the slices into the registered bits of that group. The scheduler as first built, with the whole ready
 array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
 
-Chunk control, with the install check, the result start and the resend rules of this revision, fails 480 MHz
-by 16 ps at one endpoint with reset timed, and meets by 786 ps at the fast corner. The run took 453 s, 358 s
-of them in the flow at a peak of 767 MB. The failing path runs from the place count of the tracker's job
-queue for replicator lane 1 (``u_tracker.g_jobs[1].u_jobs``) through selection and lane 0's internal stream
-arbiter (``g_arb[0].u_int_arb``) into bit 7 of the job room that the result start takes (``issue_depth_r`` in
-``u_admission``), 50 levels with 15 buffers among them. Bits 6 and 5 of that register follow with 13 and
-25 ps, and the next endpoints are the discard slot count of ``u_recovery`` and the reservation counts, all on
-paths from the same count. Reset is not on any of the ten worst paths.
+Chunk control, with the owed sweep of section 6 and ten landing registers per port (section 4), meets 480 MHz
+by 23 ps with reset timed, and by 778 ps at the fast corner. The run took 568 s, 458 s of them in the flow at
+a peak of 791 MB. The worst path runs from the reserved places of admission (``u_admission.resv_r``) through
+the discard slot rules into the discard count of ``u_recovery``, 52 levels with 18 buffers among them.
 
 The tracker alone meets by 71 ps, on a path from its free entry list (``u_free.slot_r``) to the release queue
 query output, which has the output budget (32 levels, 19 of them buffers), and by 534 ps from register to

@@ -92,14 +92,11 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | --- | --- | --- | --- |
 | Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
-| Unloaded latency, last contribution beat to first result beat | 49 cycles worst case, eight children sent together on eight ports, at 2 of 16 offsets of the last beat and 48 cycles at the others (1 and 32 beats, `top_latency_phases`); 40 to 41 cycles for a single late child (final design, `top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
-| Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle (final design) | one beat per cycle, no credit stall | `make test TESTS=top_three_beat` |
-| Result packet length, idle engine | B + 1 cycles for 1 to 32 children and 1, 2, 8 and 32 beats, except 32 beats to 1 to 8 children at B + 2, and under load 1.13 cycles above B + 1 on average and 12 at most | B + 1 cycles | `make test TESTS=top_result_length` |
-| Unloaded latency, last contribution beat to first result beat | 48 cycles worst case, eight children sent together on eight ports (1 and 32 beats); 40 to 41 cycles for a single late child (final design) | at most 48 cycles | `make test TESTS=top_latency` |
-| Back-to-back three-beat contributions on one port | 1.00 beats per cycle, no credit-stall cycle, with each group's children in a row (`top_three_beat`); 0.989 beats per cycle and 32 credit-stall cycles in 3,000 with the children in a random order (`top_three_beat_stream`, final design) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length, idle engine | B + 6 cycles with up to 8 children; 127 cycles for 33 beats to 32 children (final design) | B + 1 cycles | `make test TESTS=top_result_length` |
+| Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
+| Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, and seeds 1 to 6 with a random order and with one child of every group in a row, run directly) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
+| Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (reported only) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 83.65% of beat slots, with 7,002 refusals for space | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
@@ -109,7 +106,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +26 ps, the tracker +77 ps, the replicator +183 ps, the slot allocator -420 ps (1,215), and -461 ps with chunk control (1,139) before the spared mark; a replicator lane +40 ps before its served report was taken from registers; a bank's crossbar block +98 ps and the ingress port +426 ps with reset timed on earlier designs; eight ingress ports with a crossbar block +279 ps and a bank +99 ps with the read lane's bypasses that the final design leaves out, on earlier designs with reset untimed | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 2,149 s on the final design: the engine build and top-level tests took 2,099 s (an 895 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 2,131 s | within 30 minutes | `bash .ci/run` |
 
@@ -152,30 +149,30 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A send-up handed to the replicator before its served report keeps counting in the upward query until its
   done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
   back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
-* A round's header waits in the replicator until the bank offers result beat 0, and a result of more than
-  8 children is read only once it is fully written. A 32-beat result of up to 8 children still takes B + 2
-  cycles on an idle engine, not traced, so `top_result_length` fails. The wait adds 2 cycles to the unloaded
-  latency, so eight children sent together take 50 cycles and `top_latency` fails. `top_result_copy_once`
-  fails on 3 contributions dropped as `DUPLICATE` that the reference model does not predict, not traced.
-* Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children
-  is sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so
-  `top_result_length` and `egress_round_length` fail. Two designs were tried and left out. Holding a round's
-  header until its first beat met B + 1 for up to 8 children but moved the first result beat 2 cycles past
-  the 48-cycle latency target. Adding to it an early start of the prepared job, a first read that takes the
-  slot of result beat 0 as the chain head and a bypass of the read lane's output FIFO gave B + 1 for up to 8
-  children and 8 beats, B + 2 for 32 beats and 48 cycles of latency, but made `top_port_mix` hang with one
-  group undrained, not traced.
-* A port does not stream back-to-back three-beat contributions at full rate when the children of the 24
-  groups arrive in a random order (`top_three_beat_stream`, 0.984 to 0.989 beats per cycle and 32 to 47
-  credit-stall cycles in 3,000 on seeds 197, 1 and 2), and port 0's contribution FIFO fills to 24 to 27
-  beats. With each group's children in a row it holds at most 10 beats and the target is met. The cause
-  was not traced.
-* The unloaded latency has no margin: eight children sent together take 48 cycles, because their headers
-  share one tracker lane that decides one header per cycle, and the bound of one forced sweep among them is
-  reasoned from the sweep's rules, not covered by a run of every sweep phase.
-* The eight-child window reaches 89.81% against 95%, lost to credit stalls behind heads waiting for their
-  admission decision and to the credit round trip after a blocked head, and its 161 refusals for space leave
-  chunks to the hosts' loss timeout.
+* Under load a result round can still take up to 7 cycles above B + 1 (0.81 on average in `top_result_length`),
+  against B + 1 for every round in the specification. A read of a result still being written starts once four
+  beats are written, and a write delayed long enough by the row reader's quarters lets the read catch up
+  with it. A result of more than 8 children is read only once it is fully written.
+* The result read lane's bypasses take the macro's read data into the replicator's output register, and the
+  bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
+  Each block meets 480 MHz against its port budgets (the bank +25 ps, the replicator +180 ps, the ingress port
+  +443 ps), but no wrapper times these paths across the block boundaries.
+* A port streams three-beat contributions without a gap while a decision and the landing of the packet eight
+  places earlier take at most 22 cycles together. A decision of more than 18 cycles on an idle bank leaves the
+  head without a beat for a cycle, and `top_stress_2` saw decisions of up to 44 cycles under its faults.
+* The owed forced sweep's hold of lane 0 for lane 1's expire is bounded by its assertion only. No test makes
+  lane 1's expire yield to lane 1's headers while lane 0's sweep is urgent, and a mutant that removes the bound
+  survives every track test. While lane 0's owed sweep yields to headers it still counts as wanting a discard
+  slot, so under full load on lane 0 lane 1's sweeps cannot take the last free slot.
+* The reference model took a stored child's retransmission that follows copies of the other children only as
+  a replay, where the engine can find the chunk with every child stored and not yet final and drop it as
+  `DUPLICATE`, as the specification allows.
+* The eight-child window reaches 84.67% against 95% at its CI seed, where 6,465 packets are refused for space
+  and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
+  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design reached 89.56% to
+  91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
+  The rest is lost to credit stalls behind heads waiting for their admission decision and to the credit
+  round trip after a blocked head.
 * One-beat chunks reach 0.08 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
   result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
