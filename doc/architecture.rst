@@ -1319,8 +1319,8 @@ array in its top module, was stopped after 15 minutes in ABC on that module (abo
 
 Chunk control, with the owed sweep of section 6 and ten landing registers per port (section 4), meets 480 MHz
 by 23 ps with reset timed, and by 778 ps at the fast corner. The run took 568 s, 458 s of them in the flow at
-a peak of 791 MB. The worst path runs from the reserved places of admission (``u_admission.resv_r``) through
-the discard slot rules into the discard count of ``u_recovery``, 52 levels with 18 buffers among them.
+a peak of 791 MB. The worst path runs from the reserved places of admission (``u_admission.resv_r``) to the
+discard count of ``u_recovery``, 52 levels with 18 buffers among them.
 
 The tracker alone meets by 71 ps, on a path from its free entry list (``u_free.slot_r``) to the release queue
 query output, which has the output budget (32 levels, 19 of them buffers), and by 534 ps from register to
