@@ -115,6 +115,8 @@ bit             st_discarded[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_result_failed[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 longint         st_chunk_refused[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP];
 kin_packet      st_straddle[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
+kin_packet      st_discard_taker[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
+kin_packet      st_entry_taker[STRESS_MAX_GROUPS][ENTRIES_PER_GROUP][MAX_CHILDREN];
 
 // Open chunks and their bank 0 charge, which the budget bounds until every
 // child's result has left, and the chunks that each tracker entry served
@@ -201,6 +203,7 @@ longint         st_caught_count;
 longint         st_straddles;
 longint         st_caught_duplicates;
 longint         st_straddles_stored;
+longint         st_copies_swapped;
 longint         st_result_choices;
 longint         st_notices_seen;
 longint         st_notices_owed;
@@ -468,7 +471,11 @@ function automatic void st_try_send(input int id);
     st_hold[index][slot]      = 0;
     st_result_failed[index][slot] = -1;
     st_chunk_refused[index][slot] = -1;
-    for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[index][slot][c] = null;
+    for (int c = 0; c < MAX_CHILDREN; c++) begin
+      st_straddle[index][slot][c]      = null;
+      st_discard_taker[index][slot][c] = null;
+      st_entry_taker[index][slot][c]   = null;
+    end
     if (model.verbose) begin
       $display("stress: cycle %0d group %0d chunk %0d seq %0d: %0d beats from child %0d on port %0d", cycle, g,
                chunk, st_real_seq(index, chunk), st_beats[index][slot], child, st_port[index][child]);
@@ -949,6 +956,7 @@ function automatic bit st_straddle_stored(kin_packet packet);
   st_forget_doubt(earlier);
   if (earlier.hdr.seq != packet.hdr.seq || !st_claim_log(packet, DROP_DUPLICATE)) return 1'b0;
   st_store(earlier, DROP_NONE);
+  st_entry_taker[index][slot][packet.hdr.child] = packet;
   st_straddles_stored++;
   return 1'b1;
 endfunction
@@ -979,6 +987,81 @@ function automatic void st_late_error(kin_packet packet, kin_packet stored[$]);
       st_maybe_discard[stored[i].port]++;
     end
   end
+endfunction
+
+// -----------------------------------------------------------------------------
+// Log entries shared by two copies of one child
+// -----------------------------------------------------------------------------
+function automatic bit st_same_key(kin_packet first, kin_packet second);
+  return first != null && second != null && first != second && first.port == second.port &&
+         first.hdr.group == second.hdr.group && first.hdr.seq == second.hdr.seq && first.hdr.child == second.hdr.child;
+endfunction
+
+function automatic bit st_same_payload(kin_packet first, kin_packet second);
+  if (first.payload.size() != second.payload.size()) return 1'b0;
+  foreach (first.payload[b]) if (first.payload[b] != second.payload[b]) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic void st_move(kin_packet packet, input kin_drop_e from, input kin_drop_e to);
+  model.predicted[packet.port][from]--;
+  model.predicted[packet.port][to]++;
+  packet.outcome = int'(to);
+endfunction
+
+// A repeat that the model counts as a duplicate of its stored child finds no
+// entry in the log. The engine may have given the entry to another copy of
+// the child, decided in another order than the model's.
+//   Same port: the log holds one DISCARD or DUPLICATE for the key, and the
+//   model gave it to the earlier copy. The engine gave it to the later one,
+//   so the child was stored only from the copy after them, and this repeat
+//   was admitted. The child stays stored with the same payload.
+//   Other port: headers of two ports are decided in the order they reach the
+//   lane, so the stored copy may have been decided second. Its own DUPLICATE
+//   in the log shows it, and this repeat was admitted in its place.
+function automatic bit st_swap_copies(kin_packet packet);
+  kin_entry  entry;
+  kin_packet stored;
+  kin_packet taker;
+  int        index;
+  int        slot;
+  int        child;
+  int        g;
+  g     = packet.hdr.group;
+  index = st_index[g];
+  if (index < 0 || !model.group[g].valid) return 1'b0;
+  slot  = st_chunk_of(index, packet.hdr.seq) % 8;
+  child = packet.hdr.child;
+  entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  if (entry.seq != int'(packet.hdr.seq) || entry.state != ENTRY_COLLECT || !entry.stored[child]) return 1'b0;
+  stored = entry.operand[child];
+  if (stored == null || !st_same_payload(stored, packet)) return 1'b0;
+
+  taker = st_entry_taker[index][slot][child];
+  if (st_same_key(taker, packet)) begin
+    st_entry_taker[index][slot][child] = null;
+    st_move(packet, DROP_DUPLICATE, DROP_NONE);
+  end else if (stored.port != packet.port && stored.header_exit >= 0 && packet.header_exit >= 0 &&
+               packet.header_exit - stored.header_exit <= STRESS_DECIDE && st_claim_log(stored, DROP_DUPLICATE)) begin
+    st_move(stored, DROP_NONE, DROP_DUPLICATE);
+    st_move(packet, DROP_DUPLICATE, DROP_NONE);
+    entry.operand[child] = packet;
+  end else begin
+    return 1'b0;
+  end
+
+  for (int i = 0; i < entry.repeats.size(); i++) begin
+    if (entry.repeats[i] == packet) begin
+      entry.repeats.delete(i);
+      break;
+    end
+  end
+  st_copies_swapped++;
+  if (model.verbose) begin
+    $display("stress: cycle %0d the log entry of %s went to another copy, so the engine admitted it", cycle,
+             packet.describe());
+  end
+  return 1'b1;
 endfunction
 
 // A parent's result that the engine took while the model still counts a
@@ -1104,6 +1187,7 @@ function automatic kin_drop_e st_decide(kin_packet packet);
       return st_force(packet, DROP_DUPLICATE, 1'b1);
     end
     if (st_claim_log(packet, DROP_DISCARD)) begin
+      if (st_caught(packet)) st_discard_taker[index][slot][packet.hdr.child] = packet;
       st_caught_count++;
       return st_force(packet, DROP_DISCARD, 1'b1);
     end
@@ -1132,6 +1216,10 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     end
     for (int c = 0; c < model.group[g].ctx.children; c++) if (entry.stored[c]) stored.push_back(entry.operand[c]);
     outcome = st_admit(packet);
+    if (outcome == DROP_NONE && st_after_fault(packet) && st_same_key(st_discard_taker[index][slot][packet.hdr.child],
+                                                                       packet)) begin
+      st_entry_taker[index][slot][packet.hdr.child] = st_discard_taker[index][slot][packet.hdr.child];
+    end
     if (stored.size() != 0 || outcome != DROP_NONE) st_late_error(packet, stored);
     return outcome;
   end
@@ -1172,6 +1260,9 @@ function automatic kin_drop_e st_decide(kin_packet packet);
   // it replays may have been a duplicate while its chunk was in the tree.
   if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED) begin
     if (!st_claim_log(packet, outcome)) begin
+      if (outcome == DROP_DUPLICATE && packet.hdr.kind == KIND_CONTRIB && st_swap_copies(packet)) begin
+        return DROP_NONE;
+      end
       if (outcome == DROP_DUPLICATE && packet.hdr.kind == KIND_CONTRIB) begin
         entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
         $display("stress: cycle %0d model DROP_DUPLICATE not in the error log, taken as a replay: %s (beats %0d to %0d, header out %0d)",
@@ -1870,7 +1961,11 @@ task automatic test_stress();
       st_chunk[i][e]     = -1;
       st_faulty[i][e]    = null;
       st_discarded[i][e] = 1'b0;
-      for (int c = 0; c < MAX_CHILDREN; c++) st_straddle[i][e][c] = null;
+      for (int c = 0; c < MAX_CHILDREN; c++) begin
+        st_straddle[i][e][c]      = null;
+        st_discard_taker[i][e][c] = null;
+        st_entry_taker[i][e][c]   = null;
+      end
       st_hold[i][e]      = 0;
       st_result_failed[i][e] = -1;
       st_chunk_refused[i][e] = -1;
@@ -1929,6 +2024,7 @@ task automatic test_stress();
   st_straddles        = 0;
   st_caught_duplicates = 0;
   st_straddles_stored = 0;
+  st_copies_swapped   = 0;
   st_result_choices   = 0;
   st_notices_seen     = 0;
   st_notices_owed     = 0;
@@ -2028,6 +2124,7 @@ task automatic test_stress();
   $display("stress: %0d copies arrived before a late error was found and left their FIFO after it, %0d of them stored anew",
            st_straddles, st_straddles_stored);
   $display("stress: %0d copies caught by a discard were duplicates in the old chunk", st_caught_duplicates);
+  $display("stress: %0d log entries moved to the other copy of their child", st_copies_swapped);
   $display("stress: %0d results lost at a child, %0d acknowledgements lost, %0d repeated results received",
            st_results_lost, st_acks_lost, st_replays_seen);
   $display("stress: %0d acknowledgements sent again with a notice", st_reacks);
