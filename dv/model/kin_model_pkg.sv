@@ -176,15 +176,21 @@ package kin_model_pkg;
   endclass
 
   // Outcome the engine may have chosen instead of the model's, which moves
-  // the counted reasons of one or two packets together
+  // the counted reasons of one or two packets together. Two alternatives that
+  // move the same copy exclude each other, and the leader of such a pair is
+  // the one opened first.
   class kin_alt;
     bit        live;
+    kin_alt    other;
+    bit        leader;
     kin_packet packet[$];
     int        from[$];
     int        to[$];
 
     function new();
-      live = 1'b1;
+      live   = 1'b1;
+      other  = null;
+      leader = 1'b0;
     endfunction
 
     function automatic void move(kin_packet copy, input int from_reason, input int to_reason);
@@ -619,7 +625,10 @@ package kin_model_pkg;
 
     // Moves one packet's predicted outcome once the engine has shown another
     function automatic void relabel(kin_packet packet, input kin_drop_e from, input kin_drop_e to);
-      if (packet.alt != null) packet.alt.live = 1'b0;
+      if (packet.alt != null) begin
+        packet.alt.live = 1'b0;
+        if (packet.alt.other != null) packet.alt.other.live = 1'b0;
+      end
       predicted[packet.port][from]--;
       predicted[packet.port][to]++;
       relabel_packet.push_back(packet);
@@ -677,6 +686,45 @@ package kin_model_pkg;
       end
     endfunction
 
+    // A stored child's retransmission decided after later copies of other
+    // children that may be their chunk's first admitted ones may find the
+    // chunk with every child stored and its result not yet final, where it is
+    // a duplicate. A copy that may itself be the first admitted one of its
+    // child takes this alternative as the rival of its chain.
+    function automatic void duplicate_after(kin_entry entry, kin_packet packet, input int children);
+      kin_alt alt;
+      kin_alt chain;
+      bit     completed;
+      int     child;
+      child = packet.hdr.child;
+      if (packet.maybe_duplicate || entry.admitted[child] == null ||
+          entry.admitted[child].outcome != int'(DROP_NONE)) begin
+        return;
+      end
+      completed = 1'b0;
+      for (int c = 0; c < children; c++) begin
+        kin_packet first;
+        if (c == child) continue;
+        first = entry.admitted[c];
+        if (first == null || first.alt == null || !first.alt.live || first.alt.packet.size() != 2) continue;
+        if (first.alt.packet[0] == first && first.alt.to[1] == int'(DROP_NONE)) completed = 1'b1;
+      end
+      if (!completed) return;
+
+      chain = packet.alt;
+      if (chain != null && (!chain.live || chain.other != null)) return;
+      packet.maybe_duplicate = 1'b1;
+      alt = new();
+      alt.move(packet, int'(DROP_REPLAY), int'(DROP_DUPLICATE));
+      if (chain != null) begin
+        chain.other  = alt;
+        chain.leader = 1'b1;
+        alt.other    = chain;
+      end
+      alts.push_back(alt);
+      if (verbose) $display("model: cycle %0d %s may find its chunk complete and not final", now, packet.describe());
+    endfunction
+
     // Settles an alternative from what the engine showed, here its error log
     function automatic void close_alt(kin_alt alt, input bit taken);
       if (alt == null || !alt.live) return;
@@ -704,7 +752,9 @@ package kin_model_pkg;
 
     // True when the counters seen are the predicted ones with some choice of
     // the open alternatives taken. Alternatives of equal moves are counted
-    // together, and ports that no alternative joins are decided apart.
+    // together, and ports that no alternative joins are decided apart. A pair
+    // of rival alternatives gives two kinds with a shared count, of which at
+    // most that count are taken together.
     localparam longint ALT_SEARCH_LIMIT = 64'd20000000;
 
     function automatic bit port_allowed(input int port, input longint seen[NUM_DROP_REASONS],
@@ -725,20 +775,32 @@ package kin_model_pkg;
     function automatic bit counters_allowed(input longint seen[NUM_PORTS][NUM_DROP_REASONS], output string why);
       kin_alt kinds[$];
       int     counts[$];
+      int     rival[$];
       int     index[string];
       int     component[NUM_PORTS];
       bit     done[NUM_PORTS];
       why = "";
       foreach (alts[i]) begin
         string key;
+        bit    paired;
         if (!alts[i].live) continue;
+        paired = alts[i].other != null && alts[i].other.live;
+        if (paired && !alts[i].leader) continue;
         key = alts[i].signature();
+        if (paired) key = {key, "or ", alts[i].other.signature()};
         if (!index.exists(key)) begin
           index[key] = kinds.size();
           kinds.push_back(alts[i]);
           counts.push_back(0);
+          rival.push_back(paired ? kinds.size() : -1);
+          if (paired) begin
+            kinds.push_back(alts[i].other);
+            counts.push_back(0);
+            rival.push_back(-1);
+          end
         end
         counts[index[key]]++;
+        if (paired) counts[index[key] + 1]++;
       end
 
       // Ports joined by an alternative form one component
@@ -768,7 +830,13 @@ package kin_model_pkg;
         forever begin
           int digit;
           found = 1'b1;
-          for (int q = 0; q < NUM_PORTS; q++) begin
+          foreach (members[i]) begin
+            if (rival[members[i]] < 0) continue;
+            foreach (members[k]) begin
+              if (members[k] == rival[members[i]] && taken[i] + taken[k] > counts[members[i]]) found = 1'b0;
+            end
+          end
+          for (int q = 0; found && q < NUM_PORTS; q++) begin
             if (component[q] == component[p] && !port_allowed(q, seen[q], delta[q])) found = 1'b0;
           end
           if (found) break;
@@ -2178,6 +2246,7 @@ package kin_model_pkg;
                                      (entry.admitted[child] != null && entry.admitted[child].charge_open))) begin
             entry.doubtful[child].push_back(packet);
             if (chain_alt(entry.admitted[child], packet, DROP_REPLAY)) replays_before(entry, child);
+            duplicate_after(entry, packet, group[g].ctx.children);
             note = "retransmission before the engine showed the chunk complete";
           end
           if (queue_held) return DROP_REPLAY;
