@@ -155,8 +155,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A round's header waits in the replicator until the bank offers result beat 0, and a result of more than
   8 children is read only once it is fully written. A 32-beat result of up to 8 children still takes B + 2
   cycles on an idle engine, not traced, so `top_result_length` fails. The wait adds 2 cycles to the unloaded
-  latency, so eight children sent together take 50 cycles and `top_latency` fails. `top_result_copy_once`
-  fails on 3 contributions dropped as `DUPLICATE` that the reference model does not predict, not traced.
+  latency, so eight children sent together take 50 cycles and `top_latency` fails.
 * Result packets take B + 6 cycles on an idle engine against B + 1, and a multicast to more than 8 children
   is sent only as fast as its result is written (127 cycles for 33 beats to 32 children), so
   `top_result_length` and `egress_round_length` fail. Two designs were tried and left out. Holding a round's
