@@ -164,9 +164,13 @@ Failing tests are listed with the kind of their failure, the failure line they m
   lane 1's expire yield to lane 1's headers while lane 0's sweep is urgent, and a mutant that removes the bound
   survives every track test. While lane 0's owed sweep yields to headers it still counts as wanting a discard
   slot, so under full load on lane 0 lane 1's sweeps cannot take the last free slot.
-* The reference model took a stored child's retransmission that follows copies of the other children only as
-  a replay, where the engine can find the chunk with every child stored and not yet final and drop it as
-  `DUPLICATE`, as the specification allows.
+* The reference model offers `DUPLICATE` for a stored child's retransmission only where another child's later
+  copy may have been the first admitted one. Where every first copy was stored but result beat 0 waits past a
+  loss timeout, the specification also allows `DUPLICATE`, and the model offers only a replay. A copy chained
+  by the model's replay rule can still take two alternatives in the counter search.
+* A retry notice that the model requires becomes optional when result jobs of headers decided ahead of it,
+  whose packets had not yet ended, may have filled half the tracker's job queue, because the engine decides
+  headers before their last beat. Under heavy load this leaves many notices unchecked.
 * The eight-child window reaches 84.67% against 95% at its CI seed, where 6,465 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
   once the banks' free slots run short. Run directly at seeds 1 to 4, the final design reached 89.56% to
