@@ -364,6 +364,12 @@ track_retire_empty        A retire is refused while a charged chunk collects, an
 track_timeout_wait        Chunks time out while every discard slot is taken, wait in the expire queue and are
                           discarded within 400 cycles of a slot freeing
 track_timeout_wait_late   As track_timeout_wait with a late error waiting, which takes the freed slot first
+track_timeout_wait_load   As track_timeout_wait with lane 0 full of waiting headers, so the discard waits
+                          for an owed forced sweep that yields to them
+track_sweep_phase         Eight header requests in one lane at each of 16 offsets from the start of the
+                          sweep interval, which must be decided in eight consecutive cycles
+track_sweep_load          Headers waiting on lane 0 in every cycle, under which one forced sweep per interval
+                          must still be taken
 track_charge_places       640 first contributions on lane 0 with eight multicasts held, and twelve replays
                           asked for, each of which must be queued
 track_resend_abort        A notice marks a partial with a resend delay of 640 cycles, and the group is aborted
@@ -1234,6 +1240,10 @@ top_three_beat      24 eight-child groups with every child on receive port 0,   
 top_latency_phases  The together cases of top_latency for 1 to 8 children and     At most 48 cycles, as for
                     1 and 32 beats, each at 16 consecutive offsets of its last    top_latency, at every offset
                     beat from the cycle in which the engine was enabled
+top_three_beat_     As top_three_beat with the children of the 24 groups in a     As top_three_beat
+stream              random order (``+order=2``), no acknowledgements, 32
+                    contribution credits, and a window of 3,000 cycles after
+                    500 of traffic
 ==================  ============================================================  ==============================
 
 The latency test prints the worst case of each kind and of both together, and the last as
