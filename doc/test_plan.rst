@@ -322,8 +322,9 @@ track_timeout_full        Four late errors in one cycle on ports 0 to 3 take eve
                           cycles while their packets keep landing, at each of the eight phases of the forced
                           sweeps. A chunk admitted just after a time tick, on an entry that the sweep visits
                           just before the chunk becomes late, is then timed out between T x 1,024 and
-                          (T + 1) x 1,024 + 32,768 + 16 cycles after admission, and must be within 64 cycles
-                          of the upper bound. Its slots are freed only after a discard ends.
+                          (T + 1) x 1,024 + 32,768 + 16 cycles after admission, the bound with no header
+                          waiting for an owed sweep to yield to, and must be within 64 cycles of it. Its slots
+                          are freed only after a discard ends.
 track_timeout_full_odd    The same on lane 1, where the fourth late error needs the last slot
 track_event_bound         Port 4 fills its late queue to its bound of 15 with every discard slot taken, and its
                           final queue to its bound of 7 with the multicast queue filled by multicasts and finals
