@@ -412,7 +412,9 @@ module kin_scheduler
     read_lane_r  <= pick_lane;
   end
 
-  assign fast = express && early_r;
+  // A withdraw taken now reaches the pick of the old path as a read kill, so
+  // the early push honours it at the input
+  assign fast = express && early_r && !(i_withdraw_valid && i_withdraw_entry == drain_entry[0]);
   assign read_kill = withdraw_valid_r && withdraw_entry_r == read_entry_r;
   assign push = (read_valid_r && !read_kill) || fast;
   assign push_entry = fast ? drain_entry[0] : read_entry_r;
