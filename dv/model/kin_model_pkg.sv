@@ -487,15 +487,6 @@ package kin_model_pkg;
       longint ends;
     } maybe_claim_t;
 
-    // Required notice whose place the engine judged when it decided the
-    // refused copy, which can follow the headers of other ports that the
-    // model decides later
-    typedef struct {
-      kin_packet packet;
-      int        jobs;
-      longint    decided_by;
-    } notice_wait_t;
-
     // Operand slots of a complete chunk, freed in the model at completion and
     // in the engine as the reduction reads them
     typedef struct {
@@ -554,8 +545,6 @@ package kin_model_pkg;
     longint         refusals_seen;
     longint         notices_expected;
     longint         resends_marked;
-    notice_wait_t   notices_waiting[$];
-    longint         deciding_first;
 
     // Outcomes changed once the engine showed its choice, for the error log
     // the testbench expects, and the counts of each kind of change
@@ -617,8 +606,6 @@ package kin_model_pkg;
       maybe_claim.delete();
       install_events.delete();
       flight.delete();
-      notices_waiting.delete();
-      deciding_first     = 0;
       install_pending    = '{-1, 0, 0, 1'b0, -1, -1};
       charges_unsure     = 0;
       refusals_predicted = 0;
@@ -1363,28 +1350,7 @@ package kin_model_pkg;
       entry.jobs.push_back(job);
       group[g].open_jobs.push_back(job);
       jobs_open[job.vc]++;
-      if (job.vc == VC_RESULT) notices_behind();
       return job;
-    endfunction
-
-    // A result-channel job of a packet whose header came before a required
-    // notice was decided may have held a place at that decision. The notice
-    // turns optional once such places can take the count to the half-free
-    // bound.
-    function automatic void notices_behind();
-      notice_wait_t kept[$];
-      foreach (notices_waiting[i]) begin
-        notice_wait_t waiting;
-        waiting = notices_waiting[i];
-        if (waiting.packet.delivered || waiting.packet.optional || deciding_first > waiting.decided_by) continue;
-        waiting.jobs++;
-        if (waiting.jobs + JOB_MARGIN > JOB_PLACES / 2) begin
-          make_optional(waiting.packet.job);
-          continue;
-        end
-        kept.push_back(waiting);
-      end
-      notices_waiting = kept;
     endfunction
 
     function automatic void close_job(kin_job job, input longint end_cycle);
@@ -1553,7 +1519,6 @@ package kin_model_pkg;
       packet.optional = force_optional || replay_optional || !job_room(VC_RESULT, first_cycle);
       notices_expected++;
       expect_packet(job, packet);
-      if (!packet.optional) notices_waiting.push_back('{packet, jobs_at(VC_RESULT, first_cycle), now + CHARGE_SETTLE});
       return packet;
     endfunction
 
@@ -2050,9 +2015,8 @@ package kin_model_pkg;
         count(port, format);
         return format;
       end
-      note           = "";
-      deciding_first = packet.first_cycle;
-      reason         = lookup(port, packet, format);
+      note   = "";
+      reason = lookup(port, packet, format);
       packet.outcome = int'(reason);
       predicted[port][reason]++;
       if (verbose) begin
