@@ -97,10 +97,10 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (reported only) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 31.63% of beat slots with 29,808 refusals for space, every one of 147 started chunks answered 111,375 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
-| Back-to-back one-beat chunks | 0.08 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
-| Drain after the windows | with chunk timeout 0, every started chunk answered: 1,008 chunks 29,869 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 458 after 93,409 cycles (`top_throughput_drain_ci`), 490 after 59,922 (`top_throughput_one_port_ci`), 339 after 107,712 (`top_skew_drain_ci`) and 342 after 108,120 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 chunks are not answered (`top_throughput_timeout_ci`, `top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
+| Drain after the windows | every started chunk answered (final design): with chunk timeout 0, 975 chunks 30,727 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 487 after 88,053 cycles (`top_throughput_drain_ci`), 523 after 82,992 (`top_throughput_one_port_ci`), 336 after 80,136 (`top_skew_drain_ci`), 347 after 53,891 with acknowledging hosts (`top_skew_ack_ci`) and 357 after 88,071 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 487 after 113,428 cycles (`top_throughput_timeout_ci`) and 336 after 110,889 (`top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
@@ -115,21 +115,14 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 Failing tests are listed with the kind of their failure, the failure line they must show and their reasons in
 `dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
-* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a lone result to child 29 of
-  group 0 chunk 10 that the reference model did not predict, not traced. Its earlier stop, a replay for a
-  child whose older copy the engine had admitted after a refusal with no notice, was traced to the model and
-  mended there. The late-child skew window with acknowledging hosts (`top_skew_lag_ci`) stops at a retry
+* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a result to child 26 of
+  group 9 chunk 10 that the reference model did not predict, not traced. The late-child skew window with acknowledging hosts (`top_skew_lag_ci`) stops at a retry
   notice to a later child after an earlier child's charge was refused in bank 7 with no notice. The interface
   allows that refusal, and the model does not yet rate such a charge uncertain.
-* With a chunk timeout of 8,192 cycles and hosts that never acknowledge, 4 of 458 and 3 of 339 started chunks
-  are still refused for space when the drain ends (`top_throughput_timeout_ci`, `top_skew_timeout_ci`). One
-  group was traced (seed 122, group 17): its chunk was discarded by the chunk timeout, which is below the
-  hosts' 30,000-cycle loss timeout, and its new charge was then refused for room in bank 7, where the results
-  retained for hosts that never acknowledge leave 20 shared slots, until a few thousand cycles before the
-  drain ended. The group's slot account matched its retained results after every discard, so no slot leaks.
-  A fourth chunk (group 49) fits by room and fair share but is refused while the claims of the chunks that do
-  not fit stand, because each retakes its claim at every refusal. The specification does not bound how long
-  a claim may starve another charge.
+* A chunk that fits by room and fair share can be refused while the claims of charges that do not fit stand,
+  because each retakes its claim at every refusal, and the specification does not bound how long a claim may
+  starve another charge. It was seen in a timeout drain of an earlier design (seed 122, group 49), where the
+  chunks of a bank full of results retained for hosts that never acknowledge were refused for room.
 * Under transmit backpressure the tracker's job queue never has half its places free, so no retry notice or
   replay is queued, as the half-free rule allows. Every refusal for space is then repaired only by the hosts'
   loss timeout. In `top_result_copy_once` port 0 carries every result at the rate its 2 credits allow (2
@@ -138,10 +131,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * An acknowledgement up still waiting in the tracker's job queue holds back the result free of its non-root
   entry, although it reads no result slot. It cannot take the spared mark of multicasts and send-ups, because
   the replicator would then drop it. Found by reading, not run.
-* `top_stress_1` fails two end checks on port 7: a copy of the late-error kind that the test's late-error
-  rule does not cover is taken as a replay (test side, not mended). `top_stress_3` stops at a result data
-  mismatch, a test fault that was traced: the test never clears its mark of a parent's result that failed
-  its length check, so a later good answer takes the logged duplicate of another. The long seeds are not run.
+* The stress test never clears its mark of a parent's result that failed its length check, so a later good
+  answer can take the logged duplicate of another (traced on `top_stress_3` on an earlier design, where it
+  stopped at a result data mismatch). The seed passes on the final design. The long seeds are not run.
 * The four CI stress seeds refuse no chunk charge, because the test opens chunks only while their bank 0
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
@@ -177,7 +169,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
   The rest is lost to credit stalls behind heads waiting for their admission decision and to the credit
   round trip after a blocked head.
-* One-beat chunks reach 0.08 chunks per cycle against 0.25. The measurement hosts send one sequence for every
+* One-beat chunks reach 0.12 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
   result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
 * Skew windows refuse chunks for space from their first cycles, when every group offers four chunks at once
