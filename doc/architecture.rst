@@ -1212,7 +1212,7 @@ kin_lane_op (narrow)    2,145      0       259         +481     n/m      0      
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
 kin_bank                236,089    56      85,477      +25      +534     0        Read lane bypasses, early landed event
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
-kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read
+kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read, see the text
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
 kin_datapath            598,573    0       72,679      +607     n/m      0        ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807     n/m      0
@@ -1308,14 +1308,13 @@ the queue moved, with the queue in flops and ``SYNTH_MEMORY_MAX_BITS=32768``, ga
 um2 and 92 ps.
 
 The scheduler meets with 235 ps. Its worst path runs from the hold input through the express pick and the issue
-queue's bypass to the issue output, which an express pick with its descriptor read early now reaches in the
-cycle of the pick. From register to register it meets by 443 ps, on the path from a ready bit into the granted
-group's mask. The run took 1,100 s, 946 s of them in the flow at a peak of 3.2 GB. A run without the read in
-the cycle of an express pick met by 230 ps, and its path from a pending mask through the drain search into the
-descriptor RAM's read address had 459 ps of slack. Before the early read the block met by 275 ps, on a path from a ready bit of
-one slice through the group summary, the arbiter's row select and find-first-set, and the granted group's read
-from the slices into the registered bits of that group. The scheduler as first built, with the whole ready
-array in its top module, was stopped after 15 minutes in ABC on that module (about 247,000 gates).
+queue's bypass to the issue output, which an express pick with its descriptor read early reaches in the cycle
+of the pick. From register to register it meets by 443 ps, on the path from a ready bit into the granted
+group's mask. The run took 1,100 s, 946 s of them in the flow at a peak of 3.2 GB. It was made before the early
+push was made to honour a withdraw taken in the same cycle, which puts a compare of the withdraw input with the
+drained entry on the same path to the issue output, and the block was not synthesized again after that. The
+scheduler as first built, with the whole ready array in its top module, was stopped after 15 minutes in ABC on
+that module (about 247,000 gates).
 
 Chunk control, with the owed sweep of section 6 and ten landing registers per port (section 4), meets 480 MHz
 by 23 ps with reset timed, and by 778 ps at the fast corner. The run took 568 s, 458 s of them in the flow at

@@ -104,9 +104,9 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
-| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
+| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, and m109 (early landed event) by `store_bank_long`; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 2,149 s on the final design: the engine build and top-level tests took 2,099 s (an 895 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 2,131 s | within 30 minutes | `bash .ci/run` |
 
