@@ -148,7 +148,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
   Each block meets 480 MHz against its port budgets (the bank +25 ps, the replicator +180 ps, the ingress port
-  +443 ps), but no wrapper times these paths across the block boundaries.
+  +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
+  the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
+  after that compare was added.
 * A port streams three-beat contributions without a gap while a decision and the landing of the packet eight
   places earlier take at most 22 cycles together. A decision of more than 18 cycles on an idle bank leaves the
   head without a beat for a cycle, and `top_stress_2` saw decisions of up to 44 cycles under its faults.
