@@ -90,15 +90,15 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Directed top-level tests against the reference model | 79 of 82 pass on the final design; the two claim tests and the result length fail (listed) | every test passes | `make test` |
-| Stress seeds with refusals, notices and faults on root and non-root groups | 2 of 5 pass on the final design: `top_stress_2` and `top_stress_4`; `top_stress_1` fails 2 end checks, `top_stress_3` stops at a data mismatch of the test, and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
+| Top-level tests against the reference model | 94 of the 105 top-level tests of `make test` pass on the final design; the 11 that fail are listed with their causes | every test passes | `make test` |
+| Stress seeds with refusals, notices and faults on root and non-root groups | 3 of 5 pass on the final design: `top_stress_1`, `top_stress_3` and `top_stress_4`; `top_stress_2` fails 4 end checks and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
-| Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, and seeds 1 to 6 with a random order and with one child of every group in a row, run directly) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
+| Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
 | Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (reported only) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,549 refusals for space and 536 credit-stalled slots (final design, `top_skew_ci`); 30,259 refusals and no credit-stalled slot in `top_skew_drain_ci`, 27,146 refusals and 1,254 credit-stalled slots in `top_skew_lag_drain_ci`; the late-child window with acknowledging hosts stops at a retry notice the reference model did not predict | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 21,400 refusals for space and no credit-stalled slot in `top_skew_drain_ci` (final design); the windows with acknowledging hosts (`top_skew_ci`, `top_skew_ack_ci`, `top_skew_lag_ci`) stop at port counters before their figures, and `top_skew_lag_drain_ci` at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
 | Drain after the windows | every started chunk answered (final design): with chunk timeout 0, 975 chunks 30,727 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 487 after 88,053 cycles (`top_throughput_drain_ci`), 523 after 82,992 (`top_throughput_one_port_ci`), 336 after 80,136 (`top_skew_drain_ci`), 347 after 53,891 with acknowledging hosts (`top_skew_ack_ci`) and 357 after 88,071 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 487 after 113,428 cycles (`top_throughput_timeout_ci`) and 336 after 110,889 (`top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
@@ -108,7 +108,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 2,149 s on the final design: the engine build and top-level tests took 2,099 s (an 895 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 2,131 s | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 2,113 s on the final design: the engine build and top-level tests took 2,104 s (a 900 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,824 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -116,9 +116,22 @@ Failing tests are listed with the kind of their failure, the failure line they m
 `dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
 * The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a result to child 26 of
-  group 9 chunk 10 that the reference model did not predict, not traced. The late-child skew window with acknowledging hosts (`top_skew_lag_ci`) stops at a retry
-  notice to a later child after an earlier child's charge was refused in bank 7 with no notice. The interface
-  allows that refusal, and the model does not yet rate such a charge uncertain.
+  group 9 chunk 10 that the reference model did not predict, not traced.
+* The skew windows with acknowledging hosts (`top_skew_ci`, `top_skew_ack_ci`, `top_skew_lag_ci`) stop at
+  port counters where the model predicts `UNEXPECTED` drops that the engine does not make. A host acknowledges
+  a result that the testbench still holds back from the model, because the chunk's contributions were still in
+  flight in the model's view, and the acknowledgement reaches the model first (traced on `top_skew_ack_ci`,
+  group 35 chunk 6). This is an ordering fault of the testbench, not mended. Earlier, `top_skew_lag_ci` stopped
+  at a retry notice after an earlier child's charge was refused in bank 7 with no notice, which the interface
+  allows and the model does not rate uncertain.
+* `top_skew_lag_drain_ci` stops at a retry notice to child 3 of group 25 chunk 1 that the model requires and
+  the engine leaves out under the half-free rule, as the specification allows. The model counts the result jobs
+  of headers at their last beat, while the engine decides them at their header, so its count of the job
+  queue's taken places is too low. The child repairs the refusal by its loss timeout. A model change that made
+  such notices optional while the model cannot know the engine's count passed this test in one CI run, and was
+  taken back because it leaves many notices unchecked under load.
+* `top_stress_2` fails 4 end checks on port 1: an acknowledgement that the model predicts `STALE` is accepted
+  with no log entry, and a `DUPLICATE` log entry of group 957 chunk 17422 has no predicted packet. Not traced.
 * A chunk that fits by room and fair share can be refused while the claims of charges that do not fit stand,
   because each retakes its claim at every refusal, and the specification does not bound how long a claim may
   starve another charge. It was seen in a timeout drain of an earlier design (seed 122, group 49), where the
@@ -162,13 +175,10 @@ Failing tests are listed with the kind of their failure, the failure line they m
   copy may have been the first admitted one. Where every first copy was stored but result beat 0 waits past a
   loss timeout, the specification also allows `DUPLICATE`, and the model offers only a replay. A copy chained
   by the model's replay rule can still take two alternatives in the counter search.
-* A retry notice that the model requires becomes optional when result jobs of headers decided ahead of it,
-  whose packets had not yet ended, may have filled half the tracker's job queue, because the engine decides
-  headers before their last beat. Under heavy load this leaves many notices unchecked.
 * The eight-child window reaches 84.67% against 95% at its CI seed, where 6,465 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
-  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design reached 89.56% to
-  91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
+  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design without the scheduler's withdraw check
+  reached 89.56% to 91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
   The rest is lost to credit stalls behind heads waiting for their admission decision and to the credit
   round trip after a blocked head.
 * One-beat chunks reach 0.12 chunks per cycle against 0.25. The measurement hosts send one sequence for every
@@ -195,8 +205,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 2,149 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
-  895 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 2,131 s on the
+* `.ci/run` takes 2,113 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
+  900 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,824 s on the
   shared 8 cores.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
