@@ -6,6 +6,11 @@ localparam int LATENCY_TARGET      = 48;
 localparam int THROUGHPUT_TARGET   = 95;
 localparam int THROUGHPUT32_TARGET = 75;
 
+// Offsets of the last beat at which the together cases are repeated, and the
+// idle cycles before each
+localparam int LATENCY_OFFSETS     = 16;
+localparam int LATENCY_SETTLE      = 64;
+
 // Header budget of two contributions admitted per cycle, as chunks per cycle
 // of the one-beat workload's eight-child groups, times 100
 localparam int HEADER_BUDGET       = 2;
@@ -25,6 +30,40 @@ task automatic latency_first_beat(output longint first);
     end
   end
   if (first < 0) kin_fail("latency: no result beat seen");
+endtask
+
+// One chunk of n children sent in the same cycles on n ports. With a step of
+// zero or more, the ports are released at that offset from origin.
+task automatic latency_together(input int g, input int children, input int beats, input string name,
+                                input longint origin, input int step, output longint last, output int latency);
+  kin_packet packets[$];
+  longint    first;
+  int        count;
+  install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 32), CST_OK);
+  count = random_count(DT_FP32, beats);
+  for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
+  hold_ports(1'b1);
+  for (int c = 0; c < children; c++) begin
+    packets.push_back(contribution(g, 0, c, count));
+    send(packets[c]);
+  end
+  if (step >= 0) begin
+    repeat (LATENCY_SETTLE) @(posedge clk);
+    while ((cycle - origin) % LATENCY_OFFSETS != step) @(posedge clk);
+  end
+  probe_arm(g * 8);
+  release_ports();
+  drain();
+
+  latency_first_beat(first);
+  last = packets[0].last_cycle;
+  foreach (packets[c]) begin
+    if (packets[c].first_cycle != packets[0].first_cycle || packets[c].last_cycle != last) begin
+      kin_fail($sformatf("%s: contributions of %0d children did not arrive in the same cycles", name, children));
+    end
+  end
+  latency = int'(first - last);
+  probe_report(children, beats, last, first);
 endtask
 
 task automatic test_latency();
@@ -78,32 +117,9 @@ task automatic test_latency();
   worst_together = 0;
   for (int children = 1; children <= 8; children++) begin
     foreach (together_sizes[i]) begin
-      kin_packet packets[$];
-      longint    first;
-      longint    last;
-      int        count;
-      int        latency;
-      install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 32), CST_OK);
-      count = random_count(DT_FP32, together_sizes[i]);
-      packets.delete();
-      for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
-      hold_ports(1'b1);
-      for (int c = 0; c < children; c++) begin
-        packets.push_back(contribution(g, 0, c, count));
-        send(packets[c]);
-      end
-      probe_arm(g * 8);
-      release_ports();
-      drain();
-      latency_first_beat(first);
-      last = packets[0].last_cycle;
-      foreach (packets[c]) begin
-        if (packets[c].first_cycle != packets[0].first_cycle || packets[c].last_cycle != last) begin
-          kin_fail($sformatf("latency: contributions of %0d children did not arrive in the same cycles", children));
-        end
-      end
-      latency = int'(first - last);
-      probe_report(children, together_sizes[i], last, first);
+      longint last;
+      int     latency;
+      latency_together(g, children, together_sizes[i], "latency", 0, -1, last, latency);
       $display("latency: %0d children, %0d beats, together: %0d cycles", children, together_sizes[i], latency);
       if (latency > worst_together) worst_together = latency;
       if (latency > worst) begin
@@ -133,8 +149,6 @@ endtask
 // from the beats sent, and a case whose offsets are not all measured fails, so
 // every phase of internal activity with a period of up to 16 cycles is met
 // whatever its origin.
-localparam int LATENCY_OFFSETS  = 16;
-localparam int LATENCY_SETTLE   = 64;
 
 task automatic test_latency_phases();
   int     sizes[$] = '{1, 32};
@@ -160,44 +174,17 @@ task automatic test_latency_phases();
   for (int children = 1; children <= 8; children++) begin
     foreach (sizes[s]) begin
       for (int step = 0; step < LATENCY_OFFSETS; step++) begin
-        kin_packet packets[$];
-        longint    first;
-        longint    last;
-        int        count;
-        int        latency;
-        int        offset;
+        longint last;
+        int     latency;
+        int     offset;
 
-        install(g, root_context(children, OP_SUM, DT_FP32, 1, 0, 32), CST_OK);
-        count = random_count(DT_FP32, sizes[s]);
-        packets.delete();
-        for (int p = 0; p < NUM_PORTS; p++) mon[p].first_beat_cycle = -1;
-        hold_ports(1'b1);
-        for (int c = 0; c < children; c++) begin
-          packets.push_back(contribution(g, 0, c, count));
-          send(packets[c]);
-        end
-        repeat (LATENCY_SETTLE) @(posedge clk);
-        while ((cycle - origin) % LATENCY_OFFSETS != step) @(posedge clk);
-        probe_arm(g * 8);
-        release_ports();
-        drain();
-
-        latency_first_beat(first);
-        last = packets[0].last_cycle;
-        foreach (packets[c]) begin
-          if (packets[c].first_cycle != packets[0].first_cycle || packets[c].last_cycle != last) begin
-            kin_fail($sformatf("latency_phases: contributions of %0d children did not arrive in the same cycles",
-                               children));
-          end
-        end
-        latency = int'(first - last);
-        offset  = int'((last - origin) % LATENCY_OFFSETS);
+        latency_together(g, children, sizes[s], "latency_phases", origin, step, last, latency);
+        offset = int'((last - origin) % LATENCY_OFFSETS);
         if (seen[children-1][s][offset] >= 0) begin
           kin_fail($sformatf("latency_phases: offset %0d met twice for %0d children, %0d beats", offset, children,
                              sizes[s]));
         end
         seen[children-1][s][offset] = latency;
-        probe_report(children, sizes[s], last, first);
         $display("latency_phases: %0d children, %0d beats, offset %0d: %0d cycles", children, sizes[s], offset,
                  latency);
         if (latency > LATENCY_TARGET) above++;
