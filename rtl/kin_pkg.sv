@@ -27,6 +27,8 @@ package kin_pkg;
   localparam int LAND_SLOTS = 5;
   localparam int CONTRIB_LAND_SLOTS = 8;
   localparam int RESULT_LAND_SLOTS = NUM_VCS * LAND_SLOTS - CONTRIB_LAND_SLOTS;
+  // Jobs prepared at issue in each replicator lane
+  localparam int PREP_DEPTH = 4;
   localparam int ROWS = MAX_CHILDREN / NUM_BANKS;
 
   // ---------------------------------------------------------------------------
@@ -432,6 +434,13 @@ package kin_pkg;
     logic               root;
     logic [BANK_W-1:0]  bank;
   } kin_prep_t;
+
+  // Send-ups of the prepared slots whose emission has ended
+  typedef struct packed {
+    logic [PREP_DEPTH-1:0]              valid;
+    logic [PREP_DEPTH-1:0][ENTRY_W-1:0] entry;
+    logic [PREP_DEPTH-1:0][SEQ_W-1:0]   seq;
+  } kin_served_t;
 
   // ---------------------------------------------------------------------------
   // Counter events

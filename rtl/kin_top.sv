@@ -166,9 +166,7 @@ module kin_top
   kin_prep_t                                                           prep;
   logic            [               1:0]                                job_done_valid;
   logic            [               1:0][  ENTRY_W-1:0]                 job_done_entry;
-  logic                                                                served_valid;
-  logic            [       ENTRY_W-1:0]                                served_entry;
-  logic            [         SEQ_W-1:0]                                served_seq;
+  kin_served_t                                                         served;
   logic                                                                cancel_valid;
   logic                                                                cancel_group;
   logic            [       ENTRY_W-1:0]                                cancel_entry;
@@ -349,9 +347,7 @@ module kin_top
       .o_job_spared      (job_spared),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
-      .i_served_valid    (served_valid),
-      .i_served_entry    (served_entry),
-      .i_served_seq      (served_seq),
+      .i_served          (served),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_group    (cancel_group),
       .o_cancel_entry    (cancel_entry),
@@ -448,9 +444,7 @@ module kin_top
       .i_job_spared      (job_spared),
       .o_job_done_valid  (job_done_valid),
       .o_job_done_entry  (job_done_entry),
-      .o_served_valid    (served_valid),
-      .o_served_entry    (served_entry),
-      .o_served_seq      (served_seq),
+      .o_served          (served),
       .i_prep_valid      (prep_valid),
       .i_prep            (prep),
       .i_arm_valid       (res_start_valid),

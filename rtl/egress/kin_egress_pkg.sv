@@ -17,7 +17,6 @@ package kin_egress_pkg;
   // notices, which take one cycle each, follow each other without a gap.
   // verilog_format: off
   localparam int JOB_QUEUE_DEPTH  = 8;
-  localparam int PREP_DEPTH       = 4;
   localparam int STARTED_DEPTH    = 3;
   localparam int EMIT_DEPTH       = 6;
   localparam int EMIT_HEADER_ROOM = 4;

@@ -18,10 +18,8 @@ module kin_rep_lane
     input  logic                            i_job_spared,
     output logic                            o_done_valid,
     output logic            [  ENTRY_W-1:0] o_done_entry,
-    // prepared job ended before the tracker's job came
-    output logic                            o_served_valid,
-    output logic            [  ENTRY_W-1:0] o_served_entry,
-    output logic            [    SEQ_W-1:0] o_served_seq,
+    // prepared jobs ended before the tracker's job came
+    output kin_served_t                     o_served,
     // job prepared at issue and armed when result beat 0 is written
     input  logic                            i_prep_valid,
     input  kin_prep_t                       i_prep,
@@ -383,9 +381,7 @@ module kin_rep_lane
       .i_end_valid   (emit_end && emit_head_prep),
       .i_end_slot    (emit_head_slot),
       .o_end_done    (prep_end_done),
-      .o_served_valid(o_served_valid),
-      .o_served_entry(o_served_entry),
-      .o_served_seq  (o_served_seq),
+      .o_served      (o_served),
       .i_job_valid   (i_job_valid),
       .i_job         (i_job),
       .o_absorb      (absorb),

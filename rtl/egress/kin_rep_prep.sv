@@ -38,10 +38,8 @@ module kin_rep_prep
     input  logic                       i_end_valid,
     input  logic         [  IDX_W-1:0] i_end_slot,
     output logic                       o_end_done,
-    // emission ended before the tracker's job came
-    output logic                       o_served_valid,
-    output logic         [ENTRY_W-1:0] o_served_entry,
-    output logic         [  SEQ_W-1:0] o_served_seq,
+    // slots whose emission ended before the tracker's job came
+    output kin_served_t                o_served,
     // tracker job at the lane input
     input  logic                       i_job_valid,
     // Only kind, entry and sequence are matched, the rest is checked by assertions
@@ -342,63 +340,17 @@ module kin_rep_prep
   // ---------------------------------------------------------------------------
   // Emission ended ahead of the tracker's job
   // ---------------------------------------------------------------------------
-  // The tracker stops counting its queued job as a reader of the result, so
-  // that a parent's result that comes back at once is not refused. A short
-  // result can end before the tracker's job is even queued, so the ended
-  // slots are reported again in turn while they wait.
-  // The report is chosen from registered state alone and leaves two cycles
-  // after the end, because the next state depends on the tracker's job
-  // input and did not meet timing. The last beat can be taken on the wire
-  // in that same cycle at the earliest, and the parent's answer reaches the
-  // upward query several cycles after that.
-  logic             end_valid_r;
-  logic [IDX_W-1:0] end_slot_r;
-  logic [IDX_W-1:0] report_r;
-  logic [DEPTH-1:0] ended_vec;
-  logic             waiting_found;
-  logic [IDX_W-1:0] waiting_slot;
-  logic             fresh;
-  logic [IDX_W-1:0] report_slot;
-  logic             report_ok;
-
+  // Every ended slot is shown to the tracker in every cycle until its job is
+  // absorbed, so that the job is marked served wherever it waits, and no
+  // rotation can pass over it. The view is taken from the slot registers
+  // alone, because the absorb check depends on the job input.
   always_comb begin
+    o_served = '0;
     for (int slot = 0; slot < DEPTH; slot++) begin
-      ended_vec[slot] = (state_r[slot] == PS_ENDED) && !orphan_r[slot];
+      o_served.valid[slot] = (state_r[slot] == PS_ENDED) && !orphan_r[slot];
+      o_served.entry[slot] = job_r[slot].job.entry;
+      o_served.seq[slot]   = job_r[slot].job.seq;
     end
-  end
-
-  kin_ffs_from #(
-      .N    (DEPTH),
-      .IDX_W(IDX_W)
-  ) u_report (
-      .i_vec  (ended_vec),
-      .i_start(report_r),
-      .o_found(waiting_found),
-      .o_index(waiting_slot)
-  );
-
-  assign fresh = end_valid_r && ended_vec[end_slot_r];
-  assign report_slot = fresh ? end_slot_r : waiting_slot;
-  assign report_ok = (fresh || waiting_found) && !job_hit[report_slot] && !cancel_hit[report_slot];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      end_valid_r    <= 1'b0;
-      report_r       <= '0;
-      o_served_valid <= 1'b0;
-    end else begin
-      end_valid_r    <= i_end_valid;
-      o_served_valid <= report_ok;
-      if (!fresh && waiting_found) begin
-        report_r <= (waiting_slot == IDX_W'(DEPTH - 1)) ? '0 : waiting_slot + IDX_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    end_slot_r     <= i_end_slot;
-    o_served_entry <= job_r[report_slot].job.entry;
-    o_served_seq   <= job_r[report_slot].job.seq;
   end
 
   // ---------------------------------------------------------------------------

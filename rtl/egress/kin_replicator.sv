@@ -15,10 +15,8 @@ module kin_replicator
     input  logic            [          1:0]                i_job_spared,
     output logic            [          1:0]                o_job_done_valid,
     output logic            [          1:0][  ENTRY_W-1:0] o_job_done_entry,
-    // send-up served by its prepared job ahead of the tracker's job
-    output logic                                           o_served_valid,
-    output logic            [  ENTRY_W-1:0]                o_served_entry,
-    output logic            [    SEQ_W-1:0]                o_served_seq,
+    // send-ups served by their prepared jobs ahead of the tracker's jobs
+    output kin_served_t                                    o_served,
     // jobs prepared at issue, armed when result beat 0 is written
     input  logic                                           i_prep_valid,
     input  kin_prep_t                                      i_prep,
@@ -63,9 +61,7 @@ module kin_replicator
   logic            [1:0][NUM_BANKS-1:0] lane_rbeat_soon;
   // Only the send-up lane reports a served job
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [1:0]                served_valid;
-  logic            [1:0][  ENTRY_W-1:0] served_entry;
-  logic            [1:0][    SEQ_W-1:0] served_seq;
+  kin_served_t     [1:0]                served;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -83,9 +79,7 @@ module kin_replicator
         .i_job_spared  (i_job_spared[lane]),
         .o_done_valid  (o_job_done_valid[lane]),
         .o_done_entry  (o_job_done_entry[lane]),
-        .o_served_valid(served_valid[lane]),
-        .o_served_entry(served_entry[lane]),
-        .o_served_seq  (served_seq[lane]),
+        .o_served      (served[lane]),
         .i_prep_valid  (i_prep_valid && (i_prep.root == 1'(lane))),
         .i_prep        (i_prep),
         .i_arm_valid   (i_arm_valid),
@@ -122,9 +116,7 @@ module kin_replicator
     end
   end
 
-  assign o_served_valid = served_valid[0];
-  assign o_served_entry = served_entry[0];
-  assign o_served_seq   = served_seq[0];
+  assign o_served = served[0];
 
   // ---------------------------------------------------------------------------
   // Context lookup, one lane per cycle

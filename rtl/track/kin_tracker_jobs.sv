@@ -11,39 +11,38 @@ module kin_tracker_jobs
     parameter int OCC_W       = $clog2(QUEUE_DEPTH + 1),
     parameter int PLACES_W    = JOB_PLACES_W
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // two pushes per cycle, port 0 first
-    input  logic     [         1:0]              i_push_valid,
-    input  kin_job_t [         1:0]              i_push_job,
-    output logic     [   OCC_W-1:0]              o_count,
-    output logic     [PLACES_W-1:0]              o_places,
+    input  logic        [         1:0]              i_push_valid,
+    input  kin_job_t    [         1:0]              i_push_job,
+    output logic        [   OCC_W-1:0]              o_count,
+    output logic        [PLACES_W-1:0]              o_places,
     // to the replicator
-    output logic                                 o_job_valid,
-    input  logic                                 i_job_ready,
-    output kin_job_t                             o_job,
-    output logic                                 o_job_spared,
-    input  logic                                 i_done_valid,
-    input  logic     [ ENTRY_W-1:0]              i_done_entry,
-    // send-up whose prepared job has ended
-    input  logic                                 i_served_valid,
-    input  logic     [ ENTRY_W-1:0]              i_served_entry,
-    input  logic     [   SEQ_W-1:0]              i_served_seq,
+    output logic                                    o_job_valid,
+    input  logic                                    i_job_ready,
+    output kin_job_t                                o_job,
+    output logic                                    o_job_spared,
+    input  logic                                    i_done_valid,
+    input  logic        [ ENTRY_W-1:0]              i_done_entry,
+    // send-ups whose prepared jobs have ended
+    input  kin_served_t                             i_served,
     // cancel of queued jobs, by entry or by group
-    input  logic                                 i_cancel_valid,
-    input  logic                                 i_cancel_group,
-    input  logic     [ ENTRY_W-1:0]              i_cancel_entry,
+    input  logic                                    i_cancel_valid,
+    input  logic                                    i_cancel_group,
+    input  logic        [ ENTRY_W-1:0]              i_cancel_entry,
     // jobs that may still read an entry, or belong to a group
-    input  logic     [ ENTRY_W-1:0]              i_query_entry,
-    output logic                                 o_entry_busy,
-    input  logic     [         1:0][ENTRY_W-1:0] i_lane_query_entry,
-    output logic     [         1:0]              o_lane_query_busy,
-    input  logic     [ GROUP_W-1:0]              i_query_group,
-    output logic                                 o_group_busy
+    input  logic        [ ENTRY_W-1:0]              i_query_entry,
+    output logic                                    o_entry_busy,
+    input  logic        [         1:0][ENTRY_W-1:0] i_lane_query_entry,
+    output logic        [         1:0]              o_lane_query_busy,
+    input  logic        [ GROUP_W-1:0]              i_query_group,
+    output logic                                    o_group_busy
 );
 
   localparam int PTR_W = $clog2(QUEUE_DEPTH);
   localparam int SENT_W = $clog2(SENT_DEPTH);
+  localparam int MARKS_W = $clog2(PREP_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -57,8 +56,8 @@ module kin_tracker_jobs
   logic     [      PTR_W-1:0] tail_r;
   logic     [      OCC_W-1:0] count_r;
   // A job holds a place from its push until the replicator reports it done,
-  // or until it leaves the queue cancelled. A send-up reported served gives
-  // its place back at the report, because its prepared job has read every
+  // or until it leaves the queue cancelled. A send-up marked served gives
+  // its place back at the mark, because its prepared job has read every
   // beat, and is not counted again when it leaves. Only the half-free rule
   // reads the places. The room of a multicast or send-up is taken when its
   // chunk issues, because the job prepared at issue may already have sent
@@ -73,6 +72,8 @@ module kin_tracker_jobs
   // Jobs handed over and not yet done
   logic     [ SENT_DEPTH-1:0] sent_valid_r;
   logic     [    ENTRY_W-1:0] sent_entry_r    [ SENT_DEPTH];
+  logic     [      SEQ_W-1:0] sent_seq_r      [ SENT_DEPTH];
+  logic     [ SENT_DEPTH-1:0] sent_up_r;
   logic     [ SENT_DEPTH-1:0] sent_served_r;
 
   logic                       head_live;
@@ -87,8 +88,11 @@ module kin_tracker_jobs
   logic     [            1:0] pushes;
   logic     [      PTR_W-1:0] second_tail;
   logic     [QUEUE_DEPTH-1:0] served_hit;
+  logic     [            1:0] push_served;
+  logic     [ SENT_DEPTH-1:0] sent_hit;
+  logic     [ SENT_DEPTH-1:0] sent_clear;
   logic     [QUEUE_DEPTH-1:0] spare_hit;
-  logic                       served_return;
+  logic     [    MARKS_W-1:0] served_return;
   logic                       cancel_return;
   logic                       done_return;
 
@@ -148,15 +152,49 @@ module kin_tracker_jobs
     end
   end
 
-  // A send-up already sent by its prepared job still waits here to be
-  // absorbed, and reads nothing more. It stops answering the upward query, or
-  // a parent's result that comes back before it reaches the replicator would
-  // be refused with no copy of the partial left to bring it again.
+  // A send-up already sent by its prepared job reads nothing more. It stops
+  // answering the upward query, or a parent's result that comes back before
+  // the job is absorbed would be refused with no copy of the partial left to
+  // bring it again. Each ended slot is matched against the pushes of the
+  // cycle, the queue and the jobs handed over, so the job is marked at the
+  // edge after its slot is first shown ended, or at its push if later.
+  logic [PREP_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_tag;
+  logic [PREP_DEPTH-1:0][            1:0] push_tag;
+  logic [PREP_DEPTH-1:0][ SENT_DEPTH-1:0] sent_tag;
+  logic [PREP_DEPTH-1:0]                  new_mark;
+  logic [PREP_DEPTH-1:0]                  unmarked;
+
   always_comb begin
-    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      served_hit[slot] = i_served_valid && slot_valid_r[slot] && !slot_cancel_r[slot] &&
-          slot_job_r[slot].kind == JOB_UP && slot_job_r[slot].entry == i_served_entry &&
-          slot_job_r[slot].seq == i_served_seq;
+    for (int slot = 0; slot < SENT_DEPTH; slot++) begin
+      sent_clear[slot] = i_done_valid && done_found && (done_index == SENT_W'(slot));
+    end
+    for (int tag = 0; tag < PREP_DEPTH; tag++) begin
+      for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+        queue_tag[tag][slot] = i_served.valid[tag] && slot_valid_r[slot] && !slot_cancel_r[slot] &&
+            slot_job_r[slot].kind == JOB_UP && slot_job_r[slot].entry == i_served.entry[tag] &&
+            slot_job_r[slot].seq == i_served.seq[tag];
+      end
+      for (int port = 0; port < 2; port++) begin
+        push_tag[tag][port] = i_served.valid[tag] && i_push_valid[port] &&
+            i_push_job[port].kind == JOB_UP && i_push_job[port].entry == i_served.entry[tag] &&
+            i_push_job[port].seq == i_served.seq[tag];
+      end
+      for (int slot = 0; slot < SENT_DEPTH; slot++) begin
+        sent_tag[tag][slot] = i_served.valid[tag] && sent_valid_r[slot] && sent_up_r[slot] &&
+            sent_entry_r[slot] == i_served.entry[tag] && sent_seq_r[slot] == i_served.seq[tag];
+      end
+      unmarked[tag] = ((queue_tag[tag] & ~slot_served_r) != '0) || (push_tag[tag] != '0) ||
+          ((sent_tag[tag] & ~sent_served_r) != '0);
+      new_mark[tag] = ((queue_tag[tag] & ~slot_served_r) != '0) || (push_tag[tag] != '0) ||
+          ((sent_tag[tag] & ~sent_served_r & ~sent_clear) != '0);
+    end
+    served_hit  = '0;
+    push_served = '0;
+    sent_hit    = '0;
+    for (int tag = 0; tag < PREP_DEPTH; tag++) begin
+      served_hit |= queue_tag[tag];
+      push_served |= push_tag[tag];
+      sent_hit |= sent_tag[tag] & ~sent_served_r & ~sent_clear;
     end
   end
 
@@ -169,8 +207,8 @@ module kin_tracker_jobs
     end
   end
 
-  // Place returns
-  assign served_return = (served_hit & ~slot_served_r) != '0;
+  // Place returns, one send-up at most for each prepared slot
+  assign served_return = MARKS_W'($countones(new_mark));
   assign cancel_return = head_pop && !load_out && !slot_served_r[head_r];
   assign done_return   = i_done_valid && done_found && !sent_served_r[done_index];
 
@@ -203,13 +241,13 @@ module kin_tracker_jobs
     if (i_push_valid[0]) begin
       slot_job_r[tail_r]    <= i_push_job[0];
       slot_cancel_r[tail_r] <= 1'b0;
-      slot_served_r[tail_r] <= 1'b0;
+      slot_served_r[tail_r] <= push_served[0];
       slot_spared_r[tail_r] <= 1'b0;
     end
     if (i_push_valid[1]) begin
       slot_job_r[second_tail]    <= i_push_job[1];
       slot_cancel_r[second_tail] <= 1'b0;
-      slot_served_r[second_tail] <= 1'b0;
+      slot_served_r[second_tail] <= push_served[1];
       slot_spared_r[second_tail] <= 1'b0;
     end
   end
@@ -237,10 +275,17 @@ module kin_tracker_jobs
   end
 
   always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < SENT_DEPTH; slot++) begin
+      if (sent_hit[slot]) begin
+        sent_served_r[slot] <= 1'b1;
+      end
+    end
     if (load_out) begin
       out_job_r                      <= slot_job_r[head_r];
       out_spared_r                   <= slot_spared_r[head_r] || spare_hit[head_r];
       sent_entry_r[sent_free_index]  <= slot_job_r[head_r].entry;
+      sent_seq_r[sent_free_index]    <= slot_job_r[head_r].seq;
+      sent_up_r[sent_free_index]     <= slot_job_r[head_r].kind == JOB_UP;
       sent_served_r[sent_free_index] <= slot_served_r[head_r] || served_hit[head_r];
     end
   end
@@ -298,8 +343,22 @@ module kin_tracker_jobs
       sent_valid_r & sent_served_r
   ));
 
-  a_served_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(served_hit));
+  // Every prepared slot names one send-up at most, wherever it waits, and a
+  // send-up that its slot names is marked at the next edge
+  for (genvar tag = 0; tag < PREP_DEPTH; tag++) begin : g_served
+    a_served_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {queue_tag[tag], push_tag[tag], sent_tag[tag]}
+    ));
+
+    a_served_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        unmarked[tag] |=> !(unmarked[tag] && $stable(
+        i_served.entry[tag]
+    ) && $stable(
+        i_served.seq[tag]
+    )));
+  end
 
   a_done_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_found);

@@ -72,9 +72,7 @@ module tb_kin_egress;
   kin_prep_t                                  prep;
   logic                                       arm_valid;
   logic            [ENTRY_W-1:0]              arm_entry;
-  logic                                       served_valid;
-  logic            [ENTRY_W-1:0]              served_entry;
-  logic            [  SEQ_W-1:0]              served_seq;
+  kin_served_t                                served;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -89,9 +87,7 @@ module tb_kin_egress;
       .i_job_spared      (job_spared),
       .o_job_done_valid  (done_valid),
       .o_job_done_entry  (done_entry),
-      .o_served_valid    (served_valid),
-      .o_served_entry    (served_entry),
-      .o_served_seq      (served_seq),
+      .o_served          (served),
       .i_prep_valid      (prep_valid),
       .i_prep            (prep),
       .i_arm_valid       (arm_valid),
@@ -392,6 +388,13 @@ module tb_kin_egress;
   end
 
   // A tracker job for a prepared result claims the prepared record
+  function automatic bit shown_served(input kin_job_t j);
+    for (int slot = 0; slot < PREP_DEPTH; slot++) begin
+      if (served.valid[slot] && served.entry[slot] == j.entry && served.seq[slot] == j.seq) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic bit claim_prepared(input int lane, input kin_job_t j);
     foreach (outstanding[lane][index]) begin
       int id;
@@ -401,10 +404,9 @@ module tb_kin_egress;
           jobs[id].job.kind == j.kind) begin
         if (jobs[id].job != j)
           fail($sformatf("tracker job for entry %0d differs from the prepared one", j.entry));
-        // A send-up whose packet has left is reported served before its claim
+        // A send-up whose packet has left is shown served before its claim
         if (lane == 0 && jobs[id].total != 0 && jobs[id].received == jobs[id].total &&
-            jobs[id].served == 0 &&
-            !(served_valid && served_entry == j.entry && served_seq == j.seq))
+            jobs[id].served == 0 && !shown_served(j))
           fail($sformatf("send-up of entry %0d claimed after its packet with no served report",
                          j.entry));
         jobs[id].claimed = 1;
@@ -415,9 +417,9 @@ module tb_kin_egress;
     return 0;
   endfunction
 
-  // A served report names a prepared send-up whose tracker job has not come,
-  // and is repeated while that job stays away. A send-up whose group is
-  // aborted after it ended can still be reported until the cancel arrives.
+  // A slot shown served names a prepared send-up whose tracker job has not
+  // come, and stays shown while that job stays away. A send-up whose group is
+  // aborted after it ended can still be shown until the cancel arrives.
   int served_reports = 0;
   int group_cancel_cycle[int];
 
@@ -434,50 +436,50 @@ module tb_kin_egress;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && served_valid) begin
-      int found;
-      found = -1;
-      foreach (outstanding[0][index]) begin
-        int id;
-        id = outstanding[0][index];
-        if (jobs[id].prepared && !jobs[id].orphan && jobs[id].job.kind == JOB_UP &&
-            jobs[id].job.entry == served_entry && jobs[id].job.seq == served_seq &&
-            (!jobs[id].claimed || jobs[id].claim_cycle == cyc))
-          found = id;
-      end
-      if (found < 0) begin
-        foreach (jobs[id]) begin
-          if (jobs[id].prepared && jobs[id].job.kind == JOB_UP &&
-              jobs[id].job.entry == served_entry && jobs[id].job.seq == served_seq &&
-              served_before_cancel(id))
+    for (int slot = 0; slot < PREP_DEPTH; slot++) begin
+      if (rst_n && served.valid[slot]) begin
+        int found;
+        found = -1;
+        foreach (outstanding[0][index]) begin
+          int id;
+          id = outstanding[0][index];
+          if (jobs[id].prepared && !jobs[id].orphan && jobs[id].job.kind == JOB_UP &&
+              jobs[id].job.entry == served.entry[slot] && jobs[id].job.seq == served.seq[slot] &&
+              (!jobs[id].claimed || jobs[id].claim_cycle == cyc))
             found = id;
         end
+        if (found < 0) begin
+          foreach (jobs[id]) begin
+            if (jobs[id].prepared && jobs[id].job.kind == JOB_UP &&
+                jobs[id].job.entry == served.entry[slot] && jobs[id].job.seq == served.seq[slot] &&
+                served_before_cancel(id))
+              found = id;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("served report for entry %0d seq %0d with no waiting send-up",
+                         served.entry[slot], served.seq[slot]));
+        end else begin
+          jobs[found].served++;
+          if (jobs[found].served_cycle < 0) jobs[found].served_cycle = cyc;
+        end
+        served_reports++;
       end
-      if (found < 0) begin
-        fail($sformatf("served report for entry %0d seq %0d with no waiting send-up", served_entry,
-                       served_seq));
-      end else begin
-        if (jobs[found].wire_cycle < 0)
-          fail($sformatf("send-up of entry %0d reported served before its header", served_entry));
-        jobs[found].served++;
-        if (jobs[found].served_cycle < 0) jobs[found].served_cycle = cyc;
-      end
-      served_reports++;
     end
   end
 
-  // The tracker takes the served report as soon as it comes, and a parent's
-  // answer to the partial can reach its upward query only some cycles after
-  // the last beat is taken on the wire. A send-up still unclaimed when its
-  // last beat leaves must therefore be reported by that cycle. Returns the
-  // cycles from the report to the last beat, or -1 when the rule does not
-  // apply.
+  // The tracker marks a send-up at the edge after its slot is shown served,
+  // and a parent's answer to the partial can reach its upward query only
+  // some cycles after the last beat is taken on the wire. A send-up still
+  // unclaimed when its last beat leaves must therefore be shown at least a
+  // cycle before. Returns the cycles from the first showing to the last
+  // beat, or -1 when the rule does not apply.
   function automatic int served_margin(input int id);
     if (jobs[id].job.kind != JOB_UP || !jobs[id].prepared || jobs[id].orphan ||
         jobs[id].total == 0 || jobs[id].received != jobs[id].total ||
         jobs[id].claim_cycle < jobs[id].last_wire)
       return -1;
-    if (jobs[id].served_cycle < 0 || jobs[id].served_cycle > jobs[id].last_wire)
+    if (jobs[id].served_cycle < 0 || jobs[id].served_cycle >= jobs[id].last_wire)
       fail($sformatf("send-up %0d unclaimed at its last beat (cycle %0d), first served report at %0d",
                      id, jobs[id].last_wire, jobs[id].served_cycle));
     return jobs[id].last_wire - jobs[id].served_cycle;
@@ -887,6 +889,11 @@ module tb_kin_egress;
             sent_beats[port]++;
           end
           if (jobs[packet_id[port][vc]].wire_cycle < 0) begin
+            // A slot is shown served in the cycle its header is taken at the earliest
+            if (jobs[packet_id[port][vc]].served_cycle >= 0 &&
+                jobs[packet_id[port][vc]].served_cycle < cyc)
+              fail($sformatf("send-up of entry %0d reported served before its header",
+                             jobs[packet_id[port][vc]].job.entry));
             jobs[packet_id[port][vc]].wire_cycle = cyc;
           end
           jobs[packet_id[port][vc]].wire_beats++;
@@ -2409,9 +2416,9 @@ module tb_kin_egress;
   // ---------------------------------------------------------------------------
   // One-beat send-ups on idle ports with tready high end their emission as
   // early as the lane allows, and the tracker's job comes 1 to 12 cycles
-  // after the last beat. Each report must be given by the cycle of the last
-  // beat, and the closest must come within a cycle of it, so that one more
-  // cycle of report delay would fail.
+  // after the last beat. Each slot must be shown served a cycle before the
+  // last beat at the latest, and the closest exactly a cycle before, so that
+  // one more cycle of delay would fail.
   task automatic step_served_timing(input int count);
     int tightest;
     int checked;
@@ -2478,7 +2485,7 @@ module tb_kin_egress;
       checked++;
     end
     check_jobs("served timing");
-    if (tightest > 1)
+    if (tightest != 1)
       fail($sformatf("served timing: reports at best %0d cycles before the last beat", tightest));
     $display("step served timing: %0d send-ups, report at best %0d cycles before the last beat", checked,
              tightest);

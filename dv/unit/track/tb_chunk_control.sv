@@ -95,6 +95,7 @@ module tb_chunk_control;
   logic                                                       served_valid;
   logic            [  ENTRY_W-1:0]                            served_entry;
   logic            [    SEQ_W-1:0]                            served_seq;
+  kin_served_t                                                served;
   logic                                                         cancel_valid;
   logic                                                         cancel_group;
   logic            [ENTRY_W-1:0]                                cancel_entry;
@@ -110,6 +111,14 @@ module tb_chunk_control;
   kin_error_t      [        1:0]                                error;
   logic                                                         result_final;
   logic                                                         timeout;
+
+  // The model of the replicator shows one ended slot at a time
+  always_comb begin
+    served          = '0;
+    served.valid[0] = served_valid;
+    served.entry[0] = served_entry;
+    served.seq[0]   = served_seq;
+  end
 
   kin_chunk_control u_dut (
       .i_clk             (clk),
@@ -164,9 +173,7 @@ module tb_chunk_control;
       .o_job_spared      (job_spared),
       .i_job_done_valid  (job_done_valid),
       .i_job_done_entry  (job_done_entry),
-      .i_served_valid    (served_valid),
-      .i_served_entry    (served_entry),
-      .i_served_seq      (served_seq),
+      .i_served          (served),
       .o_cancel_valid    (cancel_valid),
       .o_cancel_group    (cancel_group),
       .o_cancel_entry    (cancel_entry),
@@ -372,6 +379,15 @@ module tb_chunk_control;
   int unsigned served_q[$];
   int unsigned served_seqs[int];
   bit          up_held = 0;
+  // Served reports placed against the tracker's own send-up: in the cycle it
+  // is pushed, or in the cycle after the replicator takes it
+  int          served_on_push = -1;
+  int          served_after_take = -1;
+  int          served_late_at = -1;
+  int unsigned served_late_entry;
+  int unsigned served_late_seq;
+  int unsigned served_placed = 0;
+  int unsigned up_done_delay = 0;
   // Multicast lane ready only in the cycle of a cancel of this entry
   int          ready_on_cancel = -1;
   kin_job_t    jobs_seen[$];
@@ -993,6 +1009,28 @@ module tb_chunk_control;
       served_entry = ENTRY_W'(entry);
       served_seq   = SEQ_W'(served_seqs[entry]);
     end
+    if (!served_valid && served_on_push >= 0) begin
+      for (int port = 0; port < 2; port++) begin
+        if (u_dut.u_tracker.g_jobs[0].u_jobs.i_push_valid[port] &&
+            u_dut.u_tracker.g_jobs[0].u_jobs.i_push_job[port].kind == JOB_UP &&
+            u_dut.u_tracker.g_jobs[0].u_jobs.i_push_job[port].entry == ENTRY_W'(served_on_push)) begin
+          served_valid = 1'b1;
+          served_entry = ENTRY_W'(served_on_push);
+          served_seq   = u_dut.u_tracker.g_jobs[0].u_jobs.i_push_job[port].seq;
+          served_seqs[served_on_push] = served_seq;
+          served_on_push = -1;
+          served_placed++;
+          break;
+        end
+      end
+    end
+    if (!served_valid && served_late_at == int'(cycle)) begin
+      served_valid = 1'b1;
+      served_entry = ENTRY_W'(served_late_entry);
+      served_seq   = SEQ_W'(served_late_seq);
+      served_late_at = -1;
+      served_placed++;
+    end
 
     for (int bank = 0; bank < K; bank++) begin
       free_ready[bank]      = ($urandom_range(0, 99) < free_ready_pct);
@@ -1309,10 +1347,19 @@ module tb_chunk_control;
         int unsigned done_at;
         bit          served;
         j = job[lane];
+        if (lane == 0 && served_after_take >= 0 && j.kind == JOB_UP &&
+            j.entry == ENTRY_W'(served_after_take)) begin
+          served_seqs[j.entry] = j.seq;
+          served_late_entry    = j.entry;
+          served_late_seq      = j.seq;
+          served_late_at       = int'(cycle) + 1;
+          served_after_take    = -1;
+        end
         served = j.kind == JOB_UP && served_seqs.exists(j.entry) && served_seqs[j.entry] == j.seq;
         if ((lane == 0) != (j.kind inside {JOB_UP, JOB_RESEND, JOB_ACK_UP}))
           fail("job on the wrong lane");
         done_at = cycle + 4 + ((early_result && lane == 0) ? 40 : $urandom_range(0, 30));
+        if (lane == 0 && up_done_delay != 0) done_at = cycle + up_done_delay;
         rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
                           multicast: j.kind == JOB_MULTICAST, served: served});
         jobs_seen.push_back(j);
@@ -3769,6 +3816,77 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // The replicator reports a send-up served only in the cycle that the
+  // tracker pushes it, while the upward lane takes nothing, and another only
+  // in the cycle after the replicator took it, with its done held back. Each
+  // parent's result then comes at once and must be taken.
+  task automatic test_served_handover();
+    localparam int unsigned PUSHED = 476;
+    localparam int unsigned TAKEN = 477;
+    int unsigned waited;
+    int unsigned none;
+    int unsigned duplicates;
+    hold_results = 1;
+
+    // Report in the push cycle, job held at the queue output
+    up_held = 1;
+    install(PUSHED, 2, 0, 0, 1, 0, 0);
+    groups[PUSHED].chunks = 0;
+    served_on_push = int'(PUSHED * 8);
+    send_chunk(PUSHED, 0);
+    waited = 0;
+    while (!(job_valid[0] && job[0].kind == JOB_UP && job[0].entry == ENTRY_W'(PUSHED * 8))) begin
+      step();
+      if (++waited > 5000) fail("send-up of the pushed case never offered");
+    end
+    if (served_on_push >= 0 || served_placed != 1) fail("no report in the push cycle");
+    step(4);
+    none       = reason_count(DROP_NONE);
+    duplicates = reason_count(DROP_DUPLICATE);
+    send(make_req(PUSHED, 0, ctx_table[PUSHED].parent_child, KIND_RESULT, groups[PUSHED].count[0], 1));
+    wait_answers();
+    if (reason_count(DROP_DUPLICATE) != duplicates || reason_count(DROP_NONE) - none != 1 ||
+        resolved[PUSHED*8].state == M_PARTIAL)
+      fail("parent's result refused after a report in the push cycle of its send-up");
+    up_held = 0;
+
+    // Report in the cycle after the take, done held back
+    up_done_delay = 400;
+    install(TAKEN, 2, 0, 0, 1, 0, 0);
+    groups[TAKEN].chunks = 0;
+    served_after_take = int'(TAKEN * 8);
+    send_chunk(TAKEN, 0);
+    waited = 0;
+    while (served_placed != 2) begin
+      step();
+      if (++waited > 5000) fail("send-up of the taken case never taken");
+    end
+    step(2);
+    none       = reason_count(DROP_NONE);
+    duplicates = reason_count(DROP_DUPLICATE);
+    send(make_req(TAKEN, 0, ctx_table[TAKEN].parent_child, KIND_RESULT, groups[TAKEN].count[0], 1));
+    wait_answers();
+    if (reason_count(DROP_DUPLICATE) != duplicates || reason_count(DROP_NONE) - none != 1 ||
+        resolved[TAKEN*8].state == M_PARTIAL)
+      fail("parent's result refused after a report of its send-up already taken");
+    up_done_delay = 0;
+
+    result_q     = {};
+    result_q_at  = {};
+    hold_results = 0;
+    waited       = 0;
+    while (!(resolved[PUSHED*8].state inside {M_FINAL, M_DONE}) ||
+           !(resolved[TAKEN*8].state inside {M_FINAL, M_DONE})) begin
+      step();
+      if (++waited > 5000) fail("parent's results never became final");
+    end
+    groups[PUSHED].chunks   = 1;
+    groups[PUSHED].next_seq = 1;
+    groups[TAKEN].chunks    = 1;
+    groups[TAKEN].next_seq  = 1;
+    drain(20000);
+  endtask
+
   // Two non-root chunks send up while the upward lane takes no job, so both
   // send-ups hold a place. The replicator reports the second one served,
   // which gives its place back while it still waits in the queue. The first
@@ -4062,6 +4180,10 @@ module tb_chunk_control;
 
   initial begin
     wait (tests_go);
+    if (test_name == "served_handover") begin
+      test_served_handover();
+      tests_done = 1;
+    end
     if (test_name == "served_place") begin
       test_served_place();
       tests_done = 1;
@@ -4150,7 +4272,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "timeout_wait_load", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "served_handover", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "timeout_wait_load", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

@@ -55,3 +55,5 @@ $(eval $(call kin_test,track_sweep_phase,tb_chunk_control,$(TRACK_F),$(TRACK_SRC
 $(eval $(call kin_test,track_sweep_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=sweep_load,61))
 # A timed-out chunk of lane 1 waiting for a slot while headers wait on both lanes
 $(eval $(call kin_test,track_timeout_wait_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_load,62))
+# Parent's result after a served report in the push cycle or after the take
+$(eval $(call kin_test,track_served_handover,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_handover,63))
