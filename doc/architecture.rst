@@ -305,10 +305,10 @@ result has landed, and ``track_resend_abort`` that no mark acts after an abort a
 
 A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
 against the upward jobs of the four older operations still in flight, so a result never lands while an
-upward job of its entry can read the partial. A send-up that the replicator has reported served (section
-9.2) no longer counts, because it reads nothing more. The tracker's job can wait behind stalled ports long
-after its prepared job sent the partial, and a parent's result refused in that time was not brought again
-unless the children retransmitted (``top_ack_up_cancel``, ``track_served_result``).
+upward job of its entry can read the partial. A send-up that the replicator shows as served (section 9.2)
+no longer counts, because it reads nothing more. The tracker's job can wait behind stalled ports long after
+its prepared job sent the partial, and a parent's result refused in that time was not brought again unless
+the children retransmitted (``top_ack_up_cancel``, ``track_served_result``, ``track_served_handover``).
 A retransmission queues a resend only when the same check
 finds no upward job and the time count has advanced by 2 since the start time of the entry, which the
 resend then sets to the current count. The result start of a partial sets the start time 2 behind the
@@ -327,10 +327,11 @@ the handshakes and done pulses at the block's boundary. ``track_jobs_held`` hold
 and checks that a replay is refused while a send-up and an acknowledgement up still leave at once, and every
 unit test checks at its end that all places have returned.
 
-A send-up that the replicator reports served (section 9.2) gives its place back at the report, while it keeps
-its queue entry until it is absorbed. Its prepared job has read every beat by then, and the tracker's job
-reads nothing. The served mark follows the job into its record of jobs handed over, so neither the cancelled
-pop nor the done of a marked job returns the place again. A done of the entry that clears a marked record in
+A send-up that the replicator shows as served (section 9.2) gives its place back when it is marked, while it
+keeps its queue entry until it is absorbed. Its prepared job has read every beat by then, and the tracker's
+job reads nothing. The mark is taken at the push, in the queue or in the record of jobs handed over, and it
+follows the job from the queue into that record, so neither the cancelled pop nor the done of a marked job
+returns the place again. Up to four send-ups can be marked in one cycle, one for each prepared slot. A done of the entry that clears a marked record in
 place of another job's keeps that job's place a little longer, never less. On the upward queue
 ``a_places_held`` therefore allows the place count to fall below the queued and handed-over jobs, and the
 queue's own ``a_places`` subtracts the marked jobs exactly. ``track_served_place`` holds the upward lane with
@@ -1019,9 +1020,9 @@ table is free, and never before beat 0 is written. The tracker handles the same 
 can wait in the tracker's job queue for as long as the ports stall. The job is matched to the slot by entry
 and sequence. When the slot already holds its context, the job is absorbed: it is accepted but never queued,
 and its done is given when the prepared job's last beat leaves, or at once if that has happened. A send-up
-slot whose emission ends before the tracker's job arrives reports its entry and sequence to the tracker as
-served. While it waits it is reported again in turn with the other waiting slots, so a lone waiting slot is
-reported in every cycle, because a short result can end before the tracker's job is even queued. When the
+slot whose emission ends before the tracker's job arrives shows its entry and sequence to the tracker as
+served, in every cycle until the job is absorbed, because a short result can end before the tracker's job is
+even queued. When the
 slot still waits for its context (the lookup port is shared and can be busy), the slot is dropped and the
 tracker's job is queued as an ordinary job. A job is therefore never absorbed by a slot that its context
 lookup could still free without a done. A tracker job of another kind, entry or sequence is queued as
@@ -1087,29 +1088,53 @@ Before this, the ended slots let the job send its packet a second time.
 9.3 Served report timing
 ------------------------
 
-The report is chosen from the slot registers alone. The slot whose emission ended in the cycle before goes
-first, and otherwise the next waiting slot after the last one reported. The report therefore leaves two cycles
-after the end (cycle E, in which the last beat enters the lane's output register). The timing at the tracker
-is listed below for a parent that answers as soon as it has the last beat.
+The four send-up slots show their state side by side, each with a valid bit, an entry and a sequence taken
+from the slot registers alone, because the absorb check depends on the tracker's job input. The tracker's
+upward job queue compares every shown slot with the two pushes of the cycle, its 16 queued jobs and its 16
+records of jobs handed over, and marks the send-up of the same entry and sequence at the next edge. No slot
+waits for a turn, so the delay is bounded whatever the number of ended slots and wherever the job waits. The
+timing at the tracker is listed below for a parent that answers as soon as it has the last beat.
 
 =====  ===========================================================================================
 Cycle  Event
 =====  ===========================================================================================
-E      Emission ends in the lane
-E+2    Last beat taken on the wire at the earliest, served report at the tracker's job queue
-E+3    Queued send-up marked served, no longer counted by the upward query
+E      Emission ends in the lane (last beat into the lane's output register)
+E+1    Slot shown as served at the tracker's job queue, header taken on the wire at the earliest
+E+2    Send-up marked served, no longer counted by the upward query, last beat taken on the wire
+       at the earliest
 E+3    Parent's result header taken on a receive port at the earliest
-E+5    A send-up that left the queue before the report (by E+1) is absorbed on arrival, and its
-       done has cleared it from the jobs in flight, when no other job of the lane ends meanwhile
 E+7    Parent's result at s3, where the upward query is read, at the earliest
 =====  ===========================================================================================
 
-The report thus reaches the tracker before any answer to the partial can be decided, with 4 cycles to spare
-for a queued send-up and 2 for one in flight. A send-up that the tracker queues after the end is marked at most
-two cycles after it is queued while its slot waits alone. ``egress_served_timing`` sends one-beat send-ups on
-idle ports with the tracker's job 1 to 12 cycles after the last beat, and requires every report by the cycle
-of the last beat on the wire and the closest within one cycle of it, so one more cycle of delay fails. The
-prepared step of ``egress_unit`` and ``egress_random`` applies the same check.
+A send-up that the tracker pushes after E is marked at its push and never answers the upward query from
+the job queue. A send-up that reaches the lane before E is absorbed by its slot and counts as a reader until
+the done that the slot gives at the end of its emission. One that reaches the lane after E is absorbed while
+the slot is shown, and its record of jobs handed over is marked at that edge unless it was marked before.
+The queue therefore counts a send-up whose prepared job has ended for at most the one cycle in which the slot
+is first shown, which ``a_served_bound`` asserts for each slot, and the mark comes 5 cycles before the
+earliest s3 of an answer. A group cancel takes the slot out of the view in the next cycle, and a job marked
+in the cancel cycle leaves the queue cancelled without returning its place twice.
+
+The tracker lane itself still counts the send-up while the result-start operation that produces it is in the
+stages after s4 or in the lane's job register, before the push, because the view is not compared there. A
+result start held back in selection delays the push, and a parent's answer that reaches s4 while the
+operation is still in those stages is refused.
+
+Resends and acknowledgements up are never prepared. A resend counts as a reader until its done, which the lane
+gives in the cycle after its emission ends ahead of every other done, so it holds off a parent's result only
+while it reads the partial. A done carries only the entry, and it clears a marked record of the entry first.
+When a resend and a marked send-up of the same entry are both handed over, the resend's done can clear the
+send-up's record, and the resend's record then counts until the send-up's own done, which waits behind the
+ends of other jobs of the lane.
+
+``egress_served_timing`` sends one-beat send-ups on idle ports with the tracker's job 1 to 12 cycles after
+the last beat, and requires every slot shown at least one cycle before its last beat on the wire and the
+closest exactly one cycle before, so one more cycle of delay fails. The prepared step of ``egress_unit`` and
+``egress_random`` applies the same check, and every egress test requires a slot shown no earlier than the
+cycle its header is taken. ``track_served_handover`` shows a slot only in the cycle the tracker pushes its
+send-up, with the upward lane held, and another only in the cycle after the replicator took its send-up, with
+the done held back 400 cycles. Both parents' results must be taken, and both were refused as ``DUPLICATE``
+while the slots were reported one at a time in rotation and matched against queued jobs only.
 
 10. Control and status
 ======================

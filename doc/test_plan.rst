@@ -395,6 +395,9 @@ track_free_spared         Both children acknowledge a root result whose multicas
 track_served_place        Two non-root chunks send up while the upward lane takes no job. The second send-up
                           is reported served, and its place must return within 8 cycles while the first keeps
                           its own. Every place must return once the lane runs again.
+track_served_handover     A send-up is shown served only in the cycle the tracker pushes it, with the upward
+                          lane held, and another only in the cycle after the replicator takes it, with its
+                          done held back 400 cycles. Each parent's result, sent at once, must be taken.
 track_spare_handover      A root multicast waits at the head of the job queue while another is held at its
                           output. The replicator takes the held job in the cycle of the cancel of the completed
                           entry, and the multicast handed over in that cycle must be marked as spared.
