@@ -1475,6 +1475,27 @@ SYN_MEMORY=6000 SYN_CORES=2``. Chunk control meets by 26 ps at the slow corner a
 buffers), measured by ``make synth SYN_TOP=kin_chunk_control SYN_NAME=chunk_control
 SYN_FILELIST=rtl/kin_top.f SYN_MEMORY=6000 SYN_CORES=2``. The two runs took 446 and 672 s.
 
+Commit d9f81e6 replaces the rotating served report with the view of all four send-up slots (section 9.3),
+and the tracker's upward queue compares each slot with its pushes, queued jobs and records of jobs handed
+over. The two blocks were measured again with the commands above, before placement, as listed below.
+
+=================  =========  ==========  =======  =======  =======  ==========================================
+Block              Cells      Area (um2)  SS (ps)  FF (ps)  Failing  Worst path
+=================  =========  ==========  =======  =======  =======  ==========================================
+kin_tracker        143,351    54,889      +80      +459     0        ``i_job_done_entry`` to lane 0 queue
+                                                                     ``o_places``
+kin_replicator     100,454    13,410      +196     +602     0        ``i_job`` into lane 0 emit FIFO
+=================  =========  ==========  =======  =======  =======  ==========================================
+
+The tracker has about 15,000 cells more than in the run above. The commit adds 136 compares of 29 bits, and a
+sequence and a kind bit to each of the 16 records of jobs handed over. Its worst path now runs from the done
+entry through the done match, which keeps a record cleared in the cycle from being marked, and the count
+of new marks into the place count (31 levels, 10 of them buffers). The replicator loses the report's
+rotation and registers, and its worst path is the job input through the absorb check into the emit FIFO
+(33 levels, 17 of them buffers), as before. The runs took 524 and 808 s, the second mostly waiting for the
+synthesis lock, and the flow peaked at 624 and 307 MB. Chunk control, which holds the tracker, and the
+engine were not synthesized on this revision.
+
 11.3 Slot allocator
 -------------------
 
