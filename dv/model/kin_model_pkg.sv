@@ -2028,11 +2028,13 @@ package kin_model_pkg;
     endfunction
 
     // True while a send-up or resend of the entry may still read the partial,
-    // judged at the first beat of a packet
+    // judged at the first beat of a packet. A job whose last beat left in the
+    // cycle of that first beat has read the whole partial before the header
+    // is decided, so it no longer counts.
     function automatic bit partial_busy(kin_entry entry, input longint first_cycle);
       foreach (entry.jobs[j]) begin
         if (entry.jobs[j].kind != JOB_SEND_UP && entry.jobs[j].kind != JOB_RESEND) continue;
-        if (job_required(entry.jobs[j]) || entry.jobs[j].end_cycle >= first_cycle) return 1'b1;
+        if (job_required(entry.jobs[j]) || entry.jobs[j].end_cycle > first_cycle) return 1'b1;
       end
       return 1'b0;
     endfunction

@@ -1042,6 +1042,7 @@ module tb_kin_top;
   `KIN_TOP_TEST("retire_partial",           test_retire_partial())
   `KIN_TOP_TEST("ack_up_port",              test_ack_up_port())
   `KIN_TOP_TEST("result_after_partial",     test_result_after_partial())
+  `KIN_TOP_TEST("result_prompt",            test_result_prompt())
 
 `undef KIN_TOP_TEST
 

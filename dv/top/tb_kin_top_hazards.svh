@@ -810,3 +810,245 @@ task automatic test_result_after_partial();
   $display("result after partial: %0d results from the parent, %0d dropped as DUPLICATE, model %0d",
            results_from_parent, duplicates, duplicates_model);
 endtask
+
+// -----------------------------------------------------------------------------
+// Parent's result a set number of cycles after each partial
+// -----------------------------------------------------------------------------
+// A non-root group of 1 to 8 children runs chunks s, s + 1 and s + 2. Every
+// child queues its three contributions in three consecutive cycles, each
+// child on its own port. The parent starts its result for each chunk k cycles
+// after the last beat of that chunk's partial, for k = 0 to 8, with partials
+// of 1 and 32 payload beats. No child retransmits, so a refused result is
+// never brought again. Every result must be taken, multicast to every child
+// and acknowledged up, with no DUPLICATE counted or logged. Each run starts
+// from reset, so the runs after a refused result still count.
+localparam int PROMPT_CHUNKS   = 3;
+localparam int PROMPT_DELAYS   = 9;
+localparam int PROMPT_ATTEMPTS = 3;
+localparam int PROMPT_SETTLE   = 400;
+localparam int PROMPT_LIMIT    = 4000;
+localparam int PROMPT_RESERVE  = ENTRIES_PER_GROUP * MAX_BEATS;
+
+// Last beat of the partial of one chunk: the cycle it was taken once the
+// monitor holds the partial, or else the cycle it will be taken when the
+// partial's next beat is on the wire with tready high, assuming no beat of
+// the other channel comes between. Returns -1 while the partial is not seen.
+function automatic longint prompt_last_beat(input int g, input int seq, input int total);
+  int        port;
+  int        taken;
+  kin_packet packet;
+  kin_hdr_t  hdr;
+  port = seq % NUM_PORTS;
+  foreach (mon[port].received[i]) begin
+    packet = mon[port].received[i];
+    if (packet.hdr.kind == KIND_CONTRIB && int'(packet.hdr.group) == g && int'(packet.hdr.seq) == seq) begin
+      return packet.last_cycle;
+    end
+  end
+  packet = mon[port].assembling[VC_CONTRIB];
+  taken  = 0;
+  if (packet != null) begin
+    if (packet.hdr.kind != KIND_CONTRIB || int'(packet.hdr.group) != g || int'(packet.hdr.seq) != seq) return -1;
+    taken = packet.data.size();
+  end
+  if (tx_tvalid[port] !== 1'b1 || tx_tready[port] !== 1'b1 || tx_tuser[port].vc !== 1'(VC_CONTRIB)) return -1;
+  if (taken == 0) begin
+    hdr = tx_tdata[port][HDR_W-1:0];
+    if (hdr.kind != KIND_CONTRIB || int'(hdr.group) != g || int'(hdr.seq) != seq) return -1;
+  end
+  return cycle + total - taken;
+endfunction
+
+// Partials and acknowledgements sent up, from the packets the testbench has
+// taken from the monitors
+function automatic void prompt_watch(input int g, input int seq[PROMPT_CHUNKS], ref longint last_beat[PROMPT_CHUNKS],
+                                     ref int acks[PROMPT_CHUNKS]);
+  engine_in.delete();
+  engine_in_outcome.delete();
+  while (engine_out.size() != 0) begin
+    kin_packet packet;
+    packet = engine_out.pop_front();
+    if (int'(packet.hdr.group) != g) continue;
+    for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+      if (int'(packet.hdr.seq) != seq[j]) continue;
+      if (packet.hdr.kind == KIND_CONTRIB && last_beat[j] < 0) last_beat[j] = packet.last_cycle;
+      if (packet.hdr.kind == KIND_ACK) acks[j]++;
+    end
+  end
+endfunction
+
+function automatic string prompt_chunk_name(input int j);
+  return (j == 0) ? "s" : $sformatf("s + %0d", j);
+endfunction
+
+// One run from reset. Each answer is handed to the driver two cycles before
+// its first beat is due, because the driver offers a beat in the cycle after
+// it is given a packet. Returns the measured k of every chunk and a line for
+// every chunk whose result was not taken, multicast and acknowledged.
+task automatic prompt_run(input int g, kin_context ctx, input int count, input int target,
+                          output longint delay[PROMPT_CHUNKS], ref string refused[$]);
+  kin_packet   answer[PROMPT_CHUNKS];
+  longint      last_beat[PROMPT_CHUNKS];
+  int          acks[PROMPT_CHUNKS];
+  int          seq[PROMPT_CHUNKS];
+  int          total;
+  int          beats;
+  longint      deadline;
+  logic [31:0] value;
+  logic [31:0] entry;
+  logic [31:0] sequence_word;
+  string       logged[PROMPT_CHUNKS];
+  bit          clean;
+
+  restart_engine();
+  install(g, ctx, CST_OK);
+  traffic_hooks = 1'b1;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  beats = beats_of(count, ctx.dtype);
+  total = 1 + beats;
+  for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+    seq[j]       = (ctx.start_seq + j) & 16'hFFFF;
+    answer[j]    = null;
+    last_beat[j] = -1;
+    acks[j]      = 0;
+    delay[j]     = -1;
+    logged[j]    = "";
+  end
+
+  // Contributions of the three chunks in consecutive cycles
+  for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+    @(negedge clk);
+    for (int c = 0; c < ctx.children; c++) send(contribution(g, seq[j], c, count));
+  end
+
+  // Answers k cycles after each partial's last beat
+  deadline = cycle + PROMPT_LIMIT;
+  forever begin
+    bit sent;
+    @(negedge clk);
+    prompt_watch(g, seq, last_beat, acks);
+    sent = 1'b1;
+    for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+      longint due;
+      if (answer[j] != null) continue;
+      sent = 1'b0;
+      due  = (last_beat[j] >= 0) ? last_beat[j] : prompt_last_beat(g, seq[j], total);
+      if (due < 0 || cycle < due + target - 2) continue;
+      answer[j] = parent_result(g, seq[j], count);
+      send(answer[j]);
+    end
+    if (sent && drivers_idle()) break;
+    if (cycle > deadline) begin
+      kin_fail($sformatf("%0d-beat partials, %0d children: not every partial was sent up within %0d cycles (last beats %0d %0d %0d)",
+                         beats, ctx.children, PROMPT_LIMIT, last_beat[0], last_beat[1], last_beat[2]));
+    end
+  end
+  repeat (PROMPT_SETTLE) begin
+    @(negedge clk);
+    prompt_watch(g, seq, last_beat, acks);
+  end
+  for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+    if (last_beat[j] < 0) kin_fail($sformatf("partial of chunk %s (sequence %0d) never seen", prompt_chunk_name(j),
+                                             seq[j]));
+    delay[j] = answer[j].first_cycle - last_beat[j];
+  end
+
+  // Refusals in the error log
+  host.read(host.REG_ERRLOG_STATUS, value);
+  for (int i = 0; i < value[4:0]; i++) begin
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i), entry);
+    host.read(host.REG_ERRLOG_ENTRY + 16'(8 * i + 4), sequence_word);
+    for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+      if (int'(entry[25:16]) != g || int'(sequence_word[15:0]) != seq[j]) continue;
+      logged[j] = {logged[j], $sformatf(", error log %s port %0d child %0d", drop_name(entry[3:0]), entry[6:4],
+                                        entry[12:8])};
+    end
+  end
+
+  // Every result taken, multicast and acknowledged up
+  clean = 1'b1;
+  for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+    logic [31:0] duplicates;
+    int          held;
+    held = 0;
+    for (int c = 0; c < ctx.children; c++) if (host_holds(g, seq[j], c)) held++;
+    host.port_count(answer[j].port, DROP_DUPLICATE, duplicates);
+    if (held == ctx.children && acks[j] == 1 && duplicates == 0 && logged[j] == "") continue;
+    clean = 1'b0;
+    if (delay[j] < 0) continue;
+    refused.push_back($sformatf("k %0d, %0d-beat partials, %0d children, opcode %0d type %0d, chunk %s (group %0d sequence %0d): multicast to %0d of %0d children, %0d acknowledgements up, PORT_COUNT[DUPLICATE] %0d on port %0d%s",
+                                delay[j], beats, ctx.children, ctx.opcode, ctx.dtype, prompt_chunk_name(j), g,
+                                seq[j], held, ctx.children, acks[j], duplicates, answer[j].port, logged[j]));
+  end
+
+  // Counters, log and pool against the model when nothing was refused
+  if (clean) begin
+    drain(5000);
+    check_counters();
+    check_errlog();
+  end
+  traffic_hooks = 1'b0;
+endtask
+
+task automatic test_result_prompt();
+  string refused[$];
+  string missed[$];
+  bit    covered[2][PROMPT_CHUNKS][PROMPT_DELAYS];
+  int    payload[2];
+  int    layouts;
+  int    runs;
+  payload = '{1, MAX_BEATS};
+  layouts = 3;
+  void'($value$plusargs("layouts=%d", layouts));
+  runs = 0;
+  foreach (covered[b, j, k]) covered[b][j][k] = 1'b0;
+
+  // Channels taken in turn, so that an answer's first beat is not held back
+  // by a random choice against a contribution on the same port
+  for (int p = 0; p < NUM_PORTS; p++) drv[p].random_vc = 1'b0;
+
+  for (int b = 0; b < 2; b++) begin
+    for (int n = 0; n < layouts; n++) begin
+      kin_context ctx;
+      int         g;
+      int         children;
+      int         count;
+      g        = 810 + layouts * b + n;
+      children = (n == 0) ? 1 : ((n == 1) ? NUM_PORTS : int'($urandom_range(NUM_PORTS - 1, 2)));
+      ctx      = nonroot_context(children, $urandom_range(OP_MAX), $urandom_range(DT_INT32), $urandom_range(15, 1),
+                                 $urandom_range(65535), PROMPT_RESERVE, $urandom_range(63),
+                                 $urandom_range(MAX_CHILDREN - 1));
+      count    = random_count(ctx.dtype, payload[b]);
+      for (int target = 0; target < PROMPT_DELAYS; target++) begin
+        for (int attempt = 0; attempt < PROMPT_ATTEMPTS; attempt++) begin
+          longint delay[PROMPT_CHUNKS];
+          bit     done;
+          prompt_run(g, ctx, count, target, delay, refused);
+          runs++;
+          done = 1'b1;
+          for (int j = 0; j < PROMPT_CHUNKS; j++) begin
+            if (delay[j] >= 0 && delay[j] < PROMPT_DELAYS) covered[b][j][delay[j]] = 1'b1;
+            if (!covered[b][j][target]) done = 1'b0;
+          end
+          if (done) break;
+        end
+      end
+    end
+  end
+
+  // Every k reached for every chunk and partial length
+  foreach (covered[b, j, k]) begin
+    if (!covered[b][j][k]) missed.push_back($sformatf("k %0d chunk %s %0d-beat", k, prompt_chunk_name(j), payload[b]));
+  end
+  $display("result prompt: %0d runs, %0d answers, %0d refused, %0d timings not reached", runs,
+           runs * PROMPT_CHUNKS, refused.size(), missed.size());
+  foreach (refused[i]) $display("result prompt: refused: %s", refused[i]);
+  foreach (missed[i]) $display("result prompt: not reached: %s", missed[i]);
+  if (refused.size() != 0) begin
+    kin_fail($sformatf("parent's result not taken: %s (%0d of %0d answers)", refused[0], refused.size(),
+                       runs * PROMPT_CHUNKS));
+  end
+  if (missed.size() != 0) kin_fail($sformatf("answer timing not reached: %s (%0d in all)", missed[0], missed.size()));
+endtask

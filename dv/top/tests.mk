@@ -97,6 +97,10 @@ $(eval $(call kin_test,top_result_after_partial,tb_kin_top,rtl/kin_top.f,$(TOP_S
 $(eval $(call kin_test,top_retire_partial,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=retire_partial,188,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_ack_up_port,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=ack_up_port,189,$(TOP_VFLAGS)))
 
+# The parent's result 0 to 8 cycles after each of three partials sent up
+# back to back, with children that never retransmit
+$(eval $(call kin_test,top_result_prompt,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_prompt,198,$(TOP_VFLAGS)))
+
 # Measurements, each printing its figure and its loss account. The
 # throughput, 32-child and skew targets are measured with hosts that
 # acknowledge every result on receipt.
