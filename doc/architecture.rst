@@ -1107,8 +1107,8 @@ E+7    Parent's result at s3, where the upward query is read, at the earliest
 =====  ===========================================================================================
 
 A send-up that the tracker pushes after E is marked at its push and never answers the upward query from
-the job queue. A send-up that reaches the lane before E is absorbed by its slot and counts as a reader until
-the done that the slot gives at the end of its emission. One that reaches the lane after E is absorbed while
+the job queue. A send-up that reaches the lane before E is absorbed by its slot, or runs from the lane's
+queue when the slot still waits for its context, and counts as a reader until its done. One that reaches the lane after E is absorbed while
 the slot is shown, and its record of jobs handed over is marked at that edge unless it was marked before.
 The queue therefore counts a send-up whose prepared job has ended for at most the one cycle in which the slot
 is first shown, which ``a_served_bound`` asserts for each slot, and the mark comes 5 cycles before the
@@ -1122,7 +1122,7 @@ operation is still in those stages is refused.
 
 Resends and acknowledgements up are never prepared. A resend counts as a reader until its done, which the lane
 gives in the cycle after its emission ends ahead of every other done, so it holds off a parent's result only
-while it reads the partial. A done carries only the entry, and it clears a marked record of the entry first.
+while it reads the partial and for one cycle after. A done carries only the entry, and it clears a marked record of the entry first.
 When a resend and a marked send-up of the same entry are both handed over, the resend's done can clear the
 send-up's record, and the resend's record then counts until the send-up's own done, which waits behind the
 ends of other jobs of the lane.
@@ -1133,8 +1133,7 @@ closest exactly one cycle before, so one more cycle of delay fails. The prepared
 ``egress_random`` applies the same check, and every egress test requires a slot shown no earlier than the
 cycle its header is taken. ``track_served_handover`` shows a slot only in the cycle the tracker pushes its
 send-up, with the upward lane held, and another only in the cycle after the replicator took its send-up, with
-the done held back 400 cycles. Both parents' results must be taken, and both were refused as ``DUPLICATE``
-while the slots were reported one at a time in rotation and matched against queued jobs only.
+the done held back 400 cycles. Both parents' results must be taken.
 
 10. Control and status
 ======================
