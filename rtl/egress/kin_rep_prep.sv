@@ -344,12 +344,17 @@ module kin_rep_prep
   // absorbed, so that the job is marked served wherever it waits, and no
   // rotation can pass over it. The view is taken from the slot registers
   // alone, because the absorb check depends on the job input.
+  // A slot absorbed after its end stays shown until its done is taken, and
+  // the done reaches the tracker a cycle later. A done that meets a shown slot
+  // is therefore never that slot's own, which lets the tracker clear the
+  // record of the job that really ended.
   always_comb begin
     o_served = '0;
     for (int slot = 0; slot < DEPTH; slot++) begin
-      o_served.valid[slot] = (state_r[slot] == PS_ENDED) && !orphan_r[slot];
+      o_served.valid[slot] = ((state_r[slot] == PS_ENDED) && !orphan_r[slot]) ||
+          (state_r[slot] == PS_DONE);
       o_served.entry[slot] = job_r[slot].job.entry;
-      o_served.seq[slot]   = job_r[slot].job.seq;
+      o_served.seq[slot] = job_r[slot].job.seq;
     end
   end
 

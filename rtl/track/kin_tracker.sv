@@ -113,6 +113,7 @@ module kin_tracker
         .o_extra_take    (o_extra_take[lane]),
         .o_up_query_entry(up_query_entry[lane]),
         .i_up_query_busy (lane_query_busy[0][lane]),
+        .i_served        (i_served),
         .o_lookup_valid  (o_lookup_valid[lane]),
         .o_lookup_group  (o_lookup_group[lane]),
         .i_lookup_ctx    (i_lookup_ctx[lane]),

@@ -90,7 +90,7 @@ module kin_tracker_jobs
   logic     [QUEUE_DEPTH-1:0] served_hit;
   logic     [            1:0] push_served;
   logic     [ SENT_DEPTH-1:0] sent_hit;
-  logic     [ SENT_DEPTH-1:0] sent_clear;
+  logic     [ SENT_DEPTH-1:0] sent_shown;
   logic     [QUEUE_DEPTH-1:0] spare_hit;
   logic     [    MARKS_W-1:0] served_return;
   logic                       cancel_return;
@@ -110,11 +110,14 @@ module kin_tracker_jobs
       .o_index(sent_free_index)
   );
 
-  // A done of the entry clears a served send-up first. Either the done is its
-  // own, or the other job ended and only stays counted a little longer.
+  // A done carries only the entry. A send-up whose slot is shown served has
+  // not had its done yet, so the done never clears its record. Of the other
+  // records of the entry a marked one goes first. Either the done is its own,
+  // or the other job ended and only stays counted a little longer.
   always_comb begin
     for (int slot = 0; slot < SENT_DEPTH; slot++) begin
-      entry_done[slot] = sent_valid_r[slot] && (sent_entry_r[slot] == i_done_entry);
+      entry_done[slot] = sent_valid_r[slot] && (sent_entry_r[slot] == i_done_entry) &&
+          !sent_shown[slot];
     end
     done_match = ((entry_done & sent_served_r) != '0) ? (entry_done & sent_served_r) : entry_done;
   end
@@ -158,16 +161,14 @@ module kin_tracker_jobs
   // bring it again. Each ended slot is matched against the pushes of the
   // cycle, the queue and the jobs handed over, so the job is marked at the
   // edge after its slot is first shown ended, or at its push if later.
+  // A record cleared by a done is never shown, so a mark and a done never
+  // meet on one record.
   logic [PREP_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_tag;
   logic [PREP_DEPTH-1:0][            1:0] push_tag;
   logic [PREP_DEPTH-1:0][ SENT_DEPTH-1:0] sent_tag;
   logic [PREP_DEPTH-1:0]                  new_mark;
-  logic [PREP_DEPTH-1:0]                  unmarked;
 
   always_comb begin
-    for (int slot = 0; slot < SENT_DEPTH; slot++) begin
-      sent_clear[slot] = i_done_valid && done_found && (done_index == SENT_W'(slot));
-    end
     for (int tag = 0; tag < PREP_DEPTH; tag++) begin
       for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
         queue_tag[tag][slot] = i_served.valid[tag] && slot_valid_r[slot] && !slot_cancel_r[slot] &&
@@ -183,19 +184,18 @@ module kin_tracker_jobs
         sent_tag[tag][slot] = i_served.valid[tag] && sent_valid_r[slot] && sent_up_r[slot] &&
             sent_entry_r[slot] == i_served.entry[tag] && sent_seq_r[slot] == i_served.seq[tag];
       end
-      unmarked[tag] = ((queue_tag[tag] & ~slot_served_r) != '0) || (push_tag[tag] != '0) ||
-          ((sent_tag[tag] & ~sent_served_r) != '0);
       new_mark[tag] = ((queue_tag[tag] & ~slot_served_r) != '0) || (push_tag[tag] != '0) ||
-          ((sent_tag[tag] & ~sent_served_r & ~sent_clear) != '0);
+          ((sent_tag[tag] & ~sent_served_r) != '0);
     end
     served_hit  = '0;
     push_served = '0;
-    sent_hit    = '0;
+    sent_shown  = '0;
     for (int tag = 0; tag < PREP_DEPTH; tag++) begin
       served_hit |= queue_tag[tag];
       push_served |= push_tag[tag];
-      sent_hit |= sent_tag[tag] & ~sent_served_r & ~sent_clear;
+      sent_shown |= sent_tag[tag];
     end
+    sent_hit = sent_shown & ~sent_served_r;
   end
 
   // A job handed over in the cycle of its entry's cancel takes the mark along
@@ -353,7 +353,7 @@ module kin_tracker_jobs
 
     a_served_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        unmarked[tag] |=> !(unmarked[tag] && $stable(
+        new_mark[tag] |=> !(new_mark[tag] && $stable(
         i_served.entry[tag]
     ) && $stable(
         i_served.seq[tag]

@@ -18,6 +18,8 @@ module kin_tracker_lane
     // upward jobs of an entry, queued or running
     output logic             [ENTRY_W-1:0] o_up_query_entry,
     input  logic                           i_up_query_busy,
+    // send-ups whose prepared jobs have ended
+    input  kin_served_t                    i_served,
     // context lookup
     output logic                           o_lookup_valid,
     output logic             [GROUP_W-1:0] o_lookup_group,
@@ -104,6 +106,7 @@ module kin_tracker_lane
   logic                            hit_far_r;
   logic                            hit_last_r;
   logic                            up_busy_r;
+  logic                            up_served_r;
 
   // s4 decision, kept to the write stage
   kin_entry_t                      decided_r          [5:LAST];
@@ -227,6 +230,29 @@ module kin_tracker_lane
   kin_drop_e                  group_reason;
   logic         [GROUP_W-1:0] group3;
 
+  // Upward jobs pushed now or in the write stage, less a send-up of the
+  // operation's own entry and sequence that its prepared job has sent
+  logic                       up_served3;
+  logic                       up_pushed3;
+  logic                       up_last3;
+
+  function automatic logic up_served(input kin_job_e kind, input logic [SEQ_W-1:0] job_seq,
+                                     input logic shown, input logic [SEQ_W-1:0] seq);
+    return shown && (kind == JOB_UP) && (job_seq == seq);
+  endfunction
+
+  always_comb begin
+    up_served3 = 1'b0;
+    for (int slot = 0; slot < PREP_DEPTH; slot++) begin
+      up_served3 |= i_served.valid[slot] && (i_served.entry[slot] == op_r[3].entry) &&
+          (i_served.seq[slot] == op_r[3].seq);
+    end
+    up_pushed3 = o_job_valid[0] && (o_job[0].entry == op_r[3].entry) &&
+        !up_served(o_job[0].kind, o_job[0].seq, up_served3, op_r[3].seq);
+    up_last3 = valid_r[LAST] && job_valid_r[LAST][0] && (op_r[LAST].entry == op_r[3].entry) &&
+        !up_served(job_r[LAST][0].kind, job_r[LAST][0].seq, up_served3, op_r[3].seq);
+  end
+
   assign ctx    = i_lookup_ctx;
   assign req3   = op_r[3].req;
   assign group3 = op_r[3].entry[ENTRY_W-1-:GROUP_W];
@@ -273,11 +299,11 @@ module kin_tracker_lane
     for (int child = 0; child < MAX_CHILDREN; child++) begin
       child_mask_r[4][child] <= (NCHILD_W'(child) < ctx.children);
     end
-    hit_near_r <= valid_r[4] && (op_r[4].entry == op_r[3].entry);
-    hit_far_r <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
-    hit_last_r <= valid_r[6] && (op_r[6].entry == op_r[3].entry);
-    up_busy_r  <= i_up_query_busy || (o_job_valid[0] && o_job[0].entry == op_r[3].entry) ||
-        (valid_r[LAST] && job_valid_r[LAST][0] && op_r[LAST].entry == op_r[3].entry);
+    hit_near_r  <= valid_r[4] && (op_r[4].entry == op_r[3].entry);
+    hit_far_r   <= valid_r[5] && (op_r[5].entry == op_r[3].entry);
+    hit_last_r  <= valid_r[6] && (op_r[6].entry == op_r[3].entry);
+    up_busy_r   <= i_up_query_busy || up_pushed3 || up_last3;
+    up_served_r <= up_served3;
     for (int stage = 5; stage <= LAST; stage++) begin
       root_r[stage]         <= root_r[stage-1];
       children_r[stage]     <= children_r[stage-1];
@@ -338,9 +364,19 @@ module kin_tracker_lane
   assign charge_pending = (hit_near_r && charge_r[5]) || (hit_far_r && charge_r[6]) ||
       (hit_last_r && charge_r[7]);
 
-  // Upward jobs that the query missed are still in the three stages ahead
-  assign up_busy  = up_busy_r || (hit_near_r && job_valid_r[5][0]) ||
-      (hit_far_r && job_valid_r[6][0]) || (hit_last_r && job_valid_r[7][0]);
+  // Upward jobs that the query missed are still in the three stages ahead.
+  // A result start's send-up that its prepared job has already sent reads
+  // nothing more, though the start can wait in selection and reach the job
+  // queue after the parent's answer.
+  always_comb begin
+    logic [LAST:5] ahead;
+    ahead   = {hit_last_r, hit_far_r, hit_near_r};
+    up_busy = up_busy_r;
+    for (int stage = 5; stage <= LAST; stage++) begin
+      up_busy |= ahead[stage] && job_valid_r[stage][0] &&
+          !up_served(job_r[stage][0].kind, job_r[stage][0].seq, up_served_r, op_r[4].seq);
+    end
+  end
 
   kin_tracker_classify u_classify (
       .i_op               (op_r[4]),

@@ -418,8 +418,10 @@ module tb_kin_egress;
   endfunction
 
   // A slot shown served names a prepared send-up whose tracker job has not
-  // come, and stays shown while that job stays away. A send-up whose group is
-  // aborted after it ended can still be shown until the cancel arrives.
+  // come, and stays shown while that job stays away. One whose job came after
+  // it was first shown, or after a cancel, stays shown until its done. A
+  // send-up whose group is aborted after it ended can still be shown until the
+  // cancel arrives.
   int served_reports = 0;
   int group_cancel_cycle[int];
 
@@ -445,7 +447,8 @@ module tb_kin_egress;
           id = outstanding[0][index];
           if (jobs[id].prepared && !jobs[id].orphan && jobs[id].job.kind == JOB_UP &&
               jobs[id].job.entry == served.entry[slot] && jobs[id].job.seq == served.seq[slot] &&
-              (!jobs[id].claimed || jobs[id].claim_cycle == cyc))
+              (!jobs[id].claimed || jobs[id].claim_cycle == cyc || jobs[id].optional ||
+               (jobs[id].served_cycle >= 0 && jobs[id].served_cycle <= jobs[id].claim_cycle)))
             found = id;
         end
         if (found < 0) begin
@@ -464,6 +467,43 @@ module tb_kin_egress;
           if (jobs[found].served_cycle < 0) jobs[found].served_cycle = cyc;
         end
         served_reports++;
+      end
+    end
+  end
+
+  // A done is never given while its own slot is still shown, because the
+  // tracker skips the records of shown slots when it clears a done. Sampled
+  // between edges, when the outstanding jobs still hold the one done now.
+  always @(negedge clk) begin
+    if (rst_n && done_valid[0]) begin
+      int hidden;
+      hidden = 0;
+      foreach (outstanding[0][index]) begin
+        int id;
+        id = outstanding[0][index];
+        if (int'(jobs[id].job.entry) == int'(done_entry[0]) &&
+            !(jobs[id].job.kind == JOB_UP && shown_served(jobs[id].job)))
+          hidden++;
+      end
+      if (hidden == 0)
+        fail($sformatf("done for entry %0d while every job of the entry is shown served",
+                       done_entry[0]));
+    end
+  end
+
+  // A send-up claimed after its slot was shown stays shown until its done
+  always @(negedge clk) begin
+    if (rst_n) begin
+      foreach (outstanding[0][index]) begin
+        int id;
+        id = outstanding[0][index];
+        if (jobs[id].prepared && jobs[id].job.kind == JOB_UP && !jobs[id].orphan &&
+            !jobs[id].optional && jobs[id].claimed && jobs[id].claim_cycle < cyc &&
+            jobs[id].served_cycle >= 0 && jobs[id].served_cycle <= jobs[id].claim_cycle &&
+            !shown_served(jobs[id].job) &&
+            !(done_valid[0] && int'(done_entry[0]) == int'(jobs[id].job.entry)))
+          fail($sformatf("send-up of entry %0d claimed after its end and not shown before its done",
+                         jobs[id].job.entry));
       end
     end
   end

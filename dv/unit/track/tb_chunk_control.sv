@@ -15,6 +15,7 @@ module tb_chunk_control;
   import kin_track_pkg::TIME_W;
   import kin_track_pkg::RES_DISC;
   import kin_track_pkg::LOP_PORT;
+  import kin_track_pkg::LOP_RES_START;
   import kin_track_pkg::RELEASE_DEPTH;
   import kin_track_pkg::JOB_SENT_DEPTH;
   import kin_track_pkg::ISSUE_FREE;
@@ -112,12 +113,21 @@ module tb_chunk_control;
   logic                                                         result_final;
   logic                                                         timeout;
 
-  // The model of the replicator shows one ended slot at a time
+  // The model of the replicator shows one ended slot at a time in slot 0, and
+  // one send-up in slot 1 from a given cycle until its done
+  logic view_valid;
+  int   view_entry = -1;
+  int   view_from;
+  bit   view_done;
+
   always_comb begin
     served          = '0;
     served.valid[0] = served_valid;
     served.entry[0] = served_entry;
     served.seq[0]   = served_seq;
+    served.valid[1] = view_valid;
+    served.entry[1] = ENTRY_W'(view_entry);
+    served.seq[1]   = '0;
   end
 
   kin_chunk_control u_dut (
@@ -388,6 +398,8 @@ module tb_chunk_control;
   int unsigned served_late_seq;
   int unsigned served_placed = 0;
   int unsigned up_done_delay = 0;
+  // Send-up whose done is held back
+  int          up_hold_entry = -1;
   // Multicast lane ready only in the cycle of a cancel of this entry
   int          ready_on_cancel = -1;
   kin_job_t    jobs_seen[$];
@@ -997,11 +1009,14 @@ module tb_chunk_control;
             !(hold_done[lane] && rep_q[index].multicast)) begin
           job_done_valid[lane] = 1'b1;
           job_done_entry[lane] = ENTRY_W'(rep_q[index].entry);
+          if (lane == 0 && rep_q[index].served && int'(rep_q[index].entry) == view_entry)
+            view_done = 1;
           rep_q.delete(index);
           break;
         end
       end
     end
+    view_valid = view_entry >= 0 && int'(cycle) >= view_from && !view_done;
 
     served_valid = (served_q.size() != 0);
     if (served_valid) begin
@@ -1360,6 +1375,7 @@ module tb_chunk_control;
           fail("job on the wrong lane");
         done_at = cycle + 4 + ((early_result && lane == 0) ? 40 : $urandom_range(0, 30));
         if (lane == 0 && up_done_delay != 0) done_at = cycle + up_done_delay;
+        if (lane == 0 && j.kind == JOB_UP && int'(j.entry) == up_hold_entry) done_at = cycle + 400;
         rep_q.push_back('{lane: lane, entry: j.entry, done_at: done_at,
                           multicast: j.kind == JOB_MULTICAST, served: served});
         jobs_seen.push_back(j);
@@ -3887,6 +3903,233 @@ module tb_chunk_control;
     drain(20000);
   endtask
 
+  // Result start and parent's answer on tracker lane 0
+  int probe_entry = -1;
+  int probe_start_s1;
+  int probe_answer_take;
+  int probe_answer_s4;
+
+  always @(posedge clk) begin
+    if (rst_n && probe_entry >= 0) begin
+      if (u_dut.u_tracker.g_lane[0].u_lane.valid_r[1] &&
+          u_dut.u_tracker.g_lane[0].u_lane.op_r[1].op == LOP_RES_START &&
+          int'(u_dut.u_tracker.g_lane[0].u_lane.op_r[1].entry) == probe_entry)
+        probe_start_s1 = int'(cycle) - 1;
+      if (adm_valid[0][1] && adm_ready[0][1] && adm_req[0][1].kind == 2'(KIND_RESULT) &&
+          int'(adm_req[0][1].group) == probe_entry / 8)
+        probe_answer_take = int'(cycle) - 1;
+      if (u_dut.u_tracker.g_lane[0].u_lane.valid_r[4] &&
+          u_dut.u_tracker.g_lane[0].u_lane.op_r[4].op == LOP_PORT &&
+          u_dut.u_tracker.g_lane[0].u_lane.op_r[4].req.kind == 2'(KIND_RESULT) &&
+          int'(u_dut.u_tracker.g_lane[0].u_lane.op_r[4].entry) == probe_entry)
+        probe_answer_s4 = int'(cycle) - 1;
+    end
+  end
+
+  // A one-beat partial's result start is held in selection behind forced
+  // sweeps that waiting headers left owed. The prepared send-up is shown
+  // served from 5 cycles after the result start, and the parent answers 0 to
+  // 6 cycles after the earliest last beat (6 cycles after the start), so the
+  // answer can reach s4 while the start is still in the later stages. Every
+  // answer must be taken, and some must have met the start in flight.
+  task automatic test_served_start();
+    localparam int unsigned FIRST = 600;
+    localparam int unsigned UNKNOWN = 1000;
+    int unsigned trial = 0;
+    int unsigned met = 0;
+    int unsigned met_first = 0;
+    int unsigned held = 0;
+    int unsigned waited;
+    hold_results    = 1;
+    start_delay_min = 5000;
+
+    for (int burst = 12; burst < 28; burst++) begin
+      for (int answer = 0; answer <= 6; answer++) begin
+        int unsigned group;
+        int unsigned entry;
+        int          start;
+        int          wait_cycles;
+        int          stage;
+        int unsigned none;
+        int unsigned duplicates;
+        bit          issued;
+        group = FIRST + trial;
+        entry = group * 8;
+        trial++;
+        install(group, 1, 0, 0, 1, 0, 0);
+        groups[group].chunks = 0;
+        send_chunk(group, 0);
+        waited = 0;
+        issued = 0;
+        while (!issued) begin
+          foreach (seq_q[index]) issued |= (seq_q[index].entry == entry && seq_q[index].issued);
+          step();
+          if (++waited > 5000) fail("served start: chunk never issued");
+        end
+        wait_answers();
+
+        // Headers on lane 0 from an unknown group, starting on an interval
+        waited = 0;
+        while (u_dut.u_recovery.interval_r != '0) begin
+          step();
+          if (++waited > 100) fail("served start: no sweep interval");
+        end
+        for (int index = 0; index < burst; index++)
+          send(make_req(UNKNOWN, 0, index % P, KIND_CONTRIB, 8, index % S));
+
+        // The start is given once two sweeps are owed
+        probe_entry    = int'(entry);
+        probe_start_s1 = -1;
+        waited         = 0;
+        while (u_dut.u_recovery.owed_r[0] != 2'd2 && waited < 60) begin
+          step();
+          #1;
+          waited++;
+        end
+        foreach (seq_q[index]) if (seq_q[index].entry == entry) seq_q[index].start_at = cycle;
+        step();
+        start           = int'(res_start_at[entry]);
+        view_entry      = int'(entry);
+        view_from       = start + 5;
+        view_done       = 0;
+        served_seqs[entry] = 0;
+        waited          = 0;
+        while (probe_start_s1 < 0) begin
+          step();
+          if (++waited > 100) fail("served start: result start never selected");
+        end
+        wait_cycles = probe_start_s1 - start - 1;
+        if (wait_cycles >= 2) held++;
+
+        // The answer, taken at the earliest last beat plus the answer delay
+        while (int'(cycle) < start + 6 + answer) step();
+        none       = reason_count(DROP_NONE);
+        duplicates = reason_count(DROP_DUPLICATE);
+        probe_answer_take = -1;
+        probe_answer_s4   = -1;
+        send(make_req(group, 0, ctx_table[group].parent_child, KIND_RESULT, groups[group].count[0], 1));
+        waited = 0;
+        while (probe_answer_s4 < 0) begin
+          step();
+          if (++waited > 200) fail("served start: answer never decided");
+        end
+        step(6);
+        wait_answers();
+        if (probe_answer_take < start + 6 || probe_answer_s4 < 0)
+          fail($sformatf("served start: answer taken at %0d, start at %0d", probe_answer_take, start));
+        stage = probe_answer_s4 - probe_start_s1 + 1;
+        if (stage >= 5 && stage <= 9) begin
+          met++;
+          if (probe_answer_take == start + 6) met_first++;
+        end
+        if (reason_count(DROP_DUPLICATE) != duplicates || reason_count(DROP_NONE) - none != 1 ||
+            resolved[entry].state == M_PARTIAL)
+          fail($sformatf({"served start: parent's result refused, start held %0d cycles, ",
+                          "answer %0d cycles after the last beat, start at stage %0d"},
+                         wait_cycles, probe_answer_take - start - 6, stage));
+
+        waited = 0;
+        while (!(resolved[entry].state inside {M_FINAL, M_DONE}) || !view_done) begin
+          step();
+          if (++waited > 5000) fail("served start: result never final");
+        end
+        view_entry  = -1;
+        probe_entry = -1;
+        groups[group].chunks   = 1;
+        groups[group].next_seq = 1;
+      end
+    end
+
+    $display("served start: %0d trials, %0d starts held 2 cycles or more, %0d answers met the start in flight, %0d of them at the last beat",
+             trial, held, met, met_first);
+    if (met_first == 0) fail("served start: no answer at the last beat met the start in flight");
+    start_delay_min = 8;
+    result_q        = {};
+    result_q_at     = {};
+    hold_results    = 0;
+    drain(20000);
+  endtask
+
+  // A resend of a partial runs beside its send-up, which the replicator took
+  // after its prepared job had ended and whose done it holds back. The resend's
+  // done must clear the resend's own record, because the send-up's slot is
+  // still shown, so the parent's result that follows is taken.
+  task automatic test_served_resend();
+    localparam int unsigned GROUP = 478;
+    localparam int unsigned ENTRY = GROUP * 8;
+    int unsigned waited;
+    int unsigned none;
+    int unsigned duplicates;
+    bit          resend_seen;
+    hold_results = 1;
+    up_held      = 1;
+    install(GROUP, 1, 0, 0, 1, 0, 0);
+    groups[GROUP].chunks = 0;
+    send_chunk(GROUP, 0);
+    waited = 0;
+    while (!(job_valid[0] && job[0].kind == JOB_UP && job[0].entry == ENTRY_W'(ENTRY))) begin
+      step();
+      if (++waited > 5000) fail("served resend: send-up never offered");
+    end
+
+    // The prepared job has ended, so the send-up no longer holds back a resend
+    served_seqs[ENTRY] = 0;
+    view_entry         = int'(ENTRY);
+    view_from          = int'(cycle);
+    view_done          = 0;
+    up_hold_entry      = int'(ENTRY);
+    resend_seen        = 0;
+    waited             = 0;
+    while (!resend_seen) begin
+      if (waited % 200 == 0)
+        send(make_req(GROUP, 0, 0, KIND_CONTRIB, groups[GROUP].count[0], stream_of(0, KIND_CONTRIB)));
+      step();
+      for (int port = 0; port < 2; port++)
+        resend_seen |= u_dut.u_tracker.g_jobs[0].u_jobs.i_push_valid[port] &&
+            u_dut.u_tracker.g_jobs[0].u_jobs.i_push_job[port].kind == JOB_RESEND &&
+            u_dut.u_tracker.g_jobs[0].u_jobs.i_push_job[port].entry == ENTRY_W'(ENTRY);
+      if (++waited > 20000) fail("served resend: no resend queued");
+    end
+    wait_answers();
+
+    // Both are handed over, and the resend is done first
+    up_held = 0;
+    waited  = 0;
+    while (jobs_of_group(GROUP) != 2) begin
+      step();
+      if (++waited > 1000) fail("served resend: jobs not taken");
+    end
+    waited = 0;
+    while (jobs_of_group(GROUP) != 1) begin
+      step();
+      if (++waited > 1000) fail("served resend: resend never done");
+    end
+    step(4);
+    if (view_done) fail("served resend: send-up done too early");
+    none       = reason_count(DROP_NONE);
+    duplicates = reason_count(DROP_DUPLICATE);
+    send(make_req(GROUP, 0, ctx_table[GROUP].parent_child, KIND_RESULT, groups[GROUP].count[0], 1));
+    wait_answers();
+    if (view_done) fail("served resend: send-up done before the answer");
+    if (reason_count(DROP_DUPLICATE) != duplicates || reason_count(DROP_NONE) - none != 1 ||
+        resolved[ENTRY].state == M_PARTIAL)
+      fail("served resend: parent's result refused after the resend's done");
+
+    waited = 0;
+    while (!(resolved[ENTRY].state inside {M_FINAL, M_DONE}) || !view_done) begin
+      step();
+      if (++waited > 5000) fail("served resend: result never final");
+    end
+    view_entry              = -1;
+    up_hold_entry           = -1;
+    result_q                = {};
+    result_q_at             = {};
+    hold_results            = 0;
+    groups[GROUP].chunks    = 1;
+    groups[GROUP].next_seq  = 1;
+    drain(20000);
+  endtask
+
   // Two non-root chunks send up while the upward lane takes no job, so both
   // send-ups hold a place. The replicator reports the second one served,
   // which gives its place back while it still waits in the queue. The first
@@ -4184,6 +4427,14 @@ module tb_chunk_control;
       test_served_handover();
       tests_done = 1;
     end
+    if (test_name == "served_start") begin
+      test_served_start();
+      tests_done = 1;
+    end
+    if (test_name == "served_resend") begin
+      test_served_resend();
+      tests_done = 1;
+    end
     if (test_name == "served_place") begin
       test_served_place();
       tests_done = 1;
@@ -4272,7 +4523,7 @@ module tb_chunk_control;
     send(make_req(3, 0, 0, KIND_CONTRIB, 8, 0));
     step(20);
 
-    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "served_handover", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "timeout_wait_load", "all"}))
+    if (!(test_name inside {"basic", "classes", "nonroot", "space", "timeout", "late", "timeout_full", "timeout_full_odd", "timeout_wait", "timeout_wait_late", "charge_places", "abort", "abort_stop", "retire", "retire_empty", "random", "queues", "event_bound", "start_bound", "replay_half", "jobs_held", "sweep_complete", "complete_chain", "free_reuse", "release_order", "charge", "follow_refused", "notice", "parent_notice", "late_result", "reset", "resend_abort", "resend_spacing", "parent_child", "start_blocked", "served_result", "served_handover", "served_start", "served_resend", "free_spared", "served_place", "spare_handover", "sweep_phase", "sweep_load", "timeout_wait_load", "all"}))
       fail({"unknown test ", test_name});
     tests_go = 1;
     wait (tests_done);

@@ -57,3 +57,7 @@ $(eval $(call kin_test,track_sweep_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC)
 $(eval $(call kin_test,track_timeout_wait_load,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=timeout_wait_load,62))
 # Parent's result after a served report in the push cycle or after the take
 $(eval $(call kin_test,track_served_handover,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_handover,63))
+# Parent's result while its send-up's result start is held in selection
+$(eval $(call kin_test,track_served_start,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_start,64))
+# Parent's result after a resend's done, beside a send-up whose done is held back
+$(eval $(call kin_test,track_served_resend,tb_chunk_control,$(TRACK_F),$(TRACK_SRC),+test=served_resend,65))
