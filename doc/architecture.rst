@@ -305,10 +305,11 @@ result has landed, and ``track_resend_abort`` that no mark acts after an abort a
 
 A parent's result is checked at s3 against the upward job queue (queued and running jobs) and, in s4,
 against the upward jobs of the four older operations still in flight, so a result never lands while an
-upward job of its entry can read the partial. A send-up that the replicator shows as served (section 9.2)
-no longer counts, because it reads nothing more. The tracker's job can wait behind stalled ports long after
+upward job of its entry can read the partial. A send-up that the replicator shows as served (section 9.3)
+no longer counts, in the queue or in the lane's later stages, because it reads nothing more. The tracker's job can wait behind stalled ports long after
 its prepared job sent the partial, and a parent's result refused in that time was not brought again unless
-the children retransmitted (``top_ack_up_cancel``, ``track_served_result``, ``track_served_handover``).
+the children retransmitted (``top_ack_up_cancel``, ``track_served_result``, ``track_served_handover``,
+``track_served_start``).
 A retransmission queues a resend only when the same check
 finds no upward job and the time count has advanced by 2 since the start time of the entry, which the
 resend then sets to the current count. The result start of a partial sets the start time 2 behind the
@@ -331,8 +332,9 @@ A send-up that the replicator shows as served (section 9.2) gives its place back
 keeps its queue entry until it is absorbed. Its prepared job has read every beat by then, and the tracker's
 job reads nothing. The mark is taken at the push, in the queue or in the record of jobs handed over, and it
 follows the job from the queue into that record, so neither the cancelled pop nor the done of a marked job
-returns the place again. Up to four send-ups can be marked in one cycle, one for each prepared slot. A done of the entry that clears a marked record in
-place of another job's keeps that job's place a little longer, never less. On the upward queue
+returns the place again. Up to four send-ups can be marked in one cycle, one for each prepared slot. A done
+of the entry that clears a marked record in place of another job's keeps that job's place a little longer,
+never less. On the upward queue
 ``a_places_held`` therefore allows the place count to fall below the queued and handed-over jobs, and the
 queue's own ``a_places`` subtracts the marked jobs exactly. ``track_served_place`` holds the upward lane with
 two send-ups in it, reports the second served, and requires one place taken within 8 cycles and every place
@@ -1089,51 +1091,75 @@ Before this, the ended slots let the job send its packet a second time.
 ------------------------
 
 The four send-up slots show their state side by side, each with a valid bit, an entry and a sequence taken
-from the slot registers alone, because the absorb check depends on the tracker's job input. The tracker's
-upward job queue compares every shown slot with the two pushes of the cycle, its 16 queued jobs and its 16
-records of jobs handed over, and marks the send-up of the same entry and sequence at the next edge. No slot
-waits for a turn, so the delay is bounded whatever the number of ended slots and wherever the job waits. The
-timing at the tracker is listed below for a parent that answers as soon as it has the last beat.
+from the slot registers alone, because the absorb check depends on the tracker's job input. A slot is shown
+from the cycle after its emission ends until its job is absorbed, and a slot that absorbs its job after the
+end stays shown until its done is taken. The tracker's upward job queue compares every shown slot with the
+two pushes of the cycle, its 16 queued jobs and its 16 records of jobs handed over, and marks the send-up of
+the same entry and sequence at the next edge. No slot waits for a turn, so the delay is bounded whatever the
+number of ended slots and wherever the job waits. The timing at the tracker is listed below for a parent that
+answers in the cycle its last beat is taken, which the interface allows.
 
 =====  ===========================================================================================
 Cycle  Event
 =====  ===========================================================================================
 E      Emission ends in the lane (last beat into the lane's output register)
-E+1    Slot shown as served at the tracker's job queue, header taken on the wire at the earliest
-E+2    Send-up marked served, no longer counted by the upward query, last beat taken on the wire
-       at the earliest
-E+3    Parent's result header taken on a receive port at the earliest
-E+7    Parent's result at s3, where the upward query is read, at the earliest
+E+1    Slot shown as served at the tracker, header taken on the wire at the earliest, done of a
+       send-up absorbed before E at the tracker
+E+2    Send-up marked served and no longer counted by the upward query, last beat taken on the
+       wire at the earliest, parent's result header taken on a receive port at the earliest
+E+6    Parent's result at s3, where the upward query is read, at the earliest
 =====  ===========================================================================================
 
-A send-up that the tracker pushes after E is marked at its push and never answers the upward query from
-the job queue. A send-up that reaches the lane before E is absorbed by its slot, or runs from the lane's
-queue when the slot still waits for its context, and counts as a reader until its done. One that reaches the lane after E is absorbed while
-the slot is shown, and its record of jobs handed over is marked at that edge unless it was marked before.
-The queue therefore counts a send-up whose prepared job has ended for at most the one cycle in which the slot
-is first shown, which ``a_served_bound`` asserts for each slot, and the mark comes 5 cycles before the
-earliest s3 of an answer. A group cancel takes the slot out of the view in the next cycle, and a job marked
-in the cancel cycle leaves the queue cancelled without returning its place twice.
+The mark therefore takes effect 4 cycles before the earliest s3 of an answer. Every path by which the
+tracker's send-up can be handed over relative to E is listed below, with the last cycle in which it can
+still hold off a parent's result.
 
-The tracker lane itself still counts the send-up while the result-start operation that produces it is in the
-stages after s4 or in the lane's job register, before the push, because the view is not compared there. A
-result start held back in selection delays the push, and a parent's answer that reaches s4 while the
-operation is still in those stages is refused.
+============================================  =================================================================
+Where the send-up is at E+1                   Last cycle it counts
+============================================  =================================================================
+In the tracker lane, s5 to s7 or the lane's   Never for an answer of its entry and sequence, which the lane
+job register                                  compares with the shown slots at s3 (below)
+Pushed in E+1 or later                        Never, it is marked at its push
+Queued                                        E+1, marked at the next edge
+Handed over, not yet at the lane              E+1, its record is marked at the next edge
+Absorbed after E, done owed                   E+1, its record is marked, and no done clears it while shown
+Absorbed before E                             E+1, its done is given at the end and clears its record
+Running from the lane's queue                 Until its done, because it still reads the partial
+============================================  =================================================================
 
-Resends and acknowledgements up are never prepared. A resend counts as a reader until its done, which the lane
-gives in the cycle after its emission ends ahead of every other done, so it holds off a parent's result only
-while it reads the partial and for one cycle after. A done carries only the entry, and it clears a marked record of the entry first.
-When a resend and a marked send-up of the same entry are both handed over, the resend's done can clear the
-send-up's record, and the resend's record then counts until the send-up's own done, which waits behind the
-ends of other jobs of the lane.
+A result start can be held in selection behind urgent and owed sweeps and other internal operations, and its
+send-up then reaches the job queue several cycles after its prepared job has ended. The lane compares the
+entry and sequence of every operation at s3 with the shown slots. On a match it does not count an upward
+job of the same entry, sequence and kind (send-up) in the lane's job register or the write stage, and it
+registers the match so that at s4 it does not count one in s5 to s7 either. An upward job of another kind or
+sequence still counts. The compares at s4 read registers only, so they run beside the stage hits.
+
+The lane gives one done per cycle, the end of an emission first, so the done of a send-up absorbed before E
+reaches the tracker at E+1. A done carries only the entry. The tracker never clears the record of a send-up
+whose slot is shown, because that slot's done is taken in the cycle before the done reaches the tracker,
+and among the other records of the entry it clears a marked one first. A record marked and no longer shown
+has ended, so clearing it in place of another job's keeps that job counted a little longer, never less.
+This happens only after a group cancel took the slot out of the view. ``a_done_matches`` asserts that every
+done finds a record.
+
+Resends and acknowledgements up are never prepared. A resend counts as a reader until its done, which the
+lane gives in the cycle after its emission ends, so it holds off a parent's result only while it reads the
+partial and for one cycle after. A marked send-up of the same entry whose done is still owed stays shown, so
+the resend's done clears the resend's own record. A group cancel takes a slot that has not absorbed its job
+out of the view in the next cycle, and a job marked in the cancel cycle leaves the queue cancelled without
+returning its place twice.
 
 ``egress_served_timing`` sends one-beat send-ups on idle ports with the tracker's job 1 to 12 cycles after
 the last beat, and requires every slot shown at least one cycle before its last beat on the wire and the
 closest exactly one cycle before, so one more cycle of delay fails. The prepared step of ``egress_unit`` and
 ``egress_random`` applies the same check, and every egress test requires a slot shown no earlier than the
-cycle its header is taken. ``track_served_handover`` shows a slot only in the cycle the tracker pushes its
-send-up, with the upward lane held, and another only in the cycle after the replicator took its send-up, with
-the done held back 400 cycles. Both parents' results must be taken.
+cycle its header is taken, and no done given while every job of its entry on the send-up lane is shown.
+``track_served_handover`` shows a slot only in the cycle the tracker pushes its send-up, with the upward lane
+held, and another only in the cycle after the replicator took its send-up, with the done held back 400
+cycles. ``track_served_start`` holds a result start in selection behind sweeps that waiting headers left
+owed, shows its slot from 5 cycles after the start, and has the parent answer 0 to 6 cycles after the
+earliest last beat. ``track_served_resend`` runs a resend beside a send-up whose slot is shown and whose
+done is held back 400 cycles. Every parent's result in these tests must be taken.
 
 10. Control and status
 ======================
@@ -1494,6 +1520,15 @@ rotation and registers, and its worst path is the job input through the absorb c
 (33 levels, 17 of them buffers), as before. The runs took 524 and 808 s, the second mostly waiting for the
 synthesis lock, and the flow peaked at 624 and 307 MB. Chunk control, which holds the tracker, and the
 engine were not synthesized on this revision.
+
+The served view then stays shown until the done of a slot that absorbed its job after the end, the tracker
+never clears the record of a shown slot on a done, and the tracker lane compares each operation at s3 with
+the shown slots (section 9.3). The tracker meets 480 MHz by 114 ps at the slow corner and 501 ps at the
+fast corner before placement (144,103 cells, 55,001 um2), measured by ``make synth SYN_TOP=kin_tracker
+SYN_NAME=tracker SYN_FILELIST=rtl/kin_top.f SYN_MEMORY=6000 SYN_CORES=2``. The done match no longer feeds
+the count of new marks, and the worst path now runs from lane 0's ``hit_last_r`` through the s4 decision to
+``o_extra_take`` (33 levels, 17 of them buffers). The run took 598 s and the flow peaked at 712 MB. The
+replicator, chunk control and the engine were not synthesized on this revision.
 
 11.3 Slot allocator
 -------------------

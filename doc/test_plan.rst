@@ -405,6 +405,13 @@ track_served_place        Two non-root chunks send up while the upward lane take
 track_served_handover     A send-up is shown served only in the cycle the tracker pushes it, with the upward
                           lane held, and another only in the cycle after the replicator takes it, with its
                           done held back 400 cycles. Each parent's result, sent at once, must be taken.
+track_served_start        A one-beat partial's result start is held in selection behind sweeps that waiting
+                          headers left owed, and its slot is shown served from 5 cycles after the start. The
+                          parent answers 0 to 6 cycles after the earliest last beat, over 112 trials. Every
+                          answer must be taken, and one taken at the earliest last beat must have met the result
+                          start in the lane's later stages.
+track_served_resend       A resend runs beside its entry's send-up, which is shown served while its done is held
+                          back 400 cycles. The parent's result sent after the resend's done must be taken.
 track_spare_handover      A root multicast waits at the head of the job queue while another is held at its
                           output. The replicator takes the held job in the cycle of the cancel of the completed
                           entry, and the multicast handed over in that cycle must be marked as spared.

@@ -151,9 +151,6 @@ Failing tests are listed with the kind of their failure, the failure line they m
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
-* A send-up handed to the replicator before its served report keeps counting in the upward query until its
-  done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
-  back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
 * Under load a result round can still take up to 7 cycles above B + 1 (0.81 on average in `top_result_length`),
   against B + 1 for every round in the specification. A read of a result still being written starts once four
   beats are written, and a write delayed long enough by the row reader's quarters lets the read catch up
