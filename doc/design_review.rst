@@ -240,3 +240,31 @@ CR-7    A non-root engine whose parent's pool is full   minor     A notice from 
         resends its partial on every notice, so a                 the resend is queued once ``RESEND_DELAY`` x 16     level) and top_charge_resend
         32-beat partial loops about every 50 cycles.              cycles have passed.
 ======  ==============================================  ========  ==================================================  ============================
+
+7. Review of the served view revision
+======================================
+
+A parent's result that came back within a few cycles of the partial was dropped as a duplicate, because the
+replicator reported the send-ups that its prepared jobs had already sent one at a time in rotation, and a
+report could pass over a tracker job pushed or handed over in the meantime. The replicator now shows every
+ended send-up to the job queue in every cycle. The revision was reviewed in the same way as the plan, and its
+cases and fixes are listed below.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix                                                 Covered by
+======  ==============================================  ========  ==================================================  ============================
+SV-1    A result start waits two cycles in selection    serious   The tracker lane compares the answer's entry and    track_served_start (unit
+        behind two owed sweeps. The parent answers a              sequence with the shown send-ups at s3 and does     level)
+        one-beat partial in the cycle of its last                 not count a matching send-up that is still in
+        beat, and at s4 the answer meets the result               flight.
+        start still in flight and is dropped as
+        duplicate.
+SV-2    A send-up absorbed before its prepared job      minor     A slot that absorbs its job after the end stays     track_served_resend (unit
+        ends counts until its done. Other dones can go            shown until its done, and a done never clears the   level)
+        ahead of that done, and a prompt answer                   record of a shown send-up.
+        reaches s3 four cycles after the last beat on
+        the wire.
+SV-3    The served timing takes the parent's header     minor     The timing table starts the answer in the cycle of  egress_served_timing and
+        one cycle after the last beat, but an answer              the last beat and gives a margin of 4 cycles.       top_result_prompt
+        in the same cycle is allowed.
+======  ==============================================  ========  ==================================================  ============================

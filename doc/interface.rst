@@ -1210,7 +1210,10 @@ dropped and counted as a replay request in every case.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A result from the parent is dropped as a duplicate while a send-up or resend
-job of its entry is queued or reading the retained partial. While the result
+job of its entry is queued or reading the retained partial. A send-up whose
+partial the job prepared at issue has already sent (section 10.4.4) no longer
+counts once the partial's last beat is taken on the port, so a result whose
+first beat arrives in that cycle or later is taken. While the result
 lands, a contribution for the entry is dropped and counted as a duplicate, and
 no resend is queued, because the result overwrites the retained partial in
 place. The engine refuses the result under a queued job as well as a running

@@ -94,7 +94,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Stress seeds with refusals, notices and faults on root and non-root groups | 3 of 5 pass on the final design: `top_stress_1`, `top_stress_3` and `top_stress_4`; `top_stress_2` fails 4 end checks and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (reported only) | B + 1 cycles | `make test TESTS=top_result_length` |
+| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (`top_result_length`, reported only), and 155 of 354 packets long, the worst by 21 cycles, among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_load"` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
@@ -151,10 +151,13 @@ Failing tests are listed with the kind of their failure, the failure line they m
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
-* Under load a result round can still take up to 7 cycles above B + 1 (0.81 on average in `top_result_length`),
-  against B + 1 for every round in the specification. A read of a result still being written starts once four
-  beats are written, and a write delayed long enough by the row reader's quarters lets the read catch up
-  with it. A result of more than 8 children is read only once it is fully written.
+* Under load a result round takes more than B + 1 cycles, against B + 1 for every round in the specification.
+  In `top_result_length_load` (four loaded groups of 8, 3, 16 and 32 children with every transmit port ready)
+  155 of 354 result packets are long, the worst by 21 cycles at its seed and by up to 53 cycles at seeds 1 to 6
+  run directly. The bank grants a quarter to the row reader ahead of both result read lanes, and a row reader
+  that walks several chains of an entry meets a lane reading in step with it at every row. A read of a result
+  still being written starts once four beats are written, and a write delayed long enough lets the read catch
+  up with it. A result of more than 8 children is read only once it is fully written.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
   Each block meets 480 MHz against its port budgets (the bank +25 ps, the replicator +180 ps, the ingress port
