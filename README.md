@@ -124,6 +124,20 @@ Failing tests are listed with the kind of their failure, the failure line they m
   group 35 chunk 6). This is an ordering fault of the testbench, not mended. Earlier, `top_skew_lag_ci` stopped
   at a retry notice after an earlier child's charge was refused in bank 7 with no notice, which the interface
   allows and the model does not rate uncertain.
+* The reference model releases a chunk at once when it takes the header that completes the next chunk's seen
+  children, while the engine queues the release and decides a header already behind it on the unreleased
+  entry (interface 10.4.7). A late copy of the released chunk one cycle behind that header is then a replay in
+  the engine and stale in the model. Interface 6.3 still says the sequence advances at once. Found by a probe
+  with another store timing (seed 133 of the stress test, group 829 chunk 7968), not mended.
+* The stress scoreboard hands the model its inputs by header exit and the engine's packets by first beat, so a
+  retransmission decided before the send-up that answers it is handed over can be judged to queue no resend,
+  where the model's own rule would leave the resend optional (found by the same probe, seed 134, group 381).
+  Not mended.
+* The reference model can rate as surely refused a chunk charge that the engine grants, and its pool and claim
+  state then drifts from the engine's with no check failing (seen on the current design in `top_skew_drain_ci`,
+  group 34 chunk 1). The likely origin, not confirmed, is a retry notice that overturns a charge the model held
+  uncertain without taking the claims the engine's refusal took. With another store timing a later retry
+  notice exposes the drift. Not mended.
 * `top_skew_lag_drain_ci` stops at a retry notice to child 3 of group 25 chunk 1 that the model requires and
   the engine leaves out under the half-free rule, as the specification allows. The model counts the result jobs
   of headers at their last beat, while the engine decides them at their header, so its count of the job
