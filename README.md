@@ -90,11 +90,12 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests against the reference model | 94 of the 105 top-level tests of `make test` pass on the final design; the 11 that fail are listed with their causes | every test passes | `make test` |
-| Stress seeds with refusals, notices and faults on root and non-root groups | 3 of 5 pass on the final design: `top_stress_1`, `top_stress_3` and `top_stress_4`; `top_stress_2` fails 4 end checks and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
+| Top-level tests against the reference model | 96 of the 107 top-level tests of `make test` pass on the final design; the 11 that fail are listed with their causes | every test passes | `make test` |
+| Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 5 pass on the final design: `top_stress_1` to `top_stress_4`; `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
 | Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (`top_result_length`, reported only), and 155 of 354 packets long, the worst by 21 cycles, among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_load"` |
+| Parent's result 0 to 8 cycles after the partial's last beat | 162 of 162 answers taken, multicast and acknowledged, with 1- and 32-beat partials of three chunks sent back to back (final design) | every answer taken | `make test TESTS=top_result_prompt` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
@@ -104,11 +105,11 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
-| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, and m109 (early landed event) by `store_bank_long`; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
+| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, and m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 2,113 s on the final design: the engine build and top-level tests took 2,104 s (a 900 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,824 s | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 1,907 s on the final design: the engine build and top-level tests took 1,902 s (a 700 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,069 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -144,8 +145,6 @@ Failing tests are listed with the kind of their failure, the failure line they m
   queue's taken places is too low. The child repairs the refusal by its loss timeout. A model change that made
   such notices optional while the model cannot know the engine's count passed this test in one CI run, and was
   taken back because it leaves many notices unchecked under load.
-* `top_stress_2` fails 4 end checks on port 1: an acknowledgement that the model predicts `STALE` is accepted
-  with no log entry, and a `DUPLICATE` log entry of group 957 chunk 17422 has no predicted packet. Not traced.
 * A chunk that fits by room and fair share can be refused while the claims of charges that do not fit stand,
   because each retakes its claim at every refusal, and the specification does not bound how long a claim may
   starve another charge. It was seen in a timeout drain of an earlier design (seed 122, group 49), where the
@@ -219,8 +218,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 2,113 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
-  900 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,824 s on the
+* `.ci/run` takes 1,907 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
+  700 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,069 s on the
   shared 8 cores.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
