@@ -126,6 +126,7 @@ module kin_bank
   logic             [     READERS-1:0][QUARTER_W-1:0] reader_quarter;
   logic             [     READERS-1:0]                reader_read;
   logic             [     READERS-1:0][  INDEX_W-1:0] reader_index;
+  logic             [     READERS-1:0]                reader_begun;
   logic                                               lane_priority_r;
 
   logic                                               row_can_load;
@@ -173,6 +174,7 @@ module kin_bank
   logic             [OPEN_RESULTS-1:0]                write_active_r;
   logic             [OPEN_RESULTS-1:0][  ENTRY_W-1:0] write_entry_r;
   logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_count_r;
+  logic             [OPEN_RESULTS-1:0]                write_paced_r;
 
   // ---------------------------------------------------------------------------
   // Quarters
@@ -207,32 +209,57 @@ module kin_bank
     end
   end
 
-  // A payload write held back by a reservation has its quarter next. Then the
-  // row reader goes first, then a buffered result write, and the two result
-  // lanes swap priority every cycle. The landing and the walker come last.
+  // A result lane whose packet has begun takes its quarter first, because a
+  // beat it misses is an idle cycle on the ports. Two begun lanes that read
+  // every cycle run in different quarters, since the second began in a
+  // quarter the first had left. A begun lane that resumes after its output
+  // FIFO was full goes after one that read in this cycle. A buffered result
+  // write comes next, so that a read running behind it keeps its lead, then a
+  // payload write held back by a reservation, the row reader, the result lanes
+  // before beat 0, the landing and the walker. The two result lanes otherwise
+  // swap priority every cycle.
   always_comb begin
     logic [QUARTERS-1:0] claimed;
     int                  first;
     int                  second;
-    claimed           = stalled;
+    claimed           = '0;
     plan_grant        = '0;
     rbuf_plan_grant   = 1'b0;
     walker_plan_grant = 1'b0;
-    if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
-      plan_grant[READER_ROW]            = 1'b1;
-      claimed[plan_quarter[READER_ROW]] = 1'b1;
+    if (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) begin
+      first = reader_reserved[READER_RES0] ? READER_RES0 : READER_RES1;
+    end else begin
+      first = lane_priority_r ? READER_RES1 : READER_RES0;
     end
+    second = (first == READER_RES0) ? READER_RES1 : READER_RES0;
+
+    // Begun result lanes
+    if (reader_begun[first] && plan_valid[first]) begin
+      plan_grant[first]            = 1'b1;
+      claimed[plan_quarter[first]] = 1'b1;
+    end
+    if (reader_begun[second] && plan_valid[second] && !claimed[plan_quarter[second]]) begin
+      plan_grant[second]            = 1'b1;
+      claimed[plan_quarter[second]] = 1'b1;
+    end
+
+    // Buffered result write, held payload writes and row reader
     if (rbuf_plan_valid && !claimed[rbuf_plan_quarter]) begin
       rbuf_plan_grant            = 1'b1;
       claimed[rbuf_plan_quarter] = 1'b1;
     end
-    first  = lane_priority_r ? READER_RES1 : READER_RES0;
-    second = lane_priority_r ? READER_RES0 : READER_RES1;
-    if (plan_valid[first] && !claimed[plan_quarter[first]]) begin
+    claimed |= stalled;
+    if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
+      plan_grant[READER_ROW]            = 1'b1;
+      claimed[plan_quarter[READER_ROW]] = 1'b1;
+    end
+
+    // Result lanes before beat 0, landing and walker
+    if (!reader_begun[first] && plan_valid[first] && !claimed[plan_quarter[first]]) begin
       plan_grant[first]            = 1'b1;
       claimed[plan_quarter[first]] = 1'b1;
     end
-    if (plan_valid[second] && !claimed[plan_quarter[second]]) begin
+    if (!reader_begun[second] && plan_valid[second] && !claimed[plan_quarter[second]]) begin
       plan_grant[second]            = 1'b1;
       claimed[plan_quarter[second]] = 1'b1;
     end
@@ -502,6 +529,7 @@ module kin_bank
 
   assign reader_read[READER_LAND] = land_write;
   assign reader_index[READER_LAND] = land_index;
+  assign reader_begun[READER_LAND] = 1'b0;
 
   // A landing's commit waits a cycle in its own register and then goes ahead
   // of the payload's, so neither side waits on the other's decision
@@ -660,6 +688,7 @@ module kin_bank
       .o_free_slot       (free_slot[FREE_ROW]),
       .o_done            (row_done),
       .o_idle            (),
+      .o_begun           (),
       .o_valid           (o_row_valid),
       .i_ready           (i_row_ready),
       .o_slot            (o_row_beat.slot),
@@ -670,6 +699,7 @@ module kin_bank
   );
 
   assign free_valid[FREE_ROW] = row_freed;
+  assign reader_begun[READER_ROW] = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Result reads
@@ -691,11 +721,13 @@ module kin_bank
         .i_write_active    (write_active_r),
         .i_write_entry     (write_entry_r),
         .i_write_count     (write_count_r),
+        .i_write_paced     (write_paced_r),
         .o_plan_valid      (plan_valid[READER_RES0+lane]),
         .o_plan_quarter    (plan_quarter[READER_RES0+lane]),
         .i_plan_grant      (plan_grant[READER_RES0+lane]),
         .o_reserved        (reader_reserved[READER_RES0+lane]),
         .o_reserved_quarter(reader_quarter[READER_RES0+lane]),
+        .o_begun           (reader_begun[READER_RES0+lane]),
         .o_read            (reader_read[READER_RES0+lane]),
         .o_read_index      (reader_index[READER_RES0+lane]),
         .i_rdata           (q_rdata),
@@ -744,6 +776,24 @@ module kin_bank
         end else if (result_write && write_match[record]) begin
           write_active_r[record] <= !result_beat.last;
           write_count_r[record]  <= BEATS_W'(result_beat.beat) + BEATS_W'(1);
+        end
+      end
+    end
+  end
+
+  // A result stays paced while its first beats are written in consecutive
+  // cycles. Only a paced result is read before its last beat is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_paced_r <= '0;
+    end else begin
+      for (int record = 0; record < OPEN_RESULTS; record++) begin
+        if (result_open && write_open[record]) begin
+          write_paced_r[record] <= 1'b1;
+        end else if (write_active_r[record] && write_count_r[record] != '0 &&
+                     write_count_r[record] < BEATS_W'(RESULT_START) &&
+                     !(result_write && write_match[record])) begin
+          write_paced_r[record] <= 1'b0;
         end
       end
     end
@@ -920,6 +970,18 @@ module kin_bank
     ) <= 1);
   end
 
+
+  // A begun lane is refused only by the other begun lane
+  for (genvar lane = 0; lane < 2; lane++) begin : g_begun_checks
+    localparam int READER = READER_RES0 + lane;
+    localparam int OTHER = READER_RES1 - lane;
+
+    a_begun_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reader_begun[READER] && plan_valid[READER] |-> plan_grant[READER] ||
+        (reader_begun[OTHER] && plan_grant[OTHER] &&
+         plan_quarter[OTHER] == plan_quarter[READER]));
+  end
 
   a_reserved_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

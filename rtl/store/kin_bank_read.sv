@@ -43,6 +43,8 @@ module kin_bank_read
     output logic [    SLOT_W-1:0]             o_free_slot,
     output logic                              o_done,
     output logic                              o_idle,
+    // beat 0 read, and the next plan is for a later beat of the chain
+    output logic                              o_begun,
     // beats out
     output logic                              o_valid,
     input  logic                              i_ready,
@@ -149,6 +151,7 @@ module kin_bank_read
   assign o_free_slot = target_slot;
   assign o_done = issue && final_read;
   assign o_idle = !active_r;
+  assign o_begun = active_r && (beat_r != '0 || reserved_r) && !(final_read && reserved_r);
   assign o_can_load = !active_r || (issue && final_read);
 
   // ---------------------------------------------------------------------------
@@ -359,6 +362,11 @@ module kin_bank_read
   a_link_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       return_r |-> link.entry == return_entry_r && link.beat == return_tag_r.beat);
+
+  // Once beat 0 is read the written-beat count never holds the read back
+  a_begun_unlimited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_begun && more && plan_room |-> plan_limit);
 `endif
 
 endmodule

@@ -24,12 +24,14 @@ module kin_bank_rlane
     input  logic            [OPEN_RESULTS-1:0]              i_write_active,
     input  logic            [OPEN_RESULTS-1:0][ENTRY_W-1:0] i_write_entry,
     input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_count,
+    input  logic            [OPEN_RESULTS-1:0]              i_write_paced,
     // quarter reservation and access
     output logic                                            o_plan_valid,
     output logic            [   QUARTER_W-1:0]              o_plan_quarter,
     input  logic                                            i_plan_grant,
     output logic                                            o_reserved,
     output logic            [   QUARTER_W-1:0]              o_reserved_quarter,
+    output logic                                            o_begun,
     output logic                                            o_read,
     output logic            [     INDEX_W-1:0]              o_read_index,
     input  logic            [    QUARTERS-1:0][ BEAT_W-1:0] i_rdata,
@@ -44,12 +46,6 @@ module kin_bank_rlane
 
   localparam int QUEUE = 4;
   localparam int QUEUE_W = $clog2(QUEUE + 1);
-
-  // A result being written is read once this many beats are written. The
-  // write loses its quarter to this read and to the row reader for a few
-  // cycles at the start, and a read that starts closer catches up with it
-  // and leaves an idle cycle inside the packet.
-  localparam int START_BEATS = 4;
 
   typedef struct packed {
     kin_rread_req_t    req;
@@ -81,6 +77,7 @@ module kin_bank_rlane
   logic                         limit_on;
   logic           [ENTRY_W-1:0] limit_entry;
   logic           [BEATS_W-1:0] limit;
+  logic                         limit_paced;
   logic           [ SLOT_W-1:0] out_slot;
   logic           [ENTRY_W-1:0] stream_entry_r;
   logic                         stream_whole_r;
@@ -170,12 +167,14 @@ module kin_bank_rlane
   assign limit_whole = load ? found.req.whole : stream_whole_r;
 
   always_comb begin
-    limit_on = 1'b0;
-    limit    = '0;
+    limit_on    = 1'b0;
+    limit       = '0;
+    limit_paced = 1'b0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
       if (i_write_active[record] && i_write_entry[record] == limit_entry) begin
-        limit_on = 1'b1;
-        limit    = i_write_count[record];
+        limit_on    = 1'b1;
+        limit       = i_write_count[record];
+        limit_paced = i_write_paced[record];
       end
     end
   end
@@ -185,7 +184,7 @@ module kin_bank_rlane
       .DEPTH (4),
       .META_W(1),
       .BYPASS(1'b1),
-      .START (START_BEATS)
+      .START (RESULT_START)
   ) u_read (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -199,7 +198,7 @@ module kin_bank_rlane
       .i_meta            (LANE),
       .i_hold            (1'b0),
       .i_limit_on        (limit_on),
-      .i_limit           (limit_whole ? '0 : limit),
+      .i_limit           ((limit_whole || !limit_paced) ? '0 : limit),
       .o_plan_valid      (o_plan_valid),
       .o_plan_quarter    (o_plan_quarter),
       .i_plan_grant      (i_plan_grant),
@@ -213,6 +212,7 @@ module kin_bank_rlane
       .o_free_slot       (),
       .o_done            (),
       .o_idle            (),
+      .o_begun           (o_begun),
       .o_valid           (o_valid),
       .i_ready           (i_ready),
       .o_slot            (out_slot),

@@ -321,8 +321,11 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // Quarter writes, from the cycle after the decision
   // ---------------------------------------------------------------------------
-  // A write whose quarter a reader has reserved waits one cycle. The bank
-  // keeps the next reservations out of that quarter, so it never waits two.
+  // A write whose quarter a reader has reserved waits. The bank keeps the
+  // next reservations out of that quarter, except those of result lanes whose
+  // packet has begun and of a buffered result write. Each of the three meets
+  // the quarter once as it steps through the quarters, so a write waits at
+  // most four cycles.
   logic [1:0]             pending_r;
   logic [1:0][SLOT_W-1:0] write_slot_r;
   logic [1:0][LINK_W-1:0] write_link_r;
@@ -492,8 +495,9 @@ module kin_bank_write
   a_valid_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[1] |-> i_valid[0]);
 
-  a_stall_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_stall & $past(o_stall)) == '0);
+  a_stall_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_stall & $past(o_stall) & $past(o_stall, 2) & $past(o_stall, 3) & $past(o_stall, 4)) == '0);
 
   a_go_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_go & o_stall) == '0);

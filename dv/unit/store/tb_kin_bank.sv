@@ -470,9 +470,10 @@ module tb_kin_bank;
   endtask
 
   bit full_ready;
+  bit row_full_ready;
 
   always @(posedge clk) begin
-    row_ready      <= ($urandom_range(99) < 75);
+    row_ready      <= row_full_ready || ($urandom_range(99) < 75);
     rbeat_ready[0] <= full_ready || ($urandom_range(99) < 70);
     rbeat_ready[1] <= full_ready || ($urandom_range(99) < 90);
   end
@@ -521,6 +522,12 @@ module tb_kin_bank;
     end
   endtask
 
+  // Cycles of the first and last beat of each lane's last result read, and
+  // the beats written when its beat 0 was taken
+  int read_first   [2];
+  int read_last    [2];
+  int read_written [2];
+
   task automatic read_result(input int entry, input int beats, input int lane,
                              input logic [BEAT_W-1:0] expected[$], input bit whole = 1'b0);
     int beat;
@@ -561,6 +568,11 @@ module tb_kin_bank;
         if (rbeat[lane].data !== expected[beat]) begin
           fail($sformatf("result data: entry %0d lane %0d beat %0d", entry, lane, beat));
         end
+        if (beat == 0) begin
+          read_first[lane]   = cycle;
+          read_written[lane] = written_beats.exists(entry) ? written_beats[entry] : beats;
+        end
+        read_last[lane] = cycle;
         result_beats_seen++;
         beat++;
       end
@@ -1044,6 +1056,132 @@ module tb_kin_bank;
     $display("interleaved landings: %0d rounds of three, %0d switches between streams mid-result",
              count, land_switches - start_switches);
     if (land_switches == start_switches) fail("no landing was interleaved with another");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Result packets beside the row reader
+  // ---------------------------------------------------------------------------
+  // Result beats offered one a cycle, as the write-back queue does, or one in
+  // two or three cycles, as when a bank holds two chains of each row
+  task automatic stream_result(input int entry, input logic [BEAT_W-1:0] data[$], input bit slow);
+    int beat;
+    written_beats[entry] = 0;
+    beat = 0;
+    @(negedge clk);
+    while (beat < kept_slots[entry].size()) begin
+      if (slow && beat != 0) begin
+        rwrite_valid = 1'b0;
+        repeat ($urandom_range(1, 2)) @(negedge clk);
+      end
+      rwrite.entry = ENTRY_W'(entry);
+      rwrite.slot  = SLOT_W'(kept_slots[entry][beat]);
+      rwrite.beat  = BEAT_IDX_W'(beat);
+      rwrite.last  = (beat == kept_slots[entry].size() - 1);
+      rwrite.data  = data[beat];
+      rwrite_valid = 1'b1;
+      @(posedge clk);
+      if (rwrite_ready) begin
+        beat++;
+        written_beats[entry] = beat;
+        rwrite_written       = beat;
+      end
+      @(negedge clk);
+    end
+    rwrite_valid = 1'b0;
+  endtask
+
+  // Results of 32 beats read on both lanes with the reader always ready, while
+  // the row reader walks an entry of four chains in the same bank, so its
+  // quarters cross those of the results at every row. With behind set, one
+  // result is written while it is read, and it loses quarters to the row
+  // reader. It is offered one beat per cycle, or slower from beat 1 on when
+  // slow is set. Every packet must take 32 cycles from beat 0.
+  task automatic results_beside_rows(input int count, input bit behind, input bit slow);
+    int    early;
+    int    broken;
+    int    worst;
+    string what;
+    what   = !behind ? "results beside rows" : slow ? "result read behind a slow write beside rows" :
+        "result read behind its write beside rows";
+    early  = 0;
+    broken = 0;
+    worst  = 0;
+    for (int round = 0; round < count; round++) begin
+      chunk_t            results [2];
+      chunk_t            rows;
+      logic [BEAT_W-1:0] data    [2]   [$];
+      int                delay   [2];
+      int                reads;
+
+      reads = behind ? 1 : 2;
+      for (int lane = 0; lane < reads; lane++) begin
+        results[lane] = kept_chunk(MAX_BEATS, MAX_BEATS);
+        free_entry(results[lane].entry, FREE_CLEAR);
+        send_chunk(results[lane]);
+        delay[lane] = $urandom_range(7);
+      end
+      rows         = new_chunk(1, 1);
+      rows.rows    = CHAINS_MAX;
+      rows.beats   = MAX_BEATS;
+      rows.discard = 1'b0;
+      rows.keep    = 1'b0;
+      free_entry(rows.entry, FREE_CLEAR);
+      send_chunk(rows);
+      wait_landed();
+      for (int lane = 0; lane < reads; lane++) begin
+        read_rows(results[lane].entry, 1, MAX_BEATS, 1'b1);
+        for (int beat = 0; beat < MAX_BEATS; beat++) data[lane].push_back(random_beat());
+        if (!behind) write_result(results[lane].entry, data[lane]);
+      end
+      if (behind) written_beats[results[0].entry] = 0;
+
+      full_ready     = 1'b1;
+      row_full_ready = 1'b1;
+      fork
+        read_rows(rows.entry, rows.rows, rows.beats, 1'b0);
+        begin
+          if (behind) stream_result(results[0].entry, data[0], slow);
+        end
+        begin
+          if (behind) begin
+            // start once beat 0 is in, as the replicator does
+            while (written_beats[results[0].entry] == 0) @(posedge clk);
+          end else begin
+            repeat (delay[0]) @(posedge clk);
+          end
+          read_result(results[0].entry, MAX_BEATS, 0, data[0]);
+        end
+        begin
+          if (!behind) begin
+            repeat (delay[1]) @(posedge clk);
+            read_result(results[1].entry, MAX_BEATS, 1, data[1]);
+          end
+        end
+      join
+      full_ready     = 1'b0;
+      row_full_ready = 1'b0;
+
+      for (int lane = 0; lane < reads; lane++) begin
+        int gap;
+        gap = read_last[lane] - read_first[lane] + 1 - MAX_BEATS;
+        if (read_written[lane] < MAX_BEATS) early++;
+        if (gap > 0) broken++;
+        if (gap > worst) worst = gap;
+        if (verbose) begin
+          $display("%0d: %s, lane %0d: %0d cycles from beat 0, %0d beats written at beat 0", cycle,
+                   what, lane, gap + MAX_BEATS, read_written[lane]);
+        end
+        free_entry(results[lane].entry, FREE_RESULT);
+        model_allocated -= MAX_BEATS;
+        written_beats.delete(results[lane].entry);
+      end
+    end
+    $display("%s: %0d rounds, %0d packets longer than %0d cycles, %0d cycles above at most, %0d read while written",
+             what, count, broken, MAX_BEATS, worst, early);
+    if (broken != 0) fail($sformatf("%s: %0d packets with an idle cycle", what, broken));
+    if (behind && !slow && early == 0) begin
+      fail($sformatf("%s: no result was read while it was written", what));
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1579,6 +1717,7 @@ module tb_kin_bank;
     free_req      = '0;
     landed_ready  = 1'b1;
     full_ready    = 1'b0;
+    row_full_ready = 1'b0;
     payload_full  = 1'b0;
     next_group    = 1;
     for (int group = 0; group < NUM_GROUPS; group++) begin
@@ -1661,6 +1800,12 @@ module tb_kin_bank;
     // Two results open at once in the bank
     interleaved_results(8);
     check_free_count("after interleaved results");
+
+    // Result packets against the row reader, whole and behind their write
+    results_beside_rows(12, 1'b0, 1'b0);
+    results_beside_rows(24, 1'b1, 1'b0);
+    results_beside_rows(12, 1'b1, 1'b1);
+    check_free_count("after results beside rows");
 
     // Parents' results of three streams landing together
     interleaved_landings(6);
