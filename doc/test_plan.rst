@@ -1218,34 +1218,41 @@ chunk is held for at least 800 cycles, and 375 more refusals came between the tw
 9.5 Latency, result length and streaming
 ----------------------------------------
 
-Five measurements run on stimulus of their own rather than in a window of section 9.1. Each fails when any
-of its cases misses the target, and all five run under ``make test``. The table below gives their stimulus
+Six measurements run on stimulus of their own rather than in a window of section 9.1. Each fails when any
+of its cases misses the target, and all six run under ``make test``. The table below gives their stimulus
 and targets.
 
-=====================  ============================================================  ==============================
-Test                   Stimulus                                                      Target
-=====================  ============================================================  ==============================
-top_latency            An idle engine and 1 to 8 children. Every child but one       At most 48 cycles from the last
-                       sent, then the last alone, for 1, 2, 8 and 32 beats. Then     beat of the last contribution
-                       the n contributions sent in the same cycles on n ports, for   to the first result beat, in
-                       1 and 32 beats                                                every case
-top_result_length      An idle engine with every transmit port ready and 64          ``B + 1`` cycles from the
-                       credits per channel, one chunk at a time for 1, 3, 8, 9, 16   header of every result packet
-                       and 32 children and 1, 2, 8 and 32 payload beats. Then 16     to its last beat. The figure
-                       eight-child groups at full rate with acknowledging hosts for  under load is reported without
-                       6,000 cycles                                                  a target
-top_three_beat         24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
-                       each contribution a header and two payload beats, sent back   and no cycle in which the
-                       to back. Results leave on port ``c mod 8`` with 32 credits.   switch holds a beat without a
-                       The window is 4,000 cycles after 1,000 of warm-up             credit
-top_latency_phases     The together cases of top_latency for 1 to 8 children and     At most 48 cycles, as for
-                       1 and 32 beats, each at 16 consecutive offsets of its last    top_latency, at every offset
-                       beat from the cycle in which the engine was enabled
-top_three_beat_stream  As top_three_beat with the children of the 24 groups in a     As top_three_beat
-                       random order (``+order=2``), no acknowledgements, 32
-                       contribution credits, and a window of 3,000 cycles after
-                       500 of traffic
-=====================  ============================================================  ==============================
+======================  ============================================================  ==============================
+Test                    Stimulus                                                      Target
+======================  ============================================================  ==============================
+top_latency             An idle engine and 1 to 8 children. Every child but one       At most 48 cycles from the last
+                        sent, then the last alone, for 1, 2, 8 and 32 beats. Then     beat of the last contribution
+                        the n contributions sent in the same cycles on n ports, for   to the first result beat, in
+                        1 and 32 beats                                                every case
+top_result_length       An idle engine with every transmit port ready and 64          ``B + 1`` cycles from the
+                        credits per channel, one chunk at a time for 1, 3, 8, 9, 16   header of every result packet
+                        and 32 children and 1, 2, 8 and 32 payload beats. Then 16     to its last beat. The figure
+                        eight-child groups at full rate with acknowledging hosts for  under load is reported without
+                        6,000 cycles                                                  a target unless ``+check_load``
+                                                                                      is given
+top_result_length_load  Four root groups of 8, 3, 16 and 32 children with random      ``B + 1`` cycles for every
+                        types, opcodes and ports, six chunks each under the window    result packet, as for
+                        rule with acknowledging hosts. Chunks 0 and 3 carry 32        top_result_length. The count
+                        payload beats and the others 1 to 32. Every transmit port is  of packets above ``B + 1``
+                        ready in every cycle, with 64 credits per channel returned    and the worst excess are
+                        in the cycle after each beat                                  printed as figures
+top_three_beat          24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
+                        each contribution a header and two payload beats, sent back   and no cycle in which the
+                        to back. Results leave on port ``c mod 8`` with 32 credits.   switch holds a beat without a
+                        The window is 4,000 cycles after 1,000 of warm-up             credit
+top_latency_phases      The together cases of top_latency for 1 to 8 children and     At most 48 cycles, as for
+                        1 and 32 beats, each at 16 consecutive offsets of its last    top_latency, at every offset
+                        beat from the cycle in which the engine was enabled
+top_three_beat_stream   As top_three_beat with the children of the 24 groups in a     As top_three_beat
+                        random order (``+order=2``), no acknowledgements, 32
+                        contribution credits, and a window of 3,000 cycles after
+                        500 of traffic
+======================  ============================================================  ==============================
 
 The latency test prints the worst case of each kind and of both together, and the last as
 ``figure latency_cycles``. The offset test prints its cycles as a table by offset and its worst case as

@@ -157,8 +157,10 @@ endtask
 // -----------------------------------------------------------------------------
 // An idle engine, every transmit port ready with 64 credits per channel, one
 // chunk at a time. A result packet of B payload beats must leave in B + 1
-// cycles from its header to its last beat. The same is then reported, without
-// a target, for results among eight-child groups at full rate.
+// cycles from its header to its last beat. The same is then measured for
+// results among eight-child groups at full rate. That part is reported only,
+// because the rounds under load still run long, and +check_load makes it fail
+// as the idle part does.
 localparam int LENGTH_LOAD_GROUPS = 16;
 localparam int LENGTH_LOAD_CYCLES = 6000;
 
@@ -173,6 +175,8 @@ task automatic test_result_length();
   int     load_worst;
   int     load_full_worst;
   int     gap_x100;
+  bit     check_load;
+  check_load = $test$plusargs("check_load");
   for (int p = 0; p < NUM_PORTS; p++) begin
     mon[p].allotment  = '{64, 64};
     mon[p].ready_mode = 0;
@@ -270,11 +274,192 @@ task automatic test_result_length();
   gap_x100 = (load_results == 0) ? 0 : int'((load_gap_sum * 100) / load_results);
   $display("result length under load: %0d results in %0d cycles, %0d.%02d cycles above B + 1 on average, %0d at most, %0d at most for 33 beats",
            load_results, LENGTH_LOAD_CYCLES, gap_x100 / 100, gap_x100 % 100, load_worst, load_full_worst);
-  $display("figure result_length_load_gap_cycles %0d (reported only)", load_worst);
+  if (check_load) $display("figure result_length_load_gap_cycles %0d (target 0 cycles above B + 1)", load_worst);
+  else $display("figure result_length_load_gap_cycles %0d (reported only)", load_worst);
   $display("result length: worst case %s", worst_case);
   $display("figure result_length_gap_cycles %0d (target 0 cycles above B + 1)", worst);
   if (load_results == 0) kin_fail("no result under load");
   if (worst > 0) kin_fail($sformatf("a result packet took %0d cycles above B + 1 (%s)", worst, worst_case));
+  if (check_load && load_worst > 0) begin
+    kin_fail($sformatf("a result packet under load took %0d cycles above B + 1", load_worst));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Result packet length under load
+// -----------------------------------------------------------------------------
+// Four root groups of 8, 3, 16 and 32 children with random types, opcodes
+// and ports run six chunks each through the window-rule traffic, with
+// acknowledging hosts. Chunks 0 and 3 carry 32 payload beats. Every transmit
+// port is ready in every cycle and returns each credit in the cycle after its
+// beat, so no result round can wait on the switch. Every result packet must
+// leave in B + 1 cycles from its header to its last beat.
+localparam int LOAD_CHUNKS      = 6;
+localparam int LOAD_GROUP_COUNT = 4;
+
+int     load_children[LOAD_GROUP_COUNT] = '{8, 3, 16, 32};
+int     load_index   [NUM_GROUPS];
+bit     load_collect_on;
+longint load_packets;
+longint load_long;
+int     load_gap_worst;
+string  load_worst_case;
+longint load_chunk_packets[LOAD_GROUP_COUNT][LOAD_CHUNKS];
+longint load_chunk_long   [LOAD_GROUP_COUNT][LOAD_CHUNKS];
+int     load_chunk_worst  [LOAD_GROUP_COUNT][LOAD_CHUNKS];
+bit     load_first_copy   [string];
+
+function automatic void load_take(kin_packet packet);
+  int i;
+  int s;
+  int beats;
+  int span;
+  int gap;
+  i = load_index[packet.hdr.group];
+  s = packet.hdr.seq;
+  if (i < 0 || s >= LOAD_CHUNKS || lim_count_seq[i][s % ENTRIES_PER_GROUP] != s) begin
+    kin_fail($sformatf("result of no chunk the test started: %s", packet.describe()));
+  end
+  beats = beats_of(lim_count[i][s % ENTRIES_PER_GROUP], model.group[packet.hdr.group].ctx.dtype);
+  if (packet.data.size() != beats + 1) begin
+    kin_fail($sformatf("result of %0d payload beats for %0d: %s", packet.data.size() - 1, beats, packet.describe()));
+  end
+
+  span = int'(packet.last_cycle - packet.first_cycle) + 1;
+  gap  = span - (beats + 1);
+  load_packets++;
+  load_chunk_packets[i][s]++;
+  load_first_copy[host_key(packet.hdr.group, s, packet.hdr.child)] = 1'b1;
+  if (gap <= 0) return;
+
+  load_long++;
+  load_chunk_long[i][s]++;
+  if (span > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span;
+  if (gap > load_gap_worst) begin
+    load_gap_worst  = gap;
+    load_worst_case = $sformatf("group %0d (%0d children) chunk %0d child %0d port %0d: %0d beats (%0d payload) in %0d cycles from cycle %0d",
+                                packet.hdr.group, lim_children(i), s, packet.hdr.child, packet.port,
+                                packet.data.size(), beats, span, packet.first_cycle);
+  end
+endfunction
+
+task automatic load_collect();
+  while (load_collect_on) begin
+    @(negedge clk);
+    engine_in.delete();
+    engine_in_outcome.delete();
+    while (engine_out.size() != 0) begin
+      kin_packet packet;
+      packet = engine_out.pop_front();
+      if (packet.hdr.kind == KIND_RESULT) load_take(packet);
+    end
+  end
+endtask
+
+task automatic test_result_length_load();
+  int     groups[$];
+  int     expected;
+  longint start;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    mon[p].allotment     = '{64, 64};
+    mon[p].round_trip    = 0;
+    mon[p].credit_period = 1;
+    mon[p].ready_mode    = 0;
+  end
+  start_engine();
+
+  // Groups, children on random ports
+  for (int g = 0; g < NUM_GROUPS; g++) load_index[g] = -1;
+  while (groups.size() < LOAD_GROUP_COUNT) begin
+    int g;
+    g = $urandom_range(NUM_GROUPS - 1);
+    if (load_index[g] >= 0) continue;
+    load_index[g] = groups.size();
+    groups.push_back(g);
+  end
+  lim_clear(1, MAX_BEATS, 2);
+  hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
+  model.pool_margin = BANK_SLOTS;
+  expected          = 0;
+  foreach (groups[i]) begin
+    kin_context ctx;
+    ctx = root_context(load_children[i], $urandom_range(2), $urandom_range(5), 1, 0, 32);
+    for (int c = 0; c < MAX_CHILDREN; c++) ctx.child_port[c] = $urandom_range(63);
+    install(groups[i], ctx, CST_OK);
+    lim_add(groups[i], 0, 1'b0);
+    for (int c = 0; c < MAX_CHILDREN; c++) lim_port[i][c] = $urandom_range(NUM_PORTS - 1);
+    for (int s = 0; s < LOAD_CHUNKS; s++) begin
+      int beats;
+      beats                = (s == 0 || s == 3) ? MAX_BEATS : $urandom_range(MAX_BEATS, 1);
+      lim_count_seq[i][s]  = s;
+      lim_count[i][s]      = random_count(ctx.dtype, beats);
+    end
+    lim_last[i] = LOAD_CHUNKS - 1;
+    expected += load_children[i] * LOAD_CHUNKS;
+    $display("result length under load: group %0d, %0d children, opcode %0d, dtype %0d", groups[i],
+             load_children[i], ctx.opcode, ctx.dtype);
+  end
+
+  // Traffic
+  load_packets    = 0;
+  load_long       = 0;
+  load_gap_worst  = 0;
+  load_worst_case = "none";
+  load_first_copy.delete();
+  foreach (load_chunk_packets[i, s]) begin
+    load_chunk_packets[i][s] = 0;
+    load_chunk_long[i][s]    = 0;
+    load_chunk_worst[i][s]   = 0;
+  end
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  traffic_hooks   = 1'b1;
+  load_collect_on = 1'b1;
+  lim_stopping    = 1'b1;
+  lim_on          = 1'b1;
+  fork
+    lim_run();
+    load_collect();
+  join_none
+  start = cycle;
+  while (!lim_all_sent()) begin
+    @(negedge clk);
+    if (cycle - start > LIMIT_SETTLE) kin_fail("result length under load: chunks not sent by every child");
+  end
+  lim_on = 1'b0;
+  drain(LIMIT_SETTLE);
+  load_collect_on = 1'b0;
+  @(negedge clk);
+  traffic_hooks = 1'b0;
+  while (engine_out.size() != 0) begin
+    kin_packet packet;
+    packet = engine_out.pop_front();
+    if (packet.hdr.kind == KIND_RESULT) load_take(packet);
+  end
+  engine_in.delete();
+  engine_in_outcome.delete();
+  check_counters(1'b1);
+
+  // Figures
+  foreach (load_chunk_packets[i, s]) begin
+    int beats;
+    beats = beats_of(lim_count[i][s], model.group[groups[i]].ctx.dtype);
+    $display("result length under load: group %0d (%0d children) chunk %0d, %0d payload beats: %0d of %0d packets above B + 1, longest %0d cycles",
+             groups[i], load_children[i], s, beats, load_chunk_long[i][s], load_chunk_packets[i][s],
+             load_chunk_long[i][s] == 0 ? beats + 1 : load_chunk_worst[i][s]);
+  end
+  $display("result length under load: %0d result packets for %0d results in %0d cycles, worst %s", load_packets,
+           expected, cycle - start, load_worst_case);
+  $display("figure loaded_result_gap_cycles %0d (target 0 cycles above B + 1)", load_gap_worst);
+  $display("figure loaded_result_long_packets %0d (target 0)", load_long);
+  if (load_first_copy.num() != expected) begin
+    kin_fail($sformatf("result length under load: %0d of %0d results seen", load_first_copy.num(), expected));
+  end
+  if (load_long != 0) begin
+    kin_fail($sformatf("result length under load: %0d of %0d result packets above B + 1, worst %s", load_long,
+                       load_packets, load_worst_case));
+  end
 endtask
 
 // -----------------------------------------------------------------------------

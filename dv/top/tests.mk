@@ -170,6 +170,9 @@ $(eval $(call kin_test,top_skew_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test
 # Result packet length, three-beat streaming, ready outputs in reset, a reset
 # of one edge and installs under traffic
 $(eval $(call kin_test,top_result_length,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length,190,$(TOP_VFLAGS)))
+# Result packet length among four groups of 8, 3, 16 and 32 children running
+# six chunks each with acknowledging hosts
+$(eval $(call kin_test,top_result_length_load,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length_load,198,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_three_beat,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat,191,$(TOP_VFLAGS)))
 # The three-beat stream from 500 cycles of traffic, the children of the groups
 # in a random order on the port
