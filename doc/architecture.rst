@@ -483,17 +483,43 @@ word holds the next slot of the chain, and also the entry and beat, which only a
 one access per cycle, data and link together.
 
 Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made
-in the cycle it arrives. A quarter is reserved one cycle ahead by the row reader, a buffered result write, the
-two result read lanes, the landing of a parent's result and the free walker, in that order of priority. To
-follow a chain at one access per cycle, the quarter of the next beat is reserved from the known slot or from
-the rotation guess, so the link RAM output only drives the reserved quarter's address. A guess that proves
-wrong costs one cycle.
+in the cycle it arrives. To follow a chain at one access per cycle, the quarter of the next beat is reserved
+one cycle ahead from the known slot or from the rotation guess, so the link RAM output only drives the
+reserved quarter's address. A guess that proves wrong costs one cycle. The reservations are granted in the
+order below, and each requester takes its quarter only when no requester above it has taken the same one.
+
+========  ==========================================  ====================================================
+Priority  Requester                                   Note
+========  ==========================================  ====================================================
+1         Result read lane whose packet has begun     Beat 0 read and beats left. A lane that read in this
+                                                      cycle goes ahead of one that did not, otherwise the
+                                                      two lanes alternate
+2         Buffered result write
+3         Payload write held back by a reservation    Its quarter again in the next cycle
+4         Row reader
+5         Result read lane before its beat 0          The two lanes alternate
+6         Landing of a parent's result
+7         Free walker
+========  ==========================================  ====================================================
+
+A result packet is sent at one beat per cycle from the cycle its beat 0 leaves the bank, because the
+replicator pushes the header with beat 0 (section 9). A beat read one cycle late is therefore an idle cycle
+inside the packet on every port of the round, and a begun lane is refused only by the other begun lane. Beat
+k of a chain lies in quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads
+every cycle steps through the quarters. The second begun lane had its beat 0 granted in a quarter the first
+was not taking, and from then on the two stay one or more quarters apart. A lane that stopped with a full
+output FIFO while its ports were not ready has beats in hand when it resumes, so it goes second. The bank
+asserts that a begun lane is refused only by the other begun lane (``a_begun_granted``). The row reader
+steps back to the first chain of the entry at every row, so it meets a lane in step with it about once per
+row, and it waits one cycle at each meeting.
 
 A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
-made from the write register of its lane. A write that finds its quarter reserved waits one cycle. The
-reservations and payload decisions of that cycle leave its quarter free, so no write waits twice. The payload
-decision also keeps out of the quarter that the buffered result write asks for, which is known from registers,
-so that a payload write held there does not take the quarter from the result's next beat.
+made from the write register of its lane. A write that finds its quarter reserved waits, and claims the
+quarter for the next cycle below the begun lanes and the buffered result write. Each of these three steps
+through the quarters and meets the held quarter at most once, so a write waits at most four cycles
+(``a_stall_bounded``), which is well inside the time before a read of its chunk can reach the bank (section
+7.3). The payload decision keeps out of the quarter that the buffered result write asks for, which is known
+from registers, so that a payload write held there does not take the quarter from the result's next beat.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -599,12 +625,28 @@ cycle it leaves its quarter. With the head table and the quarter free, beat 0 is
 cycle after the request is taken. The row reader keeps its output FIFO in the path.
 
 A result can be read while it is written, so the bank keeps a written-beat count for each result being
-written. The read of such a result begins once four beats are written, or the whole result when it is
-shorter, and never passes the count after that. A read that began with fewer beats written would run four
-cycles behind the write, where the write's next beat meets the quarter reserved for the read and is
-buffered, and the buffered beat can then lose its quarter to the row reader. The read would catch up with
-the count and leave an idle cycle inside the packet. Begun at four beats, the read runs five cycles behind
-the write and out of its quarter. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
+written, together with a paced flag. The flag is cleared when a cycle passes without a write of the result
+after its beat 0 and before its fourth beat (``RESULT_START``). The read of a paced result begins once four
+beats are written. The read of a result that is not paced, or that is shorter than four beats, begins after
+its last beat is written. A read never passes the count. A result whose chunk has two chains in one bank is
+written at no more than one beat in two cycles from the start, so it is read whole and its round still takes
+B + 1 cycles.
+
+A paced write that keeps one beat per cycle leads the read by five beats. The read needs a lead of two,
+because the count is registered and a read is planned a cycle ahead. A beat written in the cycle it arrives
+gives way to every reservation and payload write, and a buffered beat only to the begun lanes. The first
+beat that gives way after the read has begun is written two cycles late from the buffer, and the write goes
+on from the buffer at one beat per cycle with a lead of three, out of the read's quarter. The packet of the
+other lane can meet the buffered write once, since a packet that begins later cannot take the buffered
+write's quarter for its beat 0, and that leaves a lead of two. A paced write that falls further behind after
+its fourth beat is caught by the read. The bank cannot foresee such a case, which arises when the
+write-back queue stops for another bank, when a row of the chunk loses its quarter in another bank, or when
+a beat of the combined path comes between two beats of a direct result. The read lane asserts that a begun read is never held back by the
+count (``a_begun_unlimited``), so a case of this kind stops the simulation. A slot that the allocator takes
+from another quarter because the preferred quarter's pool was empty breaks the rotation, and a packet
+whose next beat lies there loses one cycle to the failed guess.
+
+The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
 direct and one combined result can be taken and unfinished at a time, and the buffer can still hold the last
 beat of one more. The bank therefore keeps three counts, a beat 0 waits for a free one, and the bank asserts
@@ -664,6 +706,13 @@ Case                                               Measured
 16 one-beat results, back to back on one lane      16 beats in 19 cycles
 16 one- and two-beat results on one lane           25 beats in 28 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
+24 results of 32 beats on both lanes beside a      32 cycles from beat 0 in every
+row reader of four chains                          packet
+24 results of 32 beats read behind a write of one  32 cycles from beat 0 in every
+beat per cycle, beside the same row reader         packet, all begun before the
+                                                   write ended
+12 results of 32 beats read behind a write of one  32 cycles from beat 0 in every
+beat in two or three cycles, beside the row reader packet, all read whole
 =================================================  ================================
 
 The rates that the top level needs beside payload traffic are measured by ``make test
@@ -680,17 +729,18 @@ write buffer and the walk of section 7.4.
 =====================================  ======================  ======================  ===============
 Case                                   Before                  Measured                Payload written
 =====================================  ======================  ======================  ===============
-Result write-back beside payload       192 beats, 291 cycles   192 beats, 192 cycles   1.27 per cycle
+Result write-back beside payload       192 beats, 291 cycles   192 beats, 192 cycles   1.16 per cycle
 Result write-back, no payload          192 beats, 192 cycles   192 beats, 192 cycles   none
-Walker beside payload                  144 slots, 383 cycles   144 slots, 144 cycles   1.22 per cycle
+Walker beside payload                  144 slots, 383 cycles   144 slots, 144 cycles   1.28 per cycle
 Walker, no payload                     168 slots, 364 cycles   168 slots, 168 cycles   none
 =====================================  ======================  ======================  ===============
 
 From the first request to the last done, the walk takes 153 cycles beside payload and 177 without (393 and
 373 before). The result writes and the walk take a quarter in every cycle of their windows, so the payload lanes
-wrote 1.27 and 1.22 beats per cycle there, against 1.44 and 1.57 before. Over 16 further seeds, every result write-back run took its 192 beats in 192
-cycles, and 15 walker runs freed one slot per cycle while one freed 132 slots in 135 cycles, where the entry's
-chains of one slot waited for their lookups.
+wrote 1.16 and 1.28 beats per cycle there, against 1.44 and 1.57 before. Over seeds 1 to 16, run on the
+same tests, every result write-back run took its 192 beats in 192 cycles beside 1.16 to 1.35 payload beats per
+cycle, and 15 walker runs freed one slot per cycle while one freed 132 slots in 135 cycles, where the entry's
+chains of one slot waited for their lookups. The walker runs wrote 1.21 to 1.34 payload beats per cycle.
 
 The bank's synthesis is given in section 11.2. The crossbar is built from one block per bank
 (``kin_xbar_bank``), which holds the grants, the column multiplexers, the staging and the result staging of
@@ -910,7 +960,7 @@ The bank reports a packet with no credit landed as its commit record leaves the 
 event passes to the crossbar in the same cycle unless an older one waits. The descriptor of a lane 0 drain is
 read in the drain cycle, so an express pick is queued for the sequencer in its own cycle (section 8). From the
 read request the header waits for result beat 0, which the bank offers 2 cycles after the request when its
-head table is free. A read of a result still being written starts once four beats are written (section 7.4),
+head table is free. A read of a result still being written starts once four beats are written in consecutive cycles (section 7.4),
 so a 32-beat result's header leaves a cycle later than a one-beat result's, whose single beat is written at
 L+33.
 
@@ -940,7 +990,8 @@ A result of more than eight children is written by the partial combiner slower t
 its reads are whole reads, which the bank starts only once the last beat is written (section 7.4). The
 first round's header then waits in the output register for the whole write. The lane marks a read as whole
 from the group's child count in the context. A result of up to eight children is read while it is written,
-from its fourth beat written (section 7.4).
+from its fourth beat written when its first four beats were written in consecutive cycles, and otherwise
+whole (section 7.4).
 
 ``make test TESTS=top_result_length`` sends one chunk at a time to an idle engine with every transmit port
 ready and 64 credits per channel. The longest result packet on any port, from header to last beat, is

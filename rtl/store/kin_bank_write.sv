@@ -495,9 +495,24 @@ module kin_bank_write
   a_valid_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid[1] |-> i_valid[0]);
 
-  a_stall_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_stall & $past(o_stall) & $past(o_stall, 2) & $past(o_stall, 3) & $past(o_stall, 4)) == '0);
+  // Cycles in a row that each lane's write has waited
+  logic [1:0][2:0] stall_run_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!i_rst_n || !o_stall[lane]) begin
+        stall_run_r[lane] <= '0;
+      end else begin
+        stall_run_r[lane] <= stall_run_r[lane] + 3'd1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_stall_checks
+    a_stall_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_stall[lane] |-> stall_run_r[lane] < 3'd4);
+  end
 
   a_go_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_go & o_stall) == '0);
