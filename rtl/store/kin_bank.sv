@@ -218,58 +218,71 @@ module kin_bank
   // payload write held back by a reservation, the row reader, the result lanes
   // before beat 0, the landing and the walker. The two result lanes otherwise
   // swap priority every cycle.
+  // Each requester is refused when one above it wants the same quarter. A
+  // requester above that is refused leaves its quarter to one further up, so
+  // the wants stand in for the grants and no grant waits on another.
+  logic                              lane0_first;
+  logic [ READERS-1:0][QUARTERS-1:0] want;
+  logic [QUARTERS-1:0]               want_rbuf;
+  logic [QUARTERS-1:0]               begun_want;
+  logic [QUARTERS-1:0]               early_want;
+  logic [QUARTERS-1:0]               above_row;
+  logic [QUARTERS-1:0]               above_lanes;
+  logic [QUARTERS-1:0]               above_land;
+  logic [QUARTERS-1:0]               above_walker;
+  logic [         1:0][QUARTERS-1:0] above_lane;
+
+  assign lane0_first = (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) ?
+      reader_reserved[READER_RES0] : !lane_priority_r;
+
   always_comb begin
-    logic [QUARTERS-1:0] claimed;
-    int                  first;
-    int                  second;
-    claimed           = '0;
-    plan_grant        = '0;
-    rbuf_plan_grant   = 1'b0;
-    walker_plan_grant = 1'b0;
-    if (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) begin
-      first = reader_reserved[READER_RES0] ? READER_RES0 : READER_RES1;
+    for (int reader = 0; reader < READERS; reader++) begin
+      want[reader] = '0;
+      if (plan_valid[reader]) begin
+        want[reader][plan_quarter[reader]] = 1'b1;
+      end
+    end
+    want_rbuf = '0;
+    if (rbuf_plan_valid) begin
+      want_rbuf[rbuf_plan_quarter] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    logic [QUARTERS-1:0] begun0;
+    logic [QUARTERS-1:0] begun1;
+    logic [QUARTERS-1:0] early0;
+    logic [QUARTERS-1:0] early1;
+    begun0       = reader_begun[READER_RES0] ? want[READER_RES0] : '0;
+    begun1       = reader_begun[READER_RES1] ? want[READER_RES1] : '0;
+    early0       = reader_begun[READER_RES0] ? '0 : want[READER_RES0];
+    early1       = reader_begun[READER_RES1] ? '0 : want[READER_RES1];
+    begun_want   = begun0 | begun1;
+    early_want   = early0 | early1;
+    above_row    = begun_want | want_rbuf | stalled;
+    above_lanes  = above_row | want[READER_ROW];
+    above_land   = above_lanes | early_want;
+    above_walker = above_land | want[READER_LAND];
+
+    // Begun lanes, then the lanes before beat 0 below the row reader
+    if (reader_begun[READER_RES0]) begin
+      above_lane[0] = lane0_first ? '0 : begun1;
     end else begin
-      first = lane_priority_r ? READER_RES1 : READER_RES0;
+      above_lane[0] = above_lanes | (lane0_first ? '0 : early1);
     end
-    second = (first == READER_RES0) ? READER_RES1 : READER_RES0;
-
-    // Begun result lanes
-    if (reader_begun[first] && plan_valid[first]) begin
-      plan_grant[first]            = 1'b1;
-      claimed[plan_quarter[first]] = 1'b1;
-    end
-    if (reader_begun[second] && plan_valid[second] && !claimed[plan_quarter[second]]) begin
-      plan_grant[second]            = 1'b1;
-      claimed[plan_quarter[second]] = 1'b1;
+    if (reader_begun[READER_RES1]) begin
+      above_lane[1] = lane0_first ? begun0 : '0;
+    end else begin
+      above_lane[1] = above_lanes | (lane0_first ? early0 : '0);
     end
 
-    // Buffered result write, held payload writes and row reader
-    if (rbuf_plan_valid && !claimed[rbuf_plan_quarter]) begin
-      rbuf_plan_grant            = 1'b1;
-      claimed[rbuf_plan_quarter] = 1'b1;
-    end
-    claimed |= stalled;
-    if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
-      plan_grant[READER_ROW]            = 1'b1;
-      claimed[plan_quarter[READER_ROW]] = 1'b1;
-    end
-
-    // Result lanes before beat 0, landing and walker
-    if (!reader_begun[first] && plan_valid[first] && !claimed[plan_quarter[first]]) begin
-      plan_grant[first]            = 1'b1;
-      claimed[plan_quarter[first]] = 1'b1;
-    end
-    if (!reader_begun[second] && plan_valid[second] && !claimed[plan_quarter[second]]) begin
-      plan_grant[second]            = 1'b1;
-      claimed[plan_quarter[second]] = 1'b1;
-    end
-    if (plan_valid[READER_LAND] && !claimed[plan_quarter[READER_LAND]]) begin
-      plan_grant[READER_LAND]            = 1'b1;
-      claimed[plan_quarter[READER_LAND]] = 1'b1;
-    end
-    if (walker_plan_valid && !claimed[walker_plan_quarter]) begin
-      walker_plan_grant = 1'b1;
-    end
+    plan_grant              = '0;
+    plan_grant[READER_RES0] = plan_valid[READER_RES0] && !above_lane[0][plan_quarter[READER_RES0]];
+    plan_grant[READER_RES1] = plan_valid[READER_RES1] && !above_lane[1][plan_quarter[READER_RES1]];
+    rbuf_plan_grant         = rbuf_plan_valid && !begun_want[rbuf_plan_quarter];
+    plan_grant[READER_ROW]  = plan_valid[READER_ROW] && !above_row[plan_quarter[READER_ROW]];
+    plan_grant[READER_LAND] = plan_valid[READER_LAND] && !above_land[plan_quarter[READER_LAND]];
+    walker_plan_grant       = walker_plan_valid && !above_walker[walker_plan_quarter];
   end
 
   always_ff @(posedge i_clk) begin
@@ -673,8 +686,10 @@ module kin_bank
       .i_free            (row_free),
       .i_meta            (row_rows),
       .i_hold            (row_hold),
-      .i_limit_on        (1'b0),
-      .i_limit           ('0),
+      .i_limit_stay      (1'b1),
+      .i_limit_step      (1'b1),
+      .i_limit_load      (1'b1),
+      .o_plan_beat       (),
       .o_plan_valid      (plan_valid[READER_ROW]),
       .o_plan_quarter    (plan_quarter[READER_ROW]),
       .i_plan_grant      (plan_grant[READER_ROW]),

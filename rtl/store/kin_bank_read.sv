@@ -9,8 +9,7 @@ module kin_bank_read
     parameter int   CHAINS = 1,
     parameter int   DEPTH  = 4,
     parameter int   META_W = 1,
-    parameter logic BYPASS = 1'b0,
-    parameter int   START  = 1
+    parameter logic BYPASS = 1'b0
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -25,8 +24,11 @@ module kin_bank_read
     input  logic [    CHAINS-1:0][META_W-1:0] i_meta,
     // throttles
     input  logic                              i_hold,
-    input  logic                              i_limit_on,
-    input  logic [   BEATS_W-1:0]             i_limit,
+    // written-beat limit of the beat planned again, the next beat and beat 0
+    input  logic                              i_limit_stay,
+    input  logic                              i_limit_step,
+    input  logic                              i_limit_load,
+    output logic [BEAT_IDX_W-1:0]             o_plan_beat,
     // quarter reserved one cycle ahead
     output logic                              o_plan_valid,
     output logic [ QUARTER_W-1:0]             o_plan_quarter,
@@ -152,6 +154,7 @@ module kin_bank_read
   assign o_done = issue && final_read;
   assign o_idle = !active_r;
   assign o_begun = active_r && (beat_r != '0 || reserved_r) && !(final_read && reserved_r);
+  assign o_plan_beat = beat_r;
   assign o_can_load = !active_r || (issue && final_read);
 
   // ---------------------------------------------------------------------------
@@ -189,9 +192,9 @@ module kin_bank_read
   end
 
   assign plan_room = (occupancy_r < OCC_W'(DEPTH));
-  // Under a written-beat count, beat 0 also waits for START beats written
-  assign plan_limit = !i_limit_on || (BEATS_W'(next_beat) < i_limit &&
-      (next_beat != '0 || i_limit >= BEATS_W'(START)));
+  // The limits are found from registers, and the load and the issue only
+  // select among them
+  assign plan_limit = i_load ? i_limit_load : (issue && chain_wrap) ? i_limit_step : i_limit_stay;
   assign o_plan_valid = more && !i_hold && plan_room && plan_limit;
   assign o_plan_quarter = plan_quarter;
 
@@ -362,11 +365,6 @@ module kin_bank_read
   a_link_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       return_r |-> link.entry == return_entry_r && link.beat == return_tag_r.beat);
-
-  // Once beat 0 is read the written-beat count never holds the read back
-  a_begun_unlimited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_begun && more && plan_room |-> plan_limit);
 `endif
 
 endmodule

@@ -55,33 +55,32 @@ module kin_bank_rlane
   // ---------------------------------------------------------------------------
   // Requests, lookups in flight and looked-up requests
   // ---------------------------------------------------------------------------
-  logic                         queued_valid;
-  logic                         queued_pop;
-  kin_rread_req_t               queued;
-  logic                         lookup_room;
-  logic                         lookup_take;
-  kin_rread_req_t               lookup;
-  logic                         flight_valid;
-  kin_rread_req_t               flight;
-  logic           [QUEUE_W-1:0] flight_count;
-  logic                         flight_room;
-  logic                         found_valid;
-  logic                         found_queued;
-  logic                         found_room;
-  found_t                       found;
-  found_t                       found_head;
-  found_t                       found_push;
-  logic           [QUEUE_W-1:0] found_count;
-  logic                         can_load;
-  logic                         load;
-  logic                         limit_on;
-  logic           [ENTRY_W-1:0] limit_entry;
-  logic           [BEATS_W-1:0] limit;
-  logic                         limit_paced;
-  logic           [ SLOT_W-1:0] out_slot;
-  logic           [ENTRY_W-1:0] stream_entry_r;
-  logic                         stream_whole_r;
-  logic                         limit_whole;
+  logic                            queued_valid;
+  logic                            queued_pop;
+  kin_rread_req_t                  queued;
+  logic                            lookup_room;
+  logic                            lookup_take;
+  kin_rread_req_t                  lookup;
+  logic                            flight_valid;
+  kin_rread_req_t                  flight;
+  logic           [   QUEUE_W-1:0] flight_count;
+  logic                            flight_room;
+  logic                            found_valid;
+  logic                            found_queued;
+  logic                            found_room;
+  found_t                          found;
+  found_t                          found_head;
+  found_t                          found_push;
+  logic           [   QUEUE_W-1:0] found_count;
+  logic                            can_load;
+  logic                            load;
+  logic                            limit_stay;
+  logic                            limit_step;
+  logic                            limit_load;
+  logic           [BEAT_IDX_W-1:0] plan_beat;
+  logic           [    SLOT_W-1:0] out_slot;
+  logic           [   ENTRY_W-1:0] stream_entry_r;
+  logic                            stream_whole_r;
 
   // A request that finds the queue empty asks for its lookup at once, and is
   // queued only when that lookup is not granted.
@@ -163,28 +162,45 @@ module kin_bank_rlane
     end
   end
 
-  assign limit_entry = load ? found.req.entry : stream_entry_r;
-  assign limit_whole = load ? found.req.whole : stream_whole_r;
-
+  // The records are matched against the streaming and the loading entry, and
+  // the limits of the beat planned again, the next beat and beat 0 are found
+  // from them, so that the load and the issue, which follow the link RAM
+  // output, only select among the three. A result that is whole or not paced
+  // is read only once its record closes, and beat 0 of any other waits for
+  // RESULT_START beats written.
   always_comb begin
-    limit_on    = 1'b0;
-    limit       = '0;
-    limit_paced = 1'b0;
+    logic                  stream_on;
+    logic [   BEATS_W-1:0] stream_limit;
+    logic                  found_on;
+    logic [   BEATS_W-1:0] found_limit;
+    logic [BEAT_IDX_W-1:0] step_beat;
+    stream_on    = 1'b0;
+    stream_limit = '0;
+    found_on     = 1'b0;
+    found_limit  = '0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
-      if (i_write_active[record] && i_write_entry[record] == limit_entry) begin
-        limit_on    = 1'b1;
-        limit       = i_write_count[record];
-        limit_paced = i_write_paced[record];
+      if (i_write_active[record] && i_write_entry[record] == stream_entry_r) begin
+        stream_on    = 1'b1;
+        stream_limit = (stream_whole_r || !i_write_paced[record]) ? '0 : i_write_count[record];
+      end
+      if (i_write_active[record] && i_write_entry[record] == found.req.entry) begin
+        found_on    = 1'b1;
+        found_limit = (found.req.whole || !i_write_paced[record]) ? '0 : i_write_count[record];
       end
     end
+    step_beat = plan_beat + BEAT_IDX_W'(1);
+    limit_stay = !stream_on || (BEATS_W'(plan_beat) < stream_limit &&
+        (plan_beat != '0 || stream_limit >= BEATS_W'(RESULT_START)));
+    limit_step = !stream_on || (BEATS_W'(step_beat) < stream_limit &&
+        (step_beat != '0 || stream_limit >= BEATS_W'(RESULT_START)));
+    limit_load = !found_on || found_limit >= BEATS_W'(RESULT_START);
   end
 
   kin_bank_read #(
       .CHAINS(1),
       .DEPTH (4),
       .META_W(1),
-      .BYPASS(1'b1),
-      .START (RESULT_START)
+      .BYPASS(1'b1)
   ) u_read (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -197,8 +213,10 @@ module kin_bank_rlane
       .i_free            (1'b0),
       .i_meta            (LANE),
       .i_hold            (1'b0),
-      .i_limit_on        (limit_on),
-      .i_limit           ((limit_whole || !limit_paced) ? '0 : limit),
+      .i_limit_stay      (limit_stay),
+      .i_limit_step      (limit_step),
+      .i_limit_load      (limit_load),
+      .o_plan_beat       (plan_beat),
       .o_plan_valid      (o_plan_valid),
       .o_plan_quarter    (o_plan_quarter),
       .i_plan_grant      (i_plan_grant),
