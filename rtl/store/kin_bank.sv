@@ -175,6 +175,7 @@ module kin_bank
   logic             [OPEN_RESULTS-1:0][  ENTRY_W-1:0] write_entry_r;
   logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_count_r;
   logic             [OPEN_RESULTS-1:0]                write_paced_r;
+  logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_soon;
 
   // ---------------------------------------------------------------------------
   // Quarters
@@ -737,6 +738,7 @@ module kin_bank
         .i_write_entry     (write_entry_r),
         .i_write_count     (write_count_r),
         .i_write_paced     (write_paced_r),
+        .i_write_soon      (write_soon),
         .o_plan_valid      (plan_valid[READER_RES0+lane]),
         .o_plan_quarter    (plan_quarter[READER_RES0+lane]),
         .i_plan_grant      (plan_grant[READER_RES0+lane]),
@@ -793,6 +795,15 @@ module kin_bank
           write_count_r[record]  <= BEATS_W'(result_beat.beat) + BEATS_W'(1);
         end
       end
+    end
+  end
+
+  // A buffered beat is written in this cycle from registers, so a read
+  // planned now for the next cycle may count it
+  always_comb begin
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      write_soon[record] = write_count_r[record] +
+          BEATS_W'(rbuf_pop && rbuf_head.entry == write_entry_r[record]);
     end
   end
 

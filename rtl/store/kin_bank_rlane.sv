@@ -25,6 +25,7 @@ module kin_bank_rlane
     input  logic            [OPEN_RESULTS-1:0][ENTRY_W-1:0] i_write_entry,
     input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_count,
     input  logic            [OPEN_RESULTS-1:0]              i_write_paced,
+    input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_soon,
     // quarter reservation and access
     output logic                                            o_plan_valid,
     output logic            [   QUARTER_W-1:0]              o_plan_quarter,
@@ -166,34 +167,42 @@ module kin_bank_rlane
   // the limits of the beat planned again, the next beat and beat 0 are found
   // from them, so that the load and the issue, which follow the link RAM
   // output, only select among the three. A result that is whole or not paced
-  // is read only once its record closes, and beat 0 of any other waits for
-  // RESULT_START beats written.
+  // is read only once its record closes. Beat 0 of any other waits for
+  // RESULT_START beats written, and a later beat may count a buffered beat
+  // that is written in this cycle.
   always_comb begin
     logic                  stream_on;
-    logic [   BEATS_W-1:0] stream_limit;
+    logic [   BEATS_W-1:0] stream_count;
+    logic [   BEATS_W-1:0] stream_soon;
     logic                  found_on;
-    logic [   BEATS_W-1:0] found_limit;
+    logic [   BEATS_W-1:0] found_count;
     logic [BEAT_IDX_W-1:0] step_beat;
     stream_on    = 1'b0;
-    stream_limit = '0;
+    stream_count = '0;
+    stream_soon  = '0;
     found_on     = 1'b0;
-    found_limit  = '0;
+    found_count  = '0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
       if (i_write_active[record] && i_write_entry[record] == stream_entry_r) begin
-        stream_on    = 1'b1;
-        stream_limit = (stream_whole_r || !i_write_paced[record]) ? '0 : i_write_count[record];
+        stream_on = 1'b1;
+        if (!stream_whole_r && i_write_paced[record]) begin
+          stream_count = i_write_count[record];
+          stream_soon  = i_write_soon[record];
+        end
       end
       if (i_write_active[record] && i_write_entry[record] == found.req.entry) begin
-        found_on    = 1'b1;
-        found_limit = (found.req.whole || !i_write_paced[record]) ? '0 : i_write_count[record];
+        found_on = 1'b1;
+        if (!found.req.whole && i_write_paced[record]) begin
+          found_count = i_write_count[record];
+        end
       end
     end
     step_beat = plan_beat + BEAT_IDX_W'(1);
-    limit_stay = !stream_on || (BEATS_W'(plan_beat) < stream_limit &&
-        (plan_beat != '0 || stream_limit >= BEATS_W'(RESULT_START)));
-    limit_step = !stream_on || (BEATS_W'(step_beat) < stream_limit &&
-        (step_beat != '0 || stream_limit >= BEATS_W'(RESULT_START)));
-    limit_load = !found_on || found_limit >= BEATS_W'(RESULT_START);
+    limit_stay = !stream_on || (BEATS_W'(plan_beat) < stream_soon &&
+        (plan_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
+    limit_step = !stream_on || (BEATS_W'(step_beat) < stream_soon &&
+        (step_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
+    limit_load = !found_on || found_count >= BEATS_W'(RESULT_START);
   end
 
   kin_bank_read #(
