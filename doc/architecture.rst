@@ -502,24 +502,24 @@ Priority  Requester                                   Note
 7         Free walker
 ========  ==========================================  ====================================================
 
-A result packet is sent at one beat per cycle from the cycle its beat 0 leaves the bank, because the
-replicator pushes the header with beat 0 (section 9). A beat read one cycle late is therefore an idle cycle
-inside the packet on every port of the round, and a begun lane is refused only by the other begun lane. Beat
-k of a chain lies in quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads
-every cycle steps through the quarters. The second begun lane had its beat 0 granted in a quarter the first
-was not taking, and from then on the two stay one or more quarters apart. A lane that stopped with a full
-output FIFO while its ports were not ready has beats in hand when it resumes, so it goes second. The bank
-asserts that a begun lane is refused only by the other begun lane (``a_begun_granted``). The row reader
-steps back to the first chain of the entry at every row, so it meets a lane in step with it about once per
-row, and it waits one cycle at each meeting.
+A result packet is sent at one beat per cycle from the cycle its beat 0 leaves the bank, because the replicator
+pushes the header with beat 0 (section 9). A beat read one cycle late is therefore an idle cycle inside the
+packet on every port of the round, and a begun lane is refused only by the other begun lane. Beat k of a chain
+lies in quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads every cycle
+steps through the quarters. The second begun lane had its beat 0 granted in a quarter the first was not taking,
+and from then on the two stay one or more quarters apart. A lane that stopped with a full output FIFO while its
+ports were not ready has beats in hand when it resumes, so it goes second. The bank asserts that a begun lane
+is refused only by the other begun lane (``a_begun_granted``). The row reader steps back to the first chain of
+the entry at every row, so it meets a lane in step with it about once per row, and it waits one cycle at each
+meeting.
 
 A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
-made from the write register of its lane. A write that finds its quarter reserved waits, and claims the
-quarter for the next cycle below the begun lanes and the buffered result write. Each of these three steps
-through the quarters and meets the held quarter at most once, so a write waits at most four cycles
-(``a_stall_bounded``), which is well inside the time before a read of its chunk can reach the bank (section
-7.3). The payload decision keeps out of the quarter that the buffered result write asks for, which is known
-from registers, so that a payload write held there does not take the quarter from the result's next beat.
+made from the write register of its lane. A write that finds its quarter reserved waits, and claims the quarter
+for the next cycle below the begun lanes and the buffered result write. Each of these three steps through the
+quarters and takes the held quarter at most once, so a write waits at most four cycles (``a_stall_bounded``),
+which is well inside the time before a read of its chunk can reach the bank (section 7.3). The payload decision
+keeps out of the quarter that the buffered result write asks for, which is known from registers, so that a
+payload write held there does not take the quarter from the result's next beat.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -632,19 +632,21 @@ its last beat is written. A read never passes the count. A result whose chunk ha
 written at no more than one beat in two cycles from the start, so it is read whole and its round still takes
 B + 1 cycles.
 
-A paced write that keeps one beat per cycle leads the read by five beats. The read needs a lead of two,
-because the count is registered and a read is planned a cycle ahead. A beat written in the cycle it arrives
-gives way to every reservation and payload write, and a buffered beat only to the begun lanes. The first
-beat that gives way after the read has begun is written two cycles late from the buffer, and the write goes
-on from the buffer at one beat per cycle with a lead of three, out of the read's quarter. The packet of the
-other lane can meet the buffered write once, since a packet that begins later cannot take the buffered
-write's quarter for its beat 0, and that leaves a lead of two. A paced write that falls further behind after
-its fourth beat is caught by the read. The bank cannot foresee such a case, which arises when the
-write-back queue stops for another bank, when a row of the chunk loses its quarter in another bank, or when
-a beat of the combined path comes between two beats of a direct result. The read lane asserts that a begun read is never held back by the
-count (``a_begun_unlimited``), so a case of this kind stops the simulation. A slot that the allocator takes
-from another quarter because the preferred quarter's pool was empty breaks the rotation, and a packet
-whose next beat lies there loses one cycle to the failed guess.
+A paced write that keeps one beat per cycle leads the read by five beats. A read planned in one cycle reads in
+the next, and it may count the written beats of the plan cycle together with a buffered beat written in that
+cycle, because the buffer writes from registers. A read therefore needs a lead of two beats behind a write made
+in the cycle its beat arrives, and one behind a buffered write. A beat written in the cycle it arrives gives
+way to every reservation and payload write, and a buffered beat only to the begun lanes. The first beat that
+gives way after the read has begun is written two cycles late from the buffer, and the write goes on from the
+buffer at one beat per cycle with a lead of three, out of the read's quarter. The packet of the other lane can
+meet the buffered write once, since a packet that begins later cannot take the buffered write's quarter for its
+beat 0. After the read has begun, the write can therefore give way once, meet the other lane once and fall one
+cycle behind for any other reason, and a write that falls further behind is caught by the read. The bank cannot
+foresee such a case, which arises when the write-back queue stops for another bank, when a row of the chunk
+loses its quarter in another bank, or when a beat of the combined path comes between two beats of a direct
+result, so it is not asserted. ``make test TESTS=top_result_length_load`` counts the packets above B + 1 at the
+top level. A slot that the allocator takes from another quarter because the preferred quarter's pool was empty
+breaks the rotation, and a packet whose next beat lies there loses one cycle to the failed guess.
 
 The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one

@@ -323,7 +323,7 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // A write whose quarter a reader has reserved waits. The bank keeps the
   // next reservations out of that quarter, except those of result lanes whose
-  // packet has begun and of a buffered result write. Each of the three meets
+  // packet has begun and of a buffered result write. Each of the three takes
   // the quarter once as it steps through the quarters, so a write waits at
   // most four cycles.
   logic [1:0]             pending_r;
