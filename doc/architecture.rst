@@ -1007,9 +1007,10 @@ Children       B = 1  B = 2  B = 8  B = 32
 =============  =====  =====  =====  ======
 
 Every round therefore takes B + 1 cycles on an idle engine. The same test then runs sixteen eight-child
-groups at full rate with acknowledging hosts for 6,000 cycles, where 2,440 results took 0.77 cycles above
-B + 1 on average and 7 at most, and the 33-beat results 3 at
-most. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
+groups at full rate with acknowledging hosts for 6,000 cycles, where each of 2,368 results took B + 1 cycles.
+``make test TESTS=top_result_length_load`` runs four root groups of 8, 3, 16 and 32 children on random ports
+with every transmit port ready, and each of its 354 result packets took B + 1 cycles, as at seeds 1 to 3 run
+directly on the same design. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
 8 and 20 children, send-ups, resends, replays and prepared jobs, one at a time and back to back, with the
 20-child results still being written when their jobs arrive, and fails on any packet longer than B + 1
 cycles.
@@ -1239,7 +1240,10 @@ rows were measured, and a row without it (n/m) was not run again. The rows of ``
 ``kin_tracker``, ``kin_rep_lane`` and ``kin_bound_alloc_track`` were measured on commit e30be22 with reset
 timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The rows of ``kin_chunk_control``, ``kin_bank`` and
 ``kin_replicator`` were measured with the same options on the RTL of this revision, with the owed sweep of
-section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row
+section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row of
+``kin_bank`` was measured again with the grant order of section 7.1 and the paced start of section 7.4. Its
+path from a link macro through the read lane's plan and grant to the lane's output FIFO occupancy has +268
+ps. The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of ``kin_scheduler`` was measured with reset timed
 and ``SYN_CORES=2`` on the RTL of the early descriptor read of section 8. The row of
@@ -1263,7 +1267,7 @@ kin_lane_op (narrow)    2,695      0       327         +534     n/m      0      
 kin_lane_op (FP8)       2,567      0       309         +540     n/m      0        ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                236,089    56      85,477      +25      +534     0        Read lane bypasses, early landed event
+kin_bank                235,006    56      85,493      +12      +475     0        Begun result lanes first, see 7.1
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
 kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read, see the text
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
@@ -1294,7 +1298,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                Quarter 3 link macro read data                 Read lane 0 output FIFO occupancy   +25         45 (9)
+kin_bank                Free walker register (``u_walker``)            Output ``o_landed_valid``           +12         35 (13)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
 kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +235        17 (8)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)

@@ -175,13 +175,13 @@ module kin_bank_rlane
     logic [   BEATS_W-1:0] stream_count;
     logic [   BEATS_W-1:0] stream_soon;
     logic                  found_on;
-    logic [   BEATS_W-1:0] found_count;
+    logic [   BEATS_W-1:0] load_count;
     logic [BEAT_IDX_W-1:0] step_beat;
     stream_on    = 1'b0;
     stream_count = '0;
     stream_soon  = '0;
     found_on     = 1'b0;
-    found_count  = '0;
+    load_count   = '0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
       if (i_write_active[record] && i_write_entry[record] == stream_entry_r) begin
         stream_on = 1'b1;
@@ -193,7 +193,7 @@ module kin_bank_rlane
       if (i_write_active[record] && i_write_entry[record] == found.req.entry) begin
         found_on = 1'b1;
         if (!found.req.whole && i_write_paced[record]) begin
-          found_count = i_write_count[record];
+          load_count = i_write_count[record];
         end
       end
     end
@@ -202,7 +202,7 @@ module kin_bank_rlane
         (plan_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
     limit_step = !stream_on || (BEATS_W'(step_beat) < stream_soon &&
         (step_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
-    limit_load = !found_on || found_count >= BEATS_W'(RESULT_START);
+    limit_load = !found_on || load_count >= BEATS_W'(RESULT_START);
   end
 
   kin_bank_read #(

@@ -94,9 +94,9 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Stress seeds with refusals, notices and faults on root and non-root groups | 3 of 5 pass on the final design: `top_stress_1`, `top_stress_3` and `top_stress_4`; `top_stress_2` fails 4 end checks and `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (reported only) | B + 1 cycles | `make test TESTS=top_result_length` |
+| Result packet length, idle engine | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load B + 1 for each of 2,368 results (reported only), and for each of 354 packets of four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`) | B + 1 cycles | `make test TESTS=top_result_length` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 89.89% of beat slots at the CI seed, with 309 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 21,400 refusals for space and no credit-stalled slot in `top_skew_drain_ci` (final design); the windows with acknowledging hosts (`top_skew_ci`, `top_skew_ack_ci`, `top_skew_lag_ci`) stop at port counters before their figures, and `top_skew_lag_drain_ci` at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
@@ -106,7 +106,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, and m109 (early landed event) by `store_bank_long`; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the replicator +180 ps, the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +12 ps, the replicator +180 ps, the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the tracker +77 ps and the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 2,113 s on the final design: the engine build and top-level tests took 2,104 s (a 900 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,824 s | within 30 minutes | `bash .ci/run` |
 
@@ -154,13 +154,16 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * A send-up handed to the replicator before its served report keeps counting in the upward query until its
   done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
   back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
-* Under load a result round can still take up to 7 cycles above B + 1 (0.81 on average in `top_result_length`),
-  against B + 1 for every round in the specification. A read of a result still being written starts once four
-  beats are written, and a write delayed long enough by the row reader's quarters lets the read catch up
-  with it. A result of more than 8 children is read only once it is fully written.
+* A read of a result still being written starts once its first four beats are written in consecutive cycles.
+  After that the bank keeps its own quarters for the write, but a write-back that falls two or more further
+  cycles behind, because the write-back queue stops for another bank, a row loses its quarter in another bank
+  or a combined result's beat comes between, lets the read catch up and leaves an idle cycle in the round.
+  A slot taken from another quarter when the preferred pool is empty also costs a round one cycle. Neither
+  was seen in `top_result_length` or `top_result_length_load`. A result of more than 8 children is read only
+  once it is fully written.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
-  Each block meets 480 MHz against its port budgets (the bank +25 ps, the replicator +180 ps, the ingress port
+  Each block meets 480 MHz against its port budgets (the bank +12 ps, the replicator +180 ps, the ingress port
   +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
   the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
   after that compare was added.
@@ -175,7 +178,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   copy may have been the first admitted one. Where every first copy was stored but result beat 0 waits past a
   loss timeout, the specification also allows `DUPLICATE`, and the model offers only a replay. A copy chained
   by the model's replay rule can still take two alternatives in the counter search.
-* The eight-child window reaches 84.67% against 95% at its CI seed, where 6,465 packets are refused for space
+* The eight-child window reaches 89.89% against 95% at its CI seed, where 309 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
   once the banks' free slots run short. Run directly at seeds 1 to 4, the final design without the scheduler's withdraw check
   reached 89.56% to 91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
