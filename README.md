@@ -180,8 +180,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
   by the model's replay rule can still take two alternatives in the counter search.
 * The eight-child window reaches 89.89% against 95% at its CI seed, where 309 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
-  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design without the scheduler's withdraw check
-  reached 89.56% to 91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
+  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design reached 91.21%, 89.47%,
+  75.12% and 92.25%. The design before the begun-lane grant order of the bank reached 89.56% to 91.33% at the
+  same seeds, so seed 3 now falls well below them, and its cause has not been traced.
   The rest is lost to credit stalls behind heads waiting for their admission decision and to the credit
   round trip after a blocked head.
 * One-beat chunks reach 0.12 chunks per cycle against 0.25. The measurement hosts send one sequence for every
