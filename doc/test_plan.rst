@@ -302,12 +302,12 @@ top_retire_partial            A retire of a non-root group while its partial wai
 top_ack_up_port               Acknowledgements to the parent for chunks of every sequence residue leave on
                               port s mod 8 only
 top_result_prompt             A non-root group of 1 to 8 children, each on its own port, queues chunks s,
-                              s + 1 and s + 2 in consecutive cycles with 1 or 32 payload beats. The parent
-                              starts each result exactly k cycles after the last beat of its partial, for
-                              every k from 0 to 8, and no child retransmits. Every result is taken,
-                              multicast to every child and acknowledged up, with no ``DUPLICATE`` counted or
-                              logged. The measured k of every answer is checked, and a k that no run reached
-                              fails the test
+                              s + 1 and s + 2 in consecutive cycles with 1 payload beat, or with 32 at up to
+                              5 children whose ports the partials avoid. The parent starts each result
+                              exactly k cycles after the last beat of its partial, for every k from 0 to 8,
+                              and no child retransmits. Every result is taken, multicast to every child and
+                              acknowledged up, with no ``DUPLICATE`` counted or logged. The measured k of
+                              every answer is checked, and a k that no run reached fails the test
 ============================  ==============================================================================
 
 The model cannot tell the outcome of a packet whose payload is still landing when its chunk is

@@ -822,6 +822,11 @@ endtask
 // never brought again. Every result must be taken, multicast to every child
 // and acknowledged up, with no DUPLICATE counted or logged. Each run starts
 // from reset, so the runs after a refused result still count.
+//
+// A 32-beat partial can have multicast beats of an earlier chunk between its
+// last beats, which would make an answer meant for k = 0 start before the
+// partial ends. The 32-beat groups therefore have at most 5 children and
+// start where chunks s to s + 2 are sent up on ports that no child uses.
 localparam int PROMPT_CHUNKS   = 3;
 localparam int PROMPT_DELAYS   = 9;
 localparam int PROMPT_ATTEMPTS = 3;
@@ -884,9 +889,11 @@ endfunction
 // One run from reset. Each answer is handed to the driver two cycles before
 // its first beat is due, because the driver offers a beat in the cycle after
 // it is given a packet. Returns the measured k of every chunk and a line for
-// every chunk whose result was not taken, multicast and acknowledged.
+// every chunk whose result was not taken, multicast and acknowledged. An
+// answer that started before its partial's last beat is counted as early and
+// not judged, because the rule leaves its outcome open.
 task automatic prompt_run(input int g, kin_context ctx, input int count, input int target,
-                          output longint delay[PROMPT_CHUNKS], ref string refused[$]);
+                          output longint delay[PROMPT_CHUNKS], ref string refused[$], ref int early);
   kin_packet   answer[PROMPT_CHUNKS];
   longint      last_beat[PROMPT_CHUNKS];
   int          acks[PROMPT_CHUNKS];
@@ -898,6 +905,7 @@ task automatic prompt_run(input int g, kin_context ctx, input int count, input i
   logic [31:0] entry;
   logic [31:0] sequence_word;
   string       logged[PROMPT_CHUNKS];
+  string       noun;
   bit          clean;
 
   restart_engine();
@@ -975,11 +983,13 @@ task automatic prompt_run(input int g, kin_context ctx, input int count, input i
     held = 0;
     for (int c = 0; c < ctx.children; c++) if (host_holds(g, seq[j], c)) held++;
     host.port_count(answer[j].port, DROP_DUPLICATE, duplicates);
+    if (delay[j] < 0) early++;
     if (held == ctx.children && acks[j] == 1 && duplicates == 0 && logged[j] == "") continue;
     clean = 1'b0;
     if (delay[j] < 0) continue;
-    refused.push_back($sformatf("k %0d, %0d-beat partials, %0d children, opcode %0d type %0d, chunk %s (group %0d sequence %0d): multicast to %0d of %0d children, %0d acknowledgements up, PORT_COUNT[DUPLICATE] %0d on port %0d%s",
-                                delay[j], beats, ctx.children, ctx.opcode, ctx.dtype, prompt_chunk_name(j), g,
+    noun = (ctx.children == 1) ? "child" : "children";
+    refused.push_back($sformatf("k %0d, %0d-beat partials, %0d %s, opcode %0d type %0d, chunk %s (group %0d sequence %0d): multicast to %0d of %0d, %0d acknowledgements up, PORT_COUNT[DUPLICATE] %0d on port %0d%s",
+                                delay[j], beats, ctx.children, noun, ctx.opcode, ctx.dtype, prompt_chunk_name(j), g,
                                 seq[j], held, ctx.children, acks[j], duplicates, answer[j].port, logged[j]));
   end
 
@@ -988,21 +998,31 @@ task automatic prompt_run(input int g, kin_context ctx, input int count, input i
     drain(5000);
     check_counters();
     check_errlog();
+    check_pools_model();
   end
   traffic_hooks = 1'b0;
 endtask
 
+// +payload=N keeps the runs of N payload beats only, and +layouts=N sets
+// the groups run for each partial length
 task automatic test_result_prompt();
   string refused[$];
   string missed[$];
   bit    covered[2][PROMPT_CHUNKS][PROMPT_DELAYS];
   int    payload[2];
+  int    only;
   int    layouts;
   int    runs;
+  int    early;
   payload = '{1, MAX_BEATS};
   layouts = 3;
+  only    = 0;
   void'($value$plusargs("layouts=%d", layouts));
-  runs = 0;
+  void'($value$plusargs("payload=%d", only));
+  if (only != 0 && only != payload[0] && only != payload[1]) kin_fail($sformatf("+payload=%0d is neither %0d nor %0d",
+                                                                                only, payload[0], payload[1]));
+  runs  = 0;
+  early = 0;
   foreach (covered[b, j, k]) covered[b][j][k] = 1'b0;
 
   // Channels taken in turn, so that an answer's first beat is not held back
@@ -1010,22 +1030,27 @@ task automatic test_result_prompt();
   for (int p = 0; p < NUM_PORTS; p++) drv[p].random_vc = 1'b0;
 
   for (int b = 0; b < 2; b++) begin
+    if (only != 0 && payload[b] != only) continue;
     for (int n = 0; n < layouts; n++) begin
       kin_context ctx;
       int         g;
       int         children;
+      int         most;
+      int         start;
       int         count;
       g        = 810 + layouts * b + n;
-      children = (n == 0) ? 1 : ((n == 1) ? NUM_PORTS : int'($urandom_range(NUM_PORTS - 1, 2)));
+      most     = (b == 0) ? NUM_PORTS : NUM_PORTS - PROMPT_CHUNKS;
+      children = (n == 0) ? 1 : ((n == 1) ? most : int'($urandom_range(most - 1, 2)));
+      start    = $urandom_range(65535);
+      if (b == 1) start = (start & ~(NUM_PORTS - 1)) + int'($urandom_range(NUM_PORTS - PROMPT_CHUNKS, children));
       ctx      = nonroot_context(children, $urandom_range(OP_MAX), $urandom_range(DT_INT32), $urandom_range(15, 1),
-                                 $urandom_range(65535), PROMPT_RESERVE, $urandom_range(63),
-                                 $urandom_range(MAX_CHILDREN - 1));
+                                 start, PROMPT_RESERVE, $urandom_range(63), $urandom_range(MAX_CHILDREN - 1));
       count    = random_count(ctx.dtype, payload[b]);
       for (int target = 0; target < PROMPT_DELAYS; target++) begin
         for (int attempt = 0; attempt < PROMPT_ATTEMPTS; attempt++) begin
           longint delay[PROMPT_CHUNKS];
           bit     done;
-          prompt_run(g, ctx, count, target, delay, refused);
+          prompt_run(g, ctx, count, target, delay, refused, early);
           runs++;
           done = 1'b1;
           for (int j = 0; j < PROMPT_CHUNKS; j++) begin
@@ -1040,10 +1065,11 @@ task automatic test_result_prompt();
 
   // Every k reached for every chunk and partial length
   foreach (covered[b, j, k]) begin
+    if (only != 0 && payload[b] != only) continue;
     if (!covered[b][j][k]) missed.push_back($sformatf("k %0d chunk %s %0d-beat", k, prompt_chunk_name(j), payload[b]));
   end
-  $display("result prompt: %0d runs, %0d answers, %0d refused, %0d timings not reached", runs,
-           runs * PROMPT_CHUNKS, refused.size(), missed.size());
+  $display("result prompt: %0d runs, %0d answers, %0d refused, %0d early and not judged, %0d timings not reached",
+           runs, runs * PROMPT_CHUNKS, refused.size(), early, missed.size());
   foreach (refused[i]) $display("result prompt: refused: %s", refused[i]);
   foreach (missed[i]) $display("result prompt: not reached: %s", missed[i]);
   if (refused.size() != 0) begin
