@@ -151,9 +151,6 @@ Failing tests are listed with the kind of their failure, the failure line they m
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
-* A send-up handed to the replicator before its served report keeps counting in the upward query until its
-  done, and that done can wait while other jobs of the contribution lane end, so a parent's result that comes
-  back at once could be refused as `DUPLICATE` in that window. Found by reading, not simulated.
 * A read of a result still being written starts once its first four beats are written in consecutive cycles.
   After that the bank keeps its own quarters for the write, but a write-back that falls two or more further
   cycles behind, because the write-back queue stops for another bank, a row loses its quarter in another bank
