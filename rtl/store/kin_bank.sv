@@ -127,6 +127,7 @@ module kin_bank
   logic             [     READERS-1:0]                reader_read;
   logic             [     READERS-1:0][  INDEX_W-1:0] reader_index;
   logic             [     READERS-1:0]                reader_begun;
+  logic             [     READERS-1:0]                reader_in_hand;
   logic                                               lane_priority_r;
 
   logic                                               row_can_load;
@@ -210,23 +211,59 @@ module kin_bank
     end
   end
 
+  // A held payload write on its fourth cycle of waiting takes its quarter
+  // ahead of every reservation, so it waits at most four cycles. The
+  // requesters above it step through the quarters and rarely meet it that
+  // often, but a lane's next packet or the buffer's next beat may begin at
+  // any quarter, and without this no bound would hold.
+  logic [         1:0][1:0] stall_wait_r;
+  logic [QUARTERS-1:0]      urgent;
+  logic [QUARTERS-1:0]      before_stalled;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!i_rst_n || !lane_stall[lane]) begin
+        stall_wait_r[lane] <= '0;
+      end else if (stall_wait_r[lane] != 2'd3) begin
+        stall_wait_r[lane] <= stall_wait_r[lane] + 2'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    urgent = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_stall[lane] && stall_wait_r[lane] == 2'd3) begin
+        urgent[write_quarter[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // Quarters just before a held write's quarter
+  assign before_stalled = {stalled[0], stalled[QUARTERS-1:1]};
+
   // A result lane whose packet has begun takes its quarter first, because a
   // beat it misses is an idle cycle on the ports. Two begun lanes that read
   // every cycle run in different quarters, since the second began in a
   // quarter the first had left. A begun lane that resumes after its output
-  // FIFO was full goes after one that read in this cycle. A buffered result
-  // write comes next, so that a read running behind it keeps its lead, then a
+  // FIFO was full goes after one that read in this cycle, and after a
+  // buffered result write, because it has beats in hand. The buffered write
+  // comes next, so that a read running behind it keeps its lead, then a
   // payload write held back by a reservation, the row reader, the result lanes
   // before beat 0, the landing and the walker. The two result lanes otherwise
-  // swap priority every cycle.
+  // swap priority every cycle. A lane before beat 0 also keeps out of the
+  // quarter just before a held write's, so that its beat 1 does not meet it.
   // Each requester is refused when one above it wants the same quarter. A
   // requester above that is refused leaves its quarter to one further up, so
   // the wants stand in for the grants and no grant waits on another.
   logic                              lane0_first;
+  logic [         1:0]               resume;
   logic [ READERS-1:0][QUARTERS-1:0] want;
   logic [QUARTERS-1:0]               want_rbuf;
   logic [QUARTERS-1:0]               begun_want;
+  logic [QUARTERS-1:0]               reading_want;
   logic [QUARTERS-1:0]               early_want;
+  logic [QUARTERS-1:0]               above_rbuf;
   logic [QUARTERS-1:0]               above_row;
   logic [QUARTERS-1:0]               above_lanes;
   logic [QUARTERS-1:0]               above_land;
@@ -235,6 +272,11 @@ module kin_bank
 
   assign lane0_first = (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) ?
       reader_reserved[READER_RES0] : !lane_priority_r;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_resume
+    assign resume[lane] = reader_begun[READER_RES0+lane] && !reader_reserved[READER_RES0+lane] &&
+        reader_in_hand[READER_RES0+lane];
+  end
 
   always_comb begin
     for (int reader = 0; reader < READERS; reader++) begin
@@ -259,20 +301,22 @@ module kin_bank
     early0       = reader_begun[READER_RES0] ? '0 : want[READER_RES0];
     early1       = reader_begun[READER_RES1] ? '0 : want[READER_RES1];
     begun_want   = begun0 | begun1;
+    reading_want = (resume[0] ? '0 : begun0) | (resume[1] ? '0 : begun1);
     early_want   = early0 | early1;
+    above_rbuf   = reading_want | urgent;
     above_row    = begun_want | want_rbuf | stalled;
-    above_lanes  = above_row | want[READER_ROW];
-    above_land   = above_lanes | early_want;
+    above_lanes  = above_row | want[READER_ROW] | before_stalled;
+    above_land   = above_row | want[READER_ROW] | early_want;
     above_walker = above_land | want[READER_LAND];
 
     // Begun lanes, then the lanes before beat 0 below the row reader
     if (reader_begun[READER_RES0]) begin
-      above_lane[0] = lane0_first ? '0 : begun1;
+      above_lane[0] = urgent | (lane0_first ? '0 : begun1) | (resume[0] ? want_rbuf : '0);
     end else begin
       above_lane[0] = above_lanes | (lane0_first ? '0 : early1);
     end
     if (reader_begun[READER_RES1]) begin
-      above_lane[1] = lane0_first ? begun0 : '0;
+      above_lane[1] = urgent | (lane0_first ? begun0 : '0) | (resume[1] ? want_rbuf : '0);
     end else begin
       above_lane[1] = above_lanes | (lane0_first ? early0 : '0);
     end
@@ -280,7 +324,7 @@ module kin_bank
     plan_grant              = '0;
     plan_grant[READER_RES0] = plan_valid[READER_RES0] && !above_lane[0][plan_quarter[READER_RES0]];
     plan_grant[READER_RES1] = plan_valid[READER_RES1] && !above_lane[1][plan_quarter[READER_RES1]];
-    rbuf_plan_grant         = rbuf_plan_valid && !begun_want[rbuf_plan_quarter];
+    rbuf_plan_grant         = rbuf_plan_valid && !above_rbuf[rbuf_plan_quarter];
     plan_grant[READER_ROW]  = plan_valid[READER_ROW] && !above_row[plan_quarter[READER_ROW]];
     plan_grant[READER_LAND] = plan_valid[READER_LAND] && !above_land[plan_quarter[READER_LAND]];
     walker_plan_grant       = walker_plan_valid && !above_walker[walker_plan_quarter];
@@ -544,6 +588,7 @@ module kin_bank
   assign reader_read[READER_LAND] = land_write;
   assign reader_index[READER_LAND] = land_index;
   assign reader_begun[READER_LAND] = 1'b0;
+  assign reader_in_hand[READER_LAND] = 1'b0;
 
   // A landing's commit waits a cycle in its own register and then goes ahead
   // of the payload's, so neither side waits on the other's decision
@@ -705,6 +750,7 @@ module kin_bank
       .o_done            (row_done),
       .o_idle            (),
       .o_begun           (),
+      .o_in_hand         (),
       .o_valid           (o_row_valid),
       .i_ready           (i_row_ready),
       .o_slot            (o_row_beat.slot),
@@ -716,6 +762,7 @@ module kin_bank
 
   assign free_valid[FREE_ROW] = row_freed;
   assign reader_begun[READER_ROW] = 1'b0;
+  assign reader_in_hand[READER_ROW] = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Result reads
@@ -745,6 +792,7 @@ module kin_bank
         .o_reserved        (reader_reserved[READER_RES0+lane]),
         .o_reserved_quarter(reader_quarter[READER_RES0+lane]),
         .o_begun           (reader_begun[READER_RES0+lane]),
+        .o_in_hand         (reader_in_hand[READER_RES0+lane]),
         .o_read            (reader_read[READER_RES0+lane]),
         .o_read_index      (reader_index[READER_RES0+lane]),
         .i_rdata           (q_rdata),
@@ -997,7 +1045,9 @@ module kin_bank
   end
 
 
-  // A begun lane is refused only by the other begun lane
+  // A begun lane is refused only by the other begun lane, by a held write on
+  // its fourth cycle, or, while it resumes with beats in hand, by the buffered
+  // result write
   for (genvar lane = 0; lane < 2; lane++) begin : g_begun_checks
     localparam int READER = READER_RES0 + lane;
     localparam int OTHER = READER_RES1 - lane;
@@ -1006,7 +1056,15 @@ module kin_bank
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         reader_begun[READER] && plan_valid[READER] |-> plan_grant[READER] ||
         (reader_begun[OTHER] && plan_grant[OTHER] &&
-         plan_quarter[OTHER] == plan_quarter[READER]));
+         plan_quarter[OTHER] == plan_quarter[READER]) || urgent[plan_quarter[READER]] ||
+        (resume[lane] && rbuf_plan_grant && rbuf_plan_quarter == plan_quarter[READER]));
+  end
+
+  // A held write on its fourth cycle finds its quarter free in the next
+  for (genvar lane = 0; lane < 2; lane++) begin : g_urgent_checks
+    a_urgent_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_stall[lane] && stall_wait_r[lane] == 2'd3 |=> lane_write[lane]);
   end
 
   a_reserved_distinct :

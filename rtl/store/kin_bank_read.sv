@@ -47,6 +47,8 @@ module kin_bank_read
     output logic                              o_idle,
     // beat 0 read, and the next plan is for a later beat of the chain
     output logic                              o_begun,
+    // output FIFO holds all but one of its places
+    output logic                              o_in_hand,
     // beats out
     output logic                              o_valid,
     input  logic                              i_ready,
@@ -154,6 +156,7 @@ module kin_bank_read
   assign o_done = issue && final_read;
   assign o_idle = !active_r;
   assign o_begun = active_r && (beat_r != '0 || reserved_r) && !(final_read && reserved_r);
+  assign o_in_hand = (occupancy_r >= OCC_W'(DEPTH - 1));
   assign o_plan_beat = beat_r;
   assign o_can_load = !active_r || (issue && final_read);
 

@@ -323,9 +323,8 @@ module kin_bank_write
   // ---------------------------------------------------------------------------
   // A write whose quarter a reader has reserved waits. The bank keeps the
   // next reservations out of that quarter, except those of result lanes whose
-  // packet has begun and of a buffered result write. Each of the three takes
-  // the quarter once as it steps through the quarters, so a write waits at
-  // most four cycles.
+  // packet has begun and of a buffered result write, and keeps them all out
+  // of it on the write's fourth cycle of waiting.
   logic [1:0]             pending_r;
   logic [1:0][SLOT_W-1:0] write_slot_r;
   logic [1:0][LINK_W-1:0] write_link_r;

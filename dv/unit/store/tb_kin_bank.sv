@@ -1097,15 +1097,19 @@ module tb_kin_bank;
   // reader. It is offered one beat per cycle, or slower from beat 1 on when
   // slow is set. Every packet must take 32 cycles from beat 0.
   task automatic results_beside_rows(input int count, input bit behind, input bit slow);
+    int    row_beats;
+    int    row_cycles;
     int    early;
     int    broken;
     int    worst;
     string what;
     what   = !behind ? "results beside rows" : slow ? "result read behind a slow write beside rows" :
         "result read behind its write beside rows";
-    early  = 0;
-    broken = 0;
-    worst  = 0;
+    early      = 0;
+    broken     = 0;
+    worst      = 0;
+    row_beats  = 0;
+    row_cycles = 0;
     for (int round = 0; round < count; round++) begin
       chunk_t            results [2];
       chunk_t            rows;
@@ -1138,7 +1142,23 @@ module tb_kin_bank;
       full_ready     = 1'b1;
       row_full_ready = 1'b1;
       fork
-        read_rows(rows.entry, rows.rows, rows.beats, 1'b0);
+        begin
+          int seen;
+          int first;
+          seen = 0;
+          fork
+            read_rows(rows.entry, rows.rows, rows.beats, 1'b0);
+            while (seen < rows.rows * rows.beats) begin
+              @(posedge clk);
+              if (row_valid && row_ready) begin
+                if (seen == 0) first = cycle;
+                seen++;
+                if (seen == rows.rows * rows.beats) row_cycles += cycle - first + 1;
+              end
+            end
+          join
+          row_beats += seen;
+        end
         begin
           if (behind) stream_result(results[0].entry, data[0], slow);
         end
@@ -1178,6 +1198,9 @@ module tb_kin_bank;
     end
     $display("%s: %0d rounds, %0d packets longer than %0d cycles, %0d cycles above at most, %0d read while written",
              what, count, broken, MAX_BEATS, worst, early);
+    // Reported only: the row reader yields to begun result reads
+    $display("%s: row reader %0d beats in %0d cycles from its first beat to its last", what, row_beats,
+             row_cycles);
     if (broken != 0) fail($sformatf("%s: %0d packets with an idle cycle", what, broken));
     if (behind && !slow && early == 0) begin
       fail($sformatf("%s: no result was read while it was written", what));
