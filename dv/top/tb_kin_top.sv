@@ -1026,6 +1026,7 @@ module tb_kin_top;
   // Result length, streaming, reset and install limits
   `KIN_TOP_TEST("result_length",   test_result_length())
   `KIN_TOP_TEST("result_length_load", test_result_length_load())
+  `KIN_TOP_TEST("result_length_mix", test_result_length_mix())
   `KIN_TOP_TEST("three_beat",      test_three_beat())
   `KIN_TOP_TEST("three_beat_stream", test_three_beat_stream())
   `KIN_TOP_TEST("reset_readies",   test_reset_readies())

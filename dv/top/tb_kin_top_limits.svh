@@ -19,6 +19,7 @@ int     lim_next     [LIMIT_GROUPS][MAX_CHILDREN];
 bit     lim_queued   [LIMIT_GROUPS][MAX_CHILDREN];
 int     lim_count    [LIMIT_GROUPS][ENTRIES_PER_GROUP];
 int     lim_count_seq[LIMIT_GROUPS][ENTRIES_PER_GROUP];
+int     lim_plan     [LIMIT_GROUPS][$];
 int     lim_last     [LIMIT_GROUPS];
 int     lim_queue    [NUM_PORTS][$];
 int     lim_used;
@@ -38,6 +39,7 @@ function automatic void lim_clear(input int beats_min, input int beats_max, inpu
   lim_stopping  = 1'b0;
   lim_sent      = 0;
   foreach (lim_queue[p]) lim_queue[p].delete();
+  foreach (lim_plan[i]) lim_plan[i].delete();
 endfunction
 
 // Children of group g on ports first + c, or all on port first
@@ -67,7 +69,9 @@ function automatic bit lim_open(input int i, input int c);
   return held_seq[lim_group[i]][c][(s - CHUNK_WINDOW) % ENTRIES_PER_GROUP] == s - CHUNK_WINDOW;
 endfunction
 
+// A count planned for chunk s is taken before any drawn one
 function automatic int lim_chunk_count(input int i, input int s);
+  if (s < lim_plan[i].size()) return lim_plan[i][s];
   if (lim_count_seq[i][s % ENTRIES_PER_GROUP] != s) begin
     lim_count_seq[i][s % ENTRIES_PER_GROUP] = s;
     lim_count[i][s % ENTRIES_PER_GROUP] = random_count(model.group[lim_group[i]].ctx.dtype,
@@ -296,50 +300,205 @@ endtask
 // leave in B + 1 cycles from its header to its last beat.
 localparam int LOAD_CHUNKS      = 6;
 localparam int LOAD_GROUP_COUNT = 4;
+localparam int LENGTH_GROUPS    = 8;
+localparam int LENGTH_CHUNKS    = 16;
+localparam int TX_HISTORY       = 4096;
 
-int     load_children[LOAD_GROUP_COUNT] = '{8, 3, 16, 32};
-int     load_index   [NUM_GROUPS];
-bit     load_collect_on;
-longint load_packets;
-longint load_long;
-int     load_gap_worst;
-string  load_worst_case;
-longint load_chunk_packets[LOAD_GROUP_COUNT][LOAD_CHUNKS];
-longint load_chunk_long   [LOAD_GROUP_COUNT][LOAD_CHUNKS];
-int     load_chunk_worst  [LOAD_GROUP_COUNT][LOAD_CHUNKS];
-bit     load_first_copy   [string];
+int          load_children[LOAD_GROUP_COUNT] = '{8, 3, 16, 32};
+int          load_index   [NUM_GROUPS];
+int          load_groups;
+int          load_chunks;
+int          load_beats   [LENGTH_GROUPS][LENGTH_CHUNKS];
+bit          load_collect_on;
+longint      load_packets;
+longint      load_long;
+longint      load_shared;
+int          load_gap_worst;
+string       load_worst_case;
+longint      load_chunk_packets[LENGTH_GROUPS][LENGTH_CHUNKS];
+longint      load_chunk_long   [LENGTH_GROUPS][LENGTH_CHUNKS];
+int          load_chunk_worst  [LENGTH_GROUPS][LENGTH_CHUNKS];
+bit          load_first_copy   [string];
+
+// Packets to the parent and the parent's answers
+longint      up_packets;
+longint      up_long;
+longint      up_shared;
+int          up_gap_worst;
+string       up_worst_case;
+int          up_copies[string];
+int          up_acks  [string];
+int          parent_delay_max;
+longint      parent_answers;
+host_timer_t parent_q[$];
+
+// Beats taken from each transmit port by channel, at the cycle of the edge
+// that takes them as the port monitors count it
+bit          tx_sampling;
+longint      tx_beat_cycle[NUM_PORTS][NUM_VCS][$];
+
+always @(negedge clk) begin
+  if (tx_sampling) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        while (tx_beat_cycle[p][v].size() != 0 && tx_beat_cycle[p][v][0] < cycle - TX_HISTORY) begin
+          void'(tx_beat_cycle[p][v].pop_front());
+        end
+      end
+      if (rst_n && link_ready[p] && tx_tvalid[p] && tx_tready[p]) tx_beat_cycle[p][tx_tuser[p].vc].push_back(cycle + 1);
+    end
+  end
+end
+
+function automatic void load_clear(input int groups, input int chunks);
+  load_groups     = groups;
+  load_chunks     = chunks;
+  load_packets    = 0;
+  load_long       = 0;
+  load_shared     = 0;
+  load_gap_worst  = 0;
+  load_worst_case = "none";
+  load_first_copy.delete();
+  foreach (load_chunk_packets[i, s]) begin
+    load_chunk_packets[i][s] = 0;
+    load_chunk_long[i][s]    = 0;
+    load_chunk_worst[i][s]   = 0;
+  end
+  up_packets    = 0;
+  up_long       = 0;
+  up_shared     = 0;
+  up_gap_worst  = 0;
+  up_worst_case = "none";
+  up_copies.delete();
+  up_acks.delete();
+  parent_answers = 0;
+  parent_q.delete();
+  foreach (tx_beat_cycle[p, v]) tx_beat_cycle[p][v].delete();
+endfunction
+
+// Beats of the other channel on the packet's port between its header and its
+// last beat. The packet's own channel must carry exactly its beats there.
+// Zero while the ports are not sampled.
+function automatic int load_between(kin_packet packet);
+  int own;
+  int other;
+  bit ends;
+  if (!tx_sampling) return 0;
+  if (packet.first_cycle < cycle - TX_HISTORY) kin_fail($sformatf("packet older than the beat history: %s",
+                                                                  packet.describe()));
+  own   = 0;
+  other = 0;
+  ends  = 1'b0;
+  foreach (tx_beat_cycle[packet.port][packet.vc][k]) begin
+    longint at;
+    at = tx_beat_cycle[packet.port][packet.vc][k];
+    if (at < packet.first_cycle || at > packet.last_cycle) continue;
+    own++;
+    if (at == packet.first_cycle || at == packet.last_cycle) ends = 1'b1;
+  end
+  foreach (tx_beat_cycle[packet.port][1 - packet.vc][k]) begin
+    longint at;
+    at = tx_beat_cycle[packet.port][1 - packet.vc][k];
+    if (at >= packet.first_cycle && at <= packet.last_cycle) other++;
+  end
+  if (own != packet.data.size() || !ends) begin
+    kin_fail($sformatf("%0d beats on vc %0d of port %0d from cycle %0d to %0d for a packet of %0d: %s", own, packet.vc,
+                       packet.port, packet.first_cycle, packet.last_cycle, packet.data.size(), packet.describe()));
+  end
+  return other;
+endfunction
 
 function automatic void load_take(kin_packet packet);
   int i;
   int s;
   int beats;
   int span;
+  int other;
   int gap;
   i = load_index[packet.hdr.group];
   s = packet.hdr.seq;
-  if (i < 0 || s >= LOAD_CHUNKS || lim_count_seq[i][s % ENTRIES_PER_GROUP] != s) begin
+  if (i < 0 || s >= load_chunks) begin
     kin_fail($sformatf("result of no chunk the test started: %s", packet.describe()));
   end
-  beats = beats_of(lim_count[i][s % ENTRIES_PER_GROUP], model.group[packet.hdr.group].ctx.dtype);
+  beats = load_beats[i][s];
   if (packet.data.size() != beats + 1) begin
     kin_fail($sformatf("result of %0d payload beats for %0d: %s", packet.data.size() - 1, beats, packet.describe()));
   end
 
-  span = int'(packet.last_cycle - packet.first_cycle) + 1;
-  gap  = span - (beats + 1);
+  span  = int'(packet.last_cycle - packet.first_cycle) + 1;
+  other = load_between(packet);
+  gap   = span - (beats + 1) - other;
   load_packets++;
   load_chunk_packets[i][s]++;
   load_first_copy[host_key(packet.hdr.group, s, packet.hdr.child)] = 1'b1;
+  if (other > 0) load_shared++;
   if (gap <= 0) return;
 
   load_long++;
   load_chunk_long[i][s]++;
-  if (span > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span;
+  if (span - other > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span - other;
   if (gap > load_gap_worst) begin
     load_gap_worst  = gap;
     load_worst_case = $sformatf("group %0d (%0d children) chunk %0d child %0d port %0d: %0d beats (%0d payload) in %0d cycles from cycle %0d",
                                 packet.hdr.group, lim_children(i), s, packet.hdr.child, packet.port,
                                 packet.data.size(), beats, span, packet.first_cycle);
+    if (other > 0) load_worst_case = {load_worst_case, $sformatf(", %0d beats of vc 0 between", other)};
+  end
+endfunction
+
+// A partial is measured as a result is, and the parent answers every copy
+function automatic void load_up(kin_packet packet);
+  int    i;
+  int    s;
+  int    beats;
+  int    span;
+  int    other;
+  int    gap;
+  string key;
+  i = load_index[packet.hdr.group];
+  s = packet.hdr.seq;
+  if (i < 0 || s >= load_chunks || model.group[packet.hdr.group].ctx.root) begin
+    kin_fail($sformatf("packet to the parent of no chunk the test started: %s", packet.describe()));
+  end
+  key = $sformatf("%0d/%0d", packet.hdr.group, s);
+  if (packet.hdr.kind == KIND_ACK) begin
+    up_acks[key]++;
+    return;
+  end
+
+  beats = load_beats[i][s];
+  if (packet.data.size() != beats + 1) begin
+    kin_fail($sformatf("partial of %0d payload beats for %0d: %s", packet.data.size() - 1, beats, packet.describe()));
+  end
+  span  = int'(packet.last_cycle - packet.first_cycle) + 1;
+  other = load_between(packet);
+  gap   = span - (beats + 1) - other;
+  up_packets++;
+  up_copies[key]++;
+  if (other > 0) up_shared++;
+  if (gap > 0) up_long++;
+  if (gap > up_gap_worst) begin
+    up_gap_worst  = gap;
+    up_worst_case = $sformatf("group %0d (%0d children) chunk %0d port %0d: %0d beats (%0d payload) in %0d cycles from cycle %0d, %0d beats of vc 1 between",
+                              packet.hdr.group, lim_children(i), s, packet.port, packet.data.size(), beats, span,
+                              packet.first_cycle, other);
+  end
+  parent_q.push_back('{parent_result(packet.hdr.group, s, lim_chunk_count(i, s)),
+                       packet.last_cycle + $urandom_range(parent_delay_max)});
+endfunction
+
+function automatic void load_sort(kin_packet packet);
+  if (packet.hdr.kind == KIND_RESULT) load_take(packet);
+  else if (packet.hdr.kind == KIND_CONTRIB || packet.hdr.kind == KIND_ACK) load_up(packet);
+endfunction
+
+function automatic void load_answer();
+  for (int k = 0; k < parent_q.size(); k++) begin
+    if (parent_q[k].due > cycle) continue;
+    send(parent_q[k].packet);
+    parent_answers++;
+    parent_q.delete(k);
+    k--;
   end
 endfunction
 
@@ -348,11 +507,28 @@ task automatic load_collect();
     @(negedge clk);
     engine_in.delete();
     engine_in_outcome.delete();
-    while (engine_out.size() != 0) begin
-      kin_packet packet;
-      packet = engine_out.pop_front();
-      if (packet.hdr.kind == KIND_RESULT) load_take(packet);
+    while (engine_out.size() != 0) load_sort(engine_out.pop_front());
+    load_answer();
+  end
+endtask
+
+function automatic void load_chunk_lines(input string label, input bit long_only);
+  for (int i = 0; i < load_groups; i++) begin
+    for (int s = 0; s < load_chunks; s++) begin
+      if (long_only && load_chunk_long[i][s] == 0) continue;
+      $display("%s: group %0d (%0d children) chunk %0d, %0d payload beats: %0d of %0d packets above B + 1, longest %0d cycles",
+               label, lim_group[i], lim_children(i), s, load_beats[i][s], load_chunk_long[i][s],
+               load_chunk_packets[i][s], load_chunk_long[i][s] == 0 ? load_beats[i][s] + 1 : load_chunk_worst[i][s]);
     end
+  end
+endfunction
+
+task automatic load_ports();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    mon[p].allotment     = '{64, 64};
+    mon[p].round_trip    = 0;
+    mon[p].credit_period = 1;
+    mon[p].ready_mode    = 0;
   end
 endtask
 
@@ -360,12 +536,7 @@ task automatic test_result_length_load();
   int     groups[$];
   int     expected;
   longint start;
-  for (int p = 0; p < NUM_PORTS; p++) begin
-    mon[p].allotment     = '{64, 64};
-    mon[p].round_trip    = 0;
-    mon[p].credit_period = 1;
-    mon[p].ready_mode    = 0;
-  end
+  load_ports();
   start_engine();
 
   // Groups, children on random ports
@@ -380,6 +551,7 @@ task automatic test_result_length_load();
   lim_clear(1, MAX_BEATS, 2);
   hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
   model.pool_margin = BANK_SLOTS;
+  load_clear(LOAD_GROUP_COUNT, LOAD_CHUNKS);
   expected          = 0;
   foreach (groups[i]) begin
     kin_context ctx;
@@ -393,6 +565,7 @@ task automatic test_result_length_load();
       beats                = (s == 0 || s == 3) ? MAX_BEATS : $urandom_range(MAX_BEATS, 1);
       lim_count_seq[i][s]  = s;
       lim_count[i][s]      = random_count(ctx.dtype, beats);
+      load_beats[i][s]     = beats_of(lim_count[i][s], ctx.dtype);
     end
     lim_last[i] = LOAD_CHUNKS - 1;
     expected += load_children[i] * LOAD_CHUNKS;
@@ -401,16 +574,6 @@ task automatic test_result_length_load();
   end
 
   // Traffic
-  load_packets    = 0;
-  load_long       = 0;
-  load_gap_worst  = 0;
-  load_worst_case = "none";
-  load_first_copy.delete();
-  foreach (load_chunk_packets[i, s]) begin
-    load_chunk_packets[i][s] = 0;
-    load_chunk_long[i][s]    = 0;
-    load_chunk_worst[i][s]   = 0;
-  end
   engine_in.delete();
   engine_in_outcome.delete();
   engine_out.delete();
@@ -432,23 +595,13 @@ task automatic test_result_length_load();
   load_collect_on = 1'b0;
   @(negedge clk);
   traffic_hooks = 1'b0;
-  while (engine_out.size() != 0) begin
-    kin_packet packet;
-    packet = engine_out.pop_front();
-    if (packet.hdr.kind == KIND_RESULT) load_take(packet);
-  end
+  while (engine_out.size() != 0) load_sort(engine_out.pop_front());
   engine_in.delete();
   engine_in_outcome.delete();
   check_counters(1'b1);
 
   // Figures
-  foreach (load_chunk_packets[i, s]) begin
-    int beats;
-    beats = beats_of(lim_count[i][s], model.group[groups[i]].ctx.dtype);
-    $display("result length under load: group %0d (%0d children) chunk %0d, %0d payload beats: %0d of %0d packets above B + 1, longest %0d cycles",
-             groups[i], load_children[i], s, beats, load_chunk_long[i][s], load_chunk_packets[i][s],
-             load_chunk_long[i][s] == 0 ? beats + 1 : load_chunk_worst[i][s]);
-  end
+  load_chunk_lines("result length under load", 1'b0);
   $display("result length under load: %0d result packets for %0d results in %0d cycles, worst %s", load_packets,
            expected, cycle - start, load_worst_case);
   $display("figure loaded_result_gap_cycles %0d (target 0 cycles above B + 1)", load_gap_worst);
@@ -459,6 +612,174 @@ task automatic test_result_length_load();
   if (load_long != 0) begin
     kin_fail($sformatf("result length under load: %0d of %0d result packets above B + 1, worst %s", load_long,
                        load_packets, load_worst_case));
+  end
+endtask
+
+// -----------------------------------------------------------------------------
+// Result packet length among root and non-root groups
+// -----------------------------------------------------------------------------
+// Root and non-root groups of 1, 2, 9 and 32 children run 16 chunks each
+// under the window rule with acknowledging hosts, on random ports. Chunk 0
+// carries 32 payload beats and chunk 1 one beat, and the others are mostly one
+// of the two. The testbench plays the parent of every non-root group and
+// answers each copy of a partial up to 24 cycles after its last beat. Every
+// transmit port is ready in every cycle with 64 credits per channel, each
+// returned in the cycle after its beat.
+//
+// The two channels of a port share its beats round-robin, so a result packet
+// must leave in B + 1 cycles plus the contribution-channel beats that its port
+// sends between the header and the last beat. Partials are measured the same
+// way and reported only, because the specification gives their length
+// nowhere (+check_partials fails on them too). Acknowledgements up are
+// counted, one for each chunk.
+localparam int MIX_CHUNKS       = 16;
+localparam int MIX_SIZES        = 4;
+localparam int MIX_PARENT_DELAY = 24;
+
+int mix_children[MIX_SIZES] = '{1, 2, 9, 32};
+
+function automatic int mix_chunk_beats(input int s);
+  int pick;
+  if (s == 0) return MAX_BEATS;
+  if (s == 1) return 1;
+  pick = $urandom_range(9);
+  if (pick < 4) return 1;
+  if (pick < 8) return MAX_BEATS;
+  return $urandom_range(MAX_BEATS - 1, 2);
+endfunction
+
+function automatic bit mix_all_held();
+  for (int i = 0; i < load_groups; i++) begin
+    for (int c = 0; c < lim_children(i); c++) begin
+      for (int s = 0; s < load_chunks; s++) if (!host_received(lim_group[i], s, c)) return 1'b0;
+    end
+  end
+  return 1'b1;
+endfunction
+
+task automatic test_result_length_mix();
+  int     groups[$];
+  int     expected;
+  int     expected_up;
+  int     acks_wrong;
+  string  acks_case;
+  longint start;
+  bit     check_partials;
+  check_partials = $test$plusargs("check_partials");
+  load_ports();
+  start_engine();
+
+  // Root groups first, then non-root groups of the same sizes
+  for (int g = 0; g < NUM_GROUPS; g++) load_index[g] = -1;
+  while (groups.size() < 2 * MIX_SIZES) begin
+    int g;
+    g = $urandom_range(NUM_GROUPS - 1);
+    if (load_index[g] >= 0) continue;
+    load_index[g] = groups.size();
+    groups.push_back(g);
+  end
+  lim_clear(1, MAX_BEATS, 4);
+  hosts_start(LIMIT_RETRY_DELAY, LIMIT_LOSS_CYCLES);
+  model.pool_margin = BANK_SLOTS;
+  load_clear(2 * MIX_SIZES, MIX_CHUNKS);
+  parent_delay_max = MIX_PARENT_DELAY;
+  expected         = 0;
+  expected_up      = 0;
+  foreach (groups[i]) begin
+    kin_context ctx;
+    ctx = root_context(mix_children[i % MIX_SIZES], $urandom_range(2), $urandom_range(5), 1 + i, 0, 32);
+    if (i >= MIX_SIZES) begin
+      ctx.root         = 1'b0;
+      ctx.parent_port  = $urandom_range(63);
+      ctx.parent_child = $urandom_range(MAX_CHILDREN - 1);
+      expected_up += MIX_CHUNKS;
+    end
+    for (int c = 0; c < MAX_CHILDREN; c++) ctx.child_port[c] = $urandom_range(63);
+    install(groups[i], ctx, CST_OK);
+    lim_add(groups[i], 0, 1'b0);
+    for (int c = 0; c < MAX_CHILDREN; c++) lim_port[i][c] = $urandom_range(NUM_PORTS - 1);
+    for (int s = 0; s < MIX_CHUNKS; s++) begin
+      lim_plan[i].push_back(random_count(ctx.dtype, mix_chunk_beats(s)));
+      load_beats[i][s] = beats_of(lim_plan[i][s], ctx.dtype);
+    end
+    lim_last[i] = MIX_CHUNKS - 1;
+    expected += ctx.children * MIX_CHUNKS;
+    $display("result length in a mix: group %0d, %0d children, %s, opcode %0d, dtype %0d", groups[i], ctx.children,
+             ctx.root ? "root" : "non-root", ctx.opcode, ctx.dtype);
+  end
+
+  // Traffic, then every result at every child
+  engine_in.delete();
+  engine_in_outcome.delete();
+  engine_out.delete();
+  tx_sampling     = 1'b1;
+  traffic_hooks   = 1'b1;
+  load_collect_on = 1'b1;
+  lim_stopping    = 1'b1;
+  lim_on          = 1'b1;
+  fork
+    lim_run();
+    load_collect();
+  join_none
+  start = cycle;
+  while (!lim_all_sent() || !mix_all_held() || parent_q.size() != 0) begin
+    @(negedge clk);
+    if (cycle - start > LIMIT_SETTLE) kin_fail("result length in a mix: chunks not sent or results not received");
+  end
+  lim_on = 1'b0;
+  drain(LIMIT_SETTLE);
+  load_collect_on = 1'b0;
+  @(negedge clk);
+  traffic_hooks = 1'b0;
+  while (engine_out.size() != 0) load_sort(engine_out.pop_front());
+  tx_sampling = 1'b0;
+  engine_in.delete();
+  engine_in_outcome.delete();
+  check_counters(1'b1);
+
+  // One acknowledgement up and at least one partial for every chunk
+  acks_wrong = 0;
+  acks_case  = "none";
+  for (int i = MIX_SIZES; i < 2 * MIX_SIZES; i++) begin
+    for (int s = 0; s < MIX_CHUNKS; s++) begin
+      string key;
+      int    acks;
+      key  = $sformatf("%0d/%0d", groups[i], s);
+      acks = up_acks.exists(key) ? up_acks[key] : 0;
+      if (acks == 1 && up_copies.exists(key)) continue;
+      if (acks_wrong == 0) begin
+        acks_case = $sformatf("group %0d chunk %0d: %0d partials, %0d acknowledgements", groups[i], s,
+                              up_copies.exists(key) ? up_copies[key] : 0, acks);
+      end
+      acks_wrong++;
+    end
+  end
+
+  // Figures
+  load_chunk_lines("result length in a mix", 1'b1);
+  $display("result length in a mix: %0d result packets for %0d results in %0d cycles, %0d of them with vc 0 beats between, worst %s",
+           load_packets, expected, cycle - start, load_shared, load_worst_case);
+  $display("result length in a mix: %0d partials for %0d chunks, %0d with vc 1 beats between, %0d answers from the parent, worst partial %s",
+           up_packets, expected_up, up_shared, parent_answers, up_worst_case);
+  $display("figure mixed_result_gap_cycles %0d (target 0 cycles above B + 1 and the vc 0 beats between)",
+           load_gap_worst);
+  $display("figure mixed_result_long_packets %0d (target 0)", load_long);
+  if (check_partials) $display("figure mixed_partial_gap_cycles %0d (target 0 cycles above B + 1 and the vc 1 beats between)", up_gap_worst);
+  else $display("figure mixed_partial_gap_cycles %0d (reported only)", up_gap_worst);
+  if (load_first_copy.num() != expected) begin
+    kin_fail($sformatf("result length in a mix: %0d of %0d results seen", load_first_copy.num(), expected));
+  end
+  if (acks_wrong != 0) begin
+    kin_fail($sformatf("result length in a mix: %0d chunks without one acknowledgement up and a partial, first %s",
+                       acks_wrong, acks_case));
+  end
+  if (load_long != 0) begin
+    kin_fail($sformatf("result length in a mix: %0d of %0d result packets above B + 1, worst %s", load_long,
+                       load_packets, load_worst_case));
+  end
+  if (check_partials && up_long != 0) begin
+    kin_fail($sformatf("result length in a mix: %0d of %0d partials above B + 1, worst %s", up_long, up_packets,
+                       up_worst_case));
   end
 endtask
 
