@@ -1218,8 +1218,8 @@ chunk is held for at least 800 cycles, and 375 more refusals came between the tw
 9.5 Latency, result length and streaming
 ----------------------------------------
 
-Six measurements run on stimulus of their own rather than in a window of section 9.1. Each fails when any
-of its cases misses the target, and all six run under ``make test``. The table below gives their stimulus
+Seven measurements run on stimulus of their own rather than in a window of section 9.1. Each fails when any
+of its cases misses the target, and all seven run under ``make test``. The table below gives their stimulus
 and targets.
 
 ======================  ============================================================  ==============================
@@ -1241,6 +1241,14 @@ top_result_length_load  Four root groups of 8, 3, 16 and 32 children with random
                         payload beats and the others 1 to 32. Every transmit port is  of packets above ``B + 1``
                         ready in every cycle, with 64 credits per channel returned    and the worst excess are
                         in the cycle after each beat                                  printed as figures
+top_result_length_mix   Root and non-root groups of 1, 2, 9 and 32 children, 16       ``B + 1`` cycles for every
+                        chunks each under the window rule with acknowledging hosts.   result packet, plus the
+                        Chunk 0 carries 32 payload beats, chunk 1 one beat, and 80%   contribution-channel beats
+                        of the others one of the two. The testbench answers every     that its port sends between
+                        partial as the parent 0 to 24 cycles after its last beat.     header and last beat. One
+                        Ports and credits as top_result_length_load                   acknowledgement up per chunk.
+                                                                                      Partials are measured the
+                                                                                      same way and reported only
 top_three_beat          24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
                         each contribution a header and two payload beats, sent back   and no cycle in which the
                         to back. Results leave on port ``c mod 8`` with 32 credits.   switch holds a beat without a
@@ -1253,6 +1261,14 @@ top_three_beat_stream   As top_three_beat with the children of the 24 groups in 
                         contribution credits, and a window of 3,000 cycles after
                         500 of traffic
 ======================  ============================================================  ==============================
+
+In top_result_length_mix the two channels of a transmit port share its beats in round-robin order
+(interface specification, section 4.2), so every contribution-channel beat that a port sends while a result
+packet is open on it adds one cycle to that packet. The testbench records every beat taken from each port
+and checks that a packet's own channel carries exactly its beats from header to last beat. A cycle in which
+the port sends nothing while the packet is open counts against the target. The specification gives no length
+for a partial, so the same figure for partials is printed as ``figure mixed_partial_gap_cycles`` without a
+target unless ``+check_partials`` is given.
 
 The latency test prints the worst case of each kind and of both together, and the last as
 ``figure latency_cycles``. The offset test prints its cycles as a table by offset and its worst case as

@@ -704,8 +704,8 @@ task automatic test_result_length_mix();
     end
     lim_last[i] = MIX_CHUNKS - 1;
     expected += ctx.children * MIX_CHUNKS;
-    $display("result length in a mix: group %0d, %0d children, %s, opcode %0d, dtype %0d", groups[i], ctx.children,
-             ctx.root ? "root" : "non-root", ctx.opcode, ctx.dtype);
+    $display("result length in a mix: group %0d, %0d children, root %0d, opcode %0d, dtype %0d", groups[i], ctx.children,
+             ctx.root, ctx.opcode, ctx.dtype);
   end
 
   // Traffic, then every result at every child
