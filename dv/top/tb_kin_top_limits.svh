@@ -328,6 +328,7 @@ int          up_gap_worst;
 string       up_worst_case;
 int          up_copies[string];
 int          up_acks  [string];
+kin_packet   parent_answer[string];
 int          parent_delay_max;
 longint      parent_answers;
 host_timer_t parent_q[$];
@@ -371,6 +372,7 @@ function automatic void load_clear(input int groups, input int chunks);
   up_worst_case = "none";
   up_copies.delete();
   up_acks.delete();
+  parent_answer.delete();
   parent_answers = 0;
   parent_q.delete();
   foreach (tx_beat_cycle[p, v]) tx_beat_cycle[p][v].delete();
@@ -446,7 +448,8 @@ function automatic void load_take(kin_packet packet);
   end
 endfunction
 
-// A partial is measured as a result is, and the parent answers every copy
+// A partial is measured as a result is. The parent answers every copy with
+// the same result, so the engine may take any of them.
 function automatic void load_up(kin_packet packet);
   int    i;
   int    s;
@@ -483,8 +486,8 @@ function automatic void load_up(kin_packet packet);
                               packet.hdr.group, lim_children(i), s, packet.port, packet.data.size(), beats, span,
                               packet.first_cycle, other);
   end
-  parent_q.push_back('{parent_result(packet.hdr.group, s, lim_chunk_count(i, s)),
-                       packet.last_cycle + $urandom_range(parent_delay_max)});
+  if (!parent_answer.exists(key)) parent_answer[key] = parent_result(packet.hdr.group, s, lim_chunk_count(i, s));
+  parent_q.push_back('{parent_answer[key].copy(), packet.last_cycle + $urandom_range(parent_delay_max)});
 endfunction
 
 function automatic void load_sort(kin_packet packet);
