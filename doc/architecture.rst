@@ -491,35 +491,54 @@ order below, and each requester takes its quarter only when no requester above i
 ========  ==========================================  ====================================================
 Priority  Requester                                   Note
 ========  ==========================================  ====================================================
-1         Result read lane whose packet has begun     Beat 0 read and beats left. A lane that read in this
-                                                      cycle goes ahead of one that did not, otherwise the
-                                                      two lanes alternate
-2         Buffered result write
-3         Payload write held back by a reservation    Its quarter again in the next cycle
-4         Row reader
-5         Result read lane before its beat 0          The two lanes alternate
-6         Landing of a parent's result
-7         Free walker
+1         Payload write on its fourth cycle held      Its quarter is kept from every requester below
+2         Result read lane whose packet has begun     Beat 0 read and beats left, unless it resumes with
+                                                      beats in hand. A lane that read in this cycle goes
+                                                      ahead of one that did not, otherwise the two lanes
+                                                      alternate
+3         Buffered result write
+4         Begun lane that resumes with beats in hand  Not reading in this cycle, three beats in its
+                                                      output FIFO
+5         Payload write held back by a reservation    Its quarter again in the next cycle
+6         Row reader
+7         Result read lane before its beat 0          The two lanes alternate. Also kept out of the
+                                                      quarter just before a held write's quarter
+8         Landing of a parent's result
+9         Free walker
 ========  ==========================================  ====================================================
 
 A result packet is sent at one beat per cycle from the cycle its beat 0 leaves the bank, because the replicator
 pushes the header with beat 0 (section 9). A beat read one cycle late is therefore an idle cycle inside the
-packet on every port of the round, and a begun lane is refused only by the other begun lane. Beat k of a chain
-lies in quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads every cycle
-steps through the quarters. The second begun lane had its beat 0 granted in a quarter the first was not taking,
-and from then on the two stay one or more quarters apart. A lane that stopped with a full output FIFO while its
-ports were not ready has beats in hand when it resumes, so it goes second. The bank asserts that a begun lane
-is refused only by the other begun lane (``a_begun_granted``). The row reader steps back to the first chain of
-the entry at every row, so it meets a lane in step with it about once per row, and it waits one cycle at each
-meeting.
+packet on every port of the round, so a begun lane ranks above every other reader. Beat k of a chain lies in
+quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads every cycle steps
+through the quarters. The second begun lane had its beat 0 granted in a quarter the first was not taking, and
+from then on the two stay one or more quarters apart.
+
+A lane that stopped with a full output FIFO while its ports were not ready resumes one beat at a time as beats
+leave. While it is not reading and holds three beats, it goes after the other begun lane and after the
+buffered result write. It can lose at most two cycles in a row that way, one to the buffered write and one to
+the other lane, which has stepped on by the next cycle, and the three beats cover both. The
+bank asserts that a begun lane is refused only by the other begun lane, by the buffered write while it resumes,
+or by a held write on its fourth cycle (``a_begun_granted``).
+
+The row reader steps back to the first chain of the entry at every row, so it meets a lane in step with it
+about once per row and waits one cycle at each meeting. ``make test TESTS=store_bank`` reads a row of four
+chains of 32 beats beside two begun lanes of 32 beats, and the row reader takes 1,629 cycles for 1,536 beats
+over its 12 rounds, 94% of one beat per cycle.
 
 A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
 made from the write register of its lane. A write that finds its quarter reserved waits, and claims the quarter
-for the next cycle below the begun lanes and the buffered result write. Each of these three steps through the
-quarters and takes the held quarter at most once, so a write waits at most four cycles (``a_stall_bounded``),
-which is well inside the time before a read of its chunk can reach the bank (section 7.3). The payload decision
-keeps out of the quarter that the buffered result write asks for, which is known from registers, so that a
-payload write held there does not take the quarter from the result's next beat.
+for the next cycle below the begun lanes and the buffered result write. These step through the quarters, and a
+lane before its beat 0 keeps out of the quarter just before the held one, so that its beat 1 cannot land there.
+A lane's later packet or a new buffered beat can still start one or two quarters before the held write, so the
+write is not bounded by the stepping alone. On its fourth cycle of waiting it therefore keeps every requester
+out of its quarter, and it is written in the next cycle (``a_stall_bounded``, ``a_urgent_written``). A held write
+is thus made at most five cycles after its decision. The packet reports landed no earlier than the cycle after
+the decision, a row request reaches the bank three or more cycles after the report (section 7.3), and its first
+beat is read about six cycles after the request is accepted (section 7.4), so the write leads the first row
+read of its chunk by about four cycles. The payload decision keeps out of the quarter that the buffered result
+write asks for, which is known from registers, so that a payload write held there does not take the quarter
+from the result's next beat.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -636,17 +655,32 @@ A paced write that keeps one beat per cycle leads the read by five beats. A read
 the next, and it may count the written beats of the plan cycle together with a buffered beat written in that
 cycle, because the buffer writes from registers. A read therefore needs a lead of two beats behind a write made
 in the cycle its beat arrives, and one behind a buffered write. A beat written in the cycle it arrives gives
-way to every reservation and payload write, and a buffered beat only to the begun lanes. The first beat that
-gives way after the read has begun is written two cycles late from the buffer, and the write goes on from the
-buffer at one beat per cycle with a lead of three, out of the read's quarter. The packet of the other lane can
-meet the buffered write once, since a packet that begins later cannot take the buffered write's quarter for its
-beat 0. After the read has begun, the write can therefore give way once, meet the other lane once and fall one
-cycle behind for any other reason, and a write that falls further behind is caught by the read. The bank cannot
-foresee such a case, which arises when the write-back queue stops for another bank, when a row of the chunk
-loses its quarter in another bank, or when a beat of the combined path comes between two beats of a direct
-result, so it is not asserted. ``make test TESTS=top_result_length_load`` counts the packets above B + 1 at the
-top level. A slot that the allocator takes from another quarter because the preferred quarter's pool was empty
-breaks the rotation, and a packet whose next beat lies there loses one cycle to the failed guess.
+way to every reservation and payload write, and a buffered beat only to the begun lanes that are reading and
+to a held write on its fourth cycle. The first beat that gives way after the read has begun is written two
+cycles late from the buffer, and the write goes on from the buffer at one beat per cycle with a lead of three,
+out of the read's quarter. The other lane can meet the buffered write once, since a packet that begins later
+cannot take the buffered write's quarter for its beat 0, and a lane that resumes with beats in hand goes after
+the buffered write. ``make test TESTS=top_result_length_load`` counts the packets above B + 1 at the top level.
+
+The bank cannot foresee every delay of a write or a read, and the cases below can still leave one idle cycle,
+or in the second case two, inside a result packet on every port of its round. Each needs load in the bank or
+at the write-back queue, and none is asserted.
+
+==========================================  ==========================================================================
+Case                                        How the read catches up or misses
+==========================================  ==========================================================================
+Write delayed twice after the read begins   The write-back queue holds the direct result while its head waits for
+                                            another bank, a row of the chunk loses its quarter in another bank, or a
+                                            combined beat comes between two direct beats. A first such delay leaves a
+                                            lead of four, where the next beat meets the read lane's own quarter and is
+                                            buffered, leaving a lead of two. A second delay leaves the read one beat
+                                            short. Delays of the same kinds before beat 3 only clear the paced flag
+Slot from another quarter's pool            The allocator took the slot of a later beat from another quarter because
+                                            the preferred pool was empty. The read's rotation guess fails and costs a
+                                            cycle. With two pools empty the lane also shifts phase, can meet the other
+                                            begun lane, and goes second there because it did not read in this cycle
+Payload write on its fourth cycle held      The held write takes its quarter from a begun lane (section 7.1)
+==========================================  ==========================================================================
 
 The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
@@ -714,7 +748,8 @@ row reader of four chains                          packet
 beat per cycle, beside the same row reader         packet, all begun before the
                                                    write ended
 12 results of 32 beats read behind a write of one  32 cycles from beat 0 in every
-beat in two or three cycles, beside the row reader packet, all read whole
+beat in two or three cycles, beside the row        packet, all read whole
+reader
 =================================================  ================================
 
 The rates that the top level needs beside payload traffic are measured by ``make test
