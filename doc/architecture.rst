@@ -1278,7 +1278,7 @@ timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The rows of ``kin_chun
 section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row of
 ``kin_bank`` was measured again with the grant order of section 7.1 and the paced start of section 7.4. It
 misses 480 MHz by 46 ps at one endpoint, the output ``o_landed_valid``, on a path from a walker register
-through the head table's arbitration, which the grant order does not enter. The same path had +12 ps with the
+through the head table's arbitration. The same path had +12 ps with the
 previous grant order. The path from a link macro through the read lane's plan and grant to the lane's output
 FIFO occupancy has +325 ps. The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
