@@ -240,3 +240,61 @@ CR-7    A non-root engine whose parent's pool is full   minor     A notice from 
         resends its partial on every notice, so a                 the resend is queued once ``RESEND_DELAY`` x 16     level) and top_charge_resend
         32-beat partial loops about every 50 cycles.              cycles have passed.
 ======  ==============================================  ========  ==================================================  ============================
+
+7. Review of the result read and served view revision
+======================================================
+
+Result rounds under load left idle cycles inside their packets, because the row reader took the quarters
+that a result read needed, and a parent's result that came back within a few cycles of the partial was
+dropped as a duplicate. The bank's grant order was revised to serve result reads whose packet has begun
+first and to read a result early only behind a paced write, and the replicator now shows every ended send-up
+to the job queue. Both revisions were reviewed in the same way as the plan. The cases and their outcome are
+listed below. Cases SR-1 and SR-4 have no fix and stand in the known issues of the README.
+
+======  ==============================================  ========  ==================================================  ============================
+ID      Failing case                                    Severity  Fix or reason for none                              Covered by
+======  ==============================================  ========  ==================================================  ============================
+SR-1    A direct result paced at beats 0 to 3 is then   serious   None. Each delay of the write after beat 3 would    Not yet (listed)
+        delayed twice by one cycle (two beats of a                need a bound in the sequencer's write-back queue,
+        32-child result in the write-back queue, or               in the other banks' row reads and in the combined
+        two refused row reads). The first delay gives             path. The cases that remain are listed in the
+        a lead of 4, where the write meets its own                architecture's operand store section.
+        read's quarter and is buffered (lead 2). The
+        second gives lead 1, and the read is held
+        inside the packet.
+SR-2    A begun lane that pauses on its own ports       serious   A begun lane that did not read in the cycle before  a_begun_granted in every
+        takes the buffered result write's quarter at              and holds three beats in its output FIFO ranks      test (no directed test)
+        each resume. After one give-way, two resumes              below the buffered result write.
+        bring the lead to 1 and put an idle cycle into
+        a packet whose ports are all ready.
+SR-3    A held payload write is refused by the row      serious   A held write on its fourth waiting cycle keeps      a_stall_bounded and
+        reader, a lane's last beat, the other lane,               every requester out of its quarter, and a lane      a_urgent_written in every
+        the first lane's next packet at beat 1 and the            before beat 0 keeps out of the quarter just before  test
+        buffered write. It waits 5 cycles against the             a held write. A begun lane that meets that fourth
+        bound of 4.                                               cycle loses one beat (listed).
+SR-4    The result child's chain took a slot of the     serious   None. A slot taken from another quarter's pool      Not yet (listed)
+        next quarter because the preferred pool was               breaks the rotation, and the guess costs the round
+        empty. The read's guess fails and leaves an               one cycle.
+        idle cycle on every port of the round.
+SR-5    The row reader waits a cycle at about every     minor     No change of rank. Beside two begun lanes the row   store_bank (unit level,
+        row while a lane is begun. Four chains per                reader of four chains delivers 1,536 beats in       1,536 beats in 1,629
+        bank lose up to one pass in five.                         1,629 cycles.                                       cycles)
+SV-1    A result start waits two cycles in selection    serious   The tracker lane compares the answer's entry and    track_served_start (unit
+        behind two owed sweeps. The parent answers a              sequence with the shown send-ups at s3 and does     level)
+        one-beat partial in the cycle of its last                 not count a matching send-up that is still in
+        beat, and at s4 the answer meets the result               flight.
+        start still in flight and is dropped as
+        duplicate.
+SV-2    A send-up absorbed before its prepared job      minor     A slot that absorbs its job after the end stays     track_served_resend (unit
+        ends counts until its done. Other dones can go            shown until its done, and a done never clears the   level)
+        ahead of that done, and a prompt answer                   record of a shown send-up.
+        reaches s3 four cycles after the last beat on
+        the wire.
+SV-3    The served timing takes the parent's header     minor     The timing table starts the answer in the cycle of  egress_served_timing and
+        one cycle after the last beat, but an answer              the last beat and gives a margin of 4 cycles.       top_result_prompt
+        in the same cycle is allowed.
+======  ==============================================  ========  ==================================================  ============================
+
+Checking a mix of root and non-root groups showed that the channel interleave of the transmit ports and the
+round length could not both hold as specified, because a beat of the contribution channel on any port of a
+round holds the round on all its ports. The specification now lets each such beat add one cycle to the round.
