@@ -333,6 +333,23 @@ int          parent_delay_max;
 longint      parent_answers;
 host_timer_t parent_q[$];
 
+// Result rounds, gathered until every port of the round has sent its packet
+typedef struct {
+  int     group;
+  int     seq;
+  int     part;
+  int     size;
+  longint first;
+  longint last;
+  int     ports;
+} load_round_t;
+
+bit          round_on;
+int          round_next;
+load_round_t round_info   [int];
+kin_packet   round_members[int][$];
+int          round_open   [string];
+
 // Beats taken from each transmit port by channel, at the cycle of the edge
 // that takes them as the port monitors count it
 bit          tx_sampling;
@@ -376,6 +393,11 @@ function automatic void load_clear(input int groups, input int chunks);
   parent_answers = 0;
   parent_q.delete();
   foreach (tx_beat_cycle[p, v]) tx_beat_cycle[p][v].delete();
+  round_on   = 1'b0;
+  round_next = 0;
+  round_info.delete();
+  round_members.delete();
+  round_open.delete();
 endfunction
 
 // Beats of the other channel on the packet's port between its header and its
@@ -410,12 +432,12 @@ function automatic int load_between(kin_packet packet);
   return other;
 endfunction
 
-function automatic void load_take(kin_packet packet);
+// A result packet may take B + 1 cycles plus the allowance given
+function automatic void load_take(kin_packet packet, input int allowance);
   int i;
   int s;
   int beats;
   int span;
-  int other;
   int gap;
   i = load_index[packet.hdr.group];
   s = packet.hdr.seq;
@@ -427,25 +449,103 @@ function automatic void load_take(kin_packet packet);
     kin_fail($sformatf("result of %0d payload beats for %0d: %s", packet.data.size() - 1, beats, packet.describe()));
   end
 
-  span  = int'(packet.last_cycle - packet.first_cycle) + 1;
-  other = load_between(packet);
-  gap   = span - (beats + 1) - other;
+  span = int'(packet.last_cycle - packet.first_cycle) + 1;
+  void'(load_between(packet));
+  gap = span - (beats + 1) - allowance;
   load_packets++;
   load_chunk_packets[i][s]++;
   load_first_copy[host_key(packet.hdr.group, s, packet.hdr.child)] = 1'b1;
-  if (other > 0) load_shared++;
+  if (allowance > 0) load_shared++;
   if (gap <= 0) return;
 
   load_long++;
   load_chunk_long[i][s]++;
-  if (span - other > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span - other;
+  if (span - allowance > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span - allowance;
   if (gap > load_gap_worst) begin
     load_gap_worst  = gap;
     load_worst_case = $sformatf("group %0d (%0d children) chunk %0d child %0d port %0d: %0d beats (%0d payload) in %0d cycles from cycle %0d",
                                 packet.hdr.group, lim_children(i), s, packet.hdr.child, packet.port,
                                 packet.data.size(), beats, span, packet.first_cycle);
-    if (other > 0) load_worst_case = {load_worst_case, $sformatf(", %0d beats of vc 0 between", other)};
+    if (allowance > 0) load_worst_case = {load_worst_case, $sformatf(", %0d beats of vc 0 on its round", allowance)};
   end
+endfunction
+
+// -----------------------------------------------------------------------------
+// Result rounds
+// -----------------------------------------------------------------------------
+// The packets of one round carry the same chunk to children 8r to 8r + 7 and
+// start within ROUND_SKEW cycles of each other, each on a port of its own. A
+// round is judged when all its children have their packet, or ROUND_CLOSE
+// cycles after its first header for a round that stays short (a resend).
+localparam int ROUND_SKEW  = 32;
+localparam int ROUND_CLOSE = 1024;
+
+function automatic int round_children(input int g, input int part);
+  int left;
+  left = model.group[g].ctx.children - 8 * part;
+  return left < 8 ? left : 8;
+endfunction
+
+// Contribution-channel beats on the round's ports from its first header to
+// its last beat on its last port, each beat once
+function automatic int round_between(input int id);
+  int n;
+  if (round_info[id].first < cycle - TX_HISTORY) begin
+    kin_fail($sformatf("round of group %0d chunk %0d older than the beat history", round_info[id].group,
+                       round_info[id].seq));
+  end
+  n = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (!round_info[id].ports[p]) continue;
+    foreach (tx_beat_cycle[p][0][k]) begin
+      if (tx_beat_cycle[p][0][k] >= round_info[id].first && tx_beat_cycle[p][0][k] <= round_info[id].last) n++;
+    end
+  end
+  return n;
+endfunction
+
+function automatic void round_close(input int id);
+  int    between;
+  string key;
+  between = round_between(id);
+  foreach (round_members[id][k]) load_take(round_members[id][k], between);
+  key = $sformatf("%0d/%0d/%0d", round_info[id].group, round_info[id].seq, round_info[id].part);
+  if (round_open.exists(key) && round_open[key] == id) round_open.delete(key);
+  round_info.delete(id);
+  round_members.delete(id);
+endfunction
+
+function automatic void round_take(kin_packet packet);
+  int    part;
+  int    id;
+  string key;
+  part = packet.hdr.child / 8;
+  key  = $sformatf("%0d/%0d/%0d", packet.hdr.group, packet.hdr.seq, part);
+
+  // Join the open round, or start one
+  if (round_open.exists(key)) begin
+    id = round_open[key];
+    if (packet.first_cycle > round_info[id].first + ROUND_SKEW || round_info[id].ports[packet.port]) begin
+      round_close(id);
+    end
+  end
+  if (!round_open.exists(key)) begin
+    id = round_next++;
+    round_open[key] = id;
+    round_info[id]  = '{packet.hdr.group, packet.hdr.seq, part, round_children(packet.hdr.group, part),
+                        packet.first_cycle, packet.last_cycle, 0};
+  end
+  round_members[id].push_back(packet);
+  if (packet.first_cycle < round_info[id].first) round_info[id].first = packet.first_cycle;
+  if (packet.last_cycle > round_info[id].last) round_info[id].last = packet.last_cycle;
+  round_info[id].ports[packet.port] = 1'b1;
+  if (round_members[id].size() == round_info[id].size) round_close(id);
+endfunction
+
+function automatic void round_close_due(input bit all);
+  int due[$];
+  foreach (round_info[id]) if (all || cycle > round_info[id].first + ROUND_CLOSE) due.push_back(id);
+  foreach (due[k]) round_close(due[k]);
 endfunction
 
 // A partial is measured as a result is. The parent answers every copy with
@@ -491,7 +591,8 @@ function automatic void load_up(kin_packet packet);
 endfunction
 
 function automatic void load_sort(kin_packet packet);
-  if (packet.hdr.kind == KIND_RESULT) load_take(packet);
+  if (packet.hdr.kind == KIND_RESULT && round_on) round_take(packet);
+  else if (packet.hdr.kind == KIND_RESULT) load_take(packet, 0);
   else if (packet.hdr.kind == KIND_CONTRIB || packet.hdr.kind == KIND_ACK) load_up(packet);
 endfunction
 
@@ -511,6 +612,7 @@ task automatic load_collect();
     engine_in.delete();
     engine_in_outcome.delete();
     while (engine_out.size() != 0) load_sort(engine_out.pop_front());
+    if (round_on) round_close_due(1'b0);
     load_answer();
   end
 endtask
@@ -629,12 +731,16 @@ endtask
 // transmit port is ready in every cycle with 64 credits per channel, each
 // returned in the cycle after its beat.
 //
-// The two channels of a port share its beats round-robin, so a result packet
-// must leave in B + 1 cycles plus the contribution-channel beats that its port
-// sends between the header and the last beat. Partials are measured the same
-// way and reported only, because the specification gives their length
-// nowhere (+check_partials fails on them too). Acknowledgements up are
-// counted, one for each chunk.
+// Every result packet must leave in B + 1 cycles plus the contribution-channel
+// beats sent on any port of its round while the round is open, because the two
+// channels of a port share its beats and the ports take each beat of a round
+// together. Each packet is measured from its own header. A port that starts
+// the round late because it still sends the round before it is therefore not
+// charged with that wait, and the round gets no allowance for it, since the
+// beats that delayed the earlier round count in that round. Partials are
+// measured against their own port's result-channel beats and reported only,
+// because the specification gives their length nowhere (+check_partials fails
+// on them too). Acknowledgements up are counted, one for each chunk.
 localparam int MIX_CHUNKS       = 16;
 localparam int MIX_SIZES        = 4;
 localparam int MIX_PARENT_DELAY = 24;
@@ -716,6 +822,7 @@ task automatic test_result_length_mix();
   engine_in_outcome.delete();
   engine_out.delete();
   tx_sampling     = 1'b1;
+  round_on        = 1'b1;
   traffic_hooks   = 1'b1;
   load_collect_on = 1'b1;
   lim_stopping    = 1'b1;
@@ -735,6 +842,7 @@ task automatic test_result_length_mix();
   @(negedge clk);
   traffic_hooks = 1'b0;
   while (engine_out.size() != 0) load_sort(engine_out.pop_front());
+  round_close_due(1'b1);
   tx_sampling = 1'b0;
   engine_in.delete();
   engine_in_outcome.delete();
