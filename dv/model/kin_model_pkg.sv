@@ -347,6 +347,7 @@ package kin_model_pkg;
     longint       landing_from;
     longint       landing_to;
     kin_packet    last_ack;
+    kin_packet    answer_open;
     beat_t        result[$];
     kin_job       jobs[$];
 
@@ -374,7 +375,8 @@ package kin_model_pkg;
       resend_last  = -1;
       landing_from = -1;
       landing_to   = -1;
-      last_ack = null;
+      last_ack    = null;
+      answer_open = null;
       result.delete();
       jobs.delete();
     endfunction
@@ -399,6 +401,7 @@ package kin_model_pkg;
       resend_last  = -1;
       landing_from = -1;
       landing_to   = -1;
+      answer_open  = null;
       result.delete();
     endfunction
 
@@ -512,6 +515,7 @@ package kin_model_pkg;
     longint         predicted[NUM_PORTS][NUM_DROP_REASONS];
     kin_alt         alts[$];
     longint         maybe_replay[NUM_PORTS];
+    longint         maybe_unexpected[NUM_PORTS];
     longint         packets_in[NUM_PORTS];
     longint         results_final;
     kin_packet      expected[string][$];
@@ -578,6 +582,7 @@ package kin_model_pkg;
       foreach (predicted[p, r]) predicted[p][r] = 0;
       alts.delete();
       foreach (maybe_replay[p]) maybe_replay[p] = 0;
+      foreach (maybe_unexpected[p]) maybe_unexpected[p] = 0;
       foreach (packets_in[p]) packets_in[p] = 0;
       foreach (jobs_open[v]) begin
         jobs_open[v] = 0;
@@ -2037,6 +2042,15 @@ package kin_model_pkg;
       return 1'b0;
     endfunction
 
+    // An optional upward job still open may be queued in the engine
+    function automatic bit partial_maybe_busy(kin_entry entry);
+      foreach (entry.jobs[j]) begin
+        if (entry.jobs[j].kind != JOB_SEND_UP && entry.jobs[j].kind != JOB_RESEND) continue;
+        if (entry.jobs[j].end_cycle < 0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     function automatic kin_drop_e lookup(input int port, kin_packet packet, input kin_drop_e format);
       int        g;
       int        seq;
@@ -2097,8 +2111,22 @@ package kin_model_pkg;
         return DROP_NONE;
       end
 
-      // Result from the parent
+      // Result from the parent. An answer admitted here while an optional
+      // upward job of the entry was open may have been refused under that job
+      // in the engine, so the next answer may be the one taken.
       if (packet.hdr.kind == KIND_RESULT) begin
+        if (distance == 0 && entry.state != ENTRY_PARTIAL && entry.answer_open != null && format == DROP_NONE &&
+            packet.hdr.count == entry.count && packet.alt == null && entry.answer_open.alt == null) begin
+          kin_alt alt;
+          alt = new();
+          alt.move(entry.answer_open, int'(DROP_NONE), int'(DROP_DUPLICATE));
+          alt.move(packet, int'(DROP_UNEXPECTED), int'(DROP_NONE));
+          alts.push_back(alt);
+          maybe_unexpected[packet.port]++;
+          entry.answer_open = null;
+          note = "the earlier answer may have met an upward job";
+          return DROP_UNEXPECTED;
+        end
         if (distance != 0 || entry.state != ENTRY_PARTIAL) return DROP_UNEXPECTED;
         if (packet.hdr.count != entry.count) return DROP_COUNT;
         if (partial_busy(entry, packet.first_cycle)) return DROP_DUPLICATE;
@@ -2107,6 +2135,7 @@ package kin_model_pkg;
           entry.restart();
           return format;
         end
+        entry.answer_open = partial_maybe_busy(entry) ? packet : null;
         entry.result  = packet.payload;
         foreach (entry.result[b]) begin
           if (b == entry.result.size() - 1) entry.result[b] &= byte_mask(last_bytes(entry.count, group[g].ctx.dtype));

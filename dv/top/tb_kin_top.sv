@@ -759,6 +759,10 @@ module tb_kin_top;
         end
         total += value;
         if (loose && (r == DROP_NONE || r == DROP_NO_SPACE || r == DROP_DUPLICATE || r == DROP_REPLAY)) continue;
+        if (loose && r == DROP_UNEXPECTED && value < model.predicted[p][r] &&
+            value >= model.predicted[p][r] - model.maybe_unexpected[p]) begin
+          continue;
+        end
         if (loose && value != model.predicted[p][r]) begin
           kin_fail($sformatf("port %0d: PORT_COUNT[%s] = %0d, model %0d", p, drop_name(r), value,
                              model.predicted[p][r]));
