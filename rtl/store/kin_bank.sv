@@ -86,6 +86,7 @@ module kin_bank
   logic             [       HREQS-1:0]                hreq_valid;
   kin_head_req_t    [       HREQS-1:0]                hreq;
   logic             [       HREQS-1:0]                hreq_grant;
+  logic             [       HREQS-1:0]                hreq_clear;
   logic             [       HREQS-1:0]                hrsp_valid;
   kin_head_t                                          hrsp_word;
   logic             [       DREQS-1:0]                dreq_valid;
@@ -621,7 +622,7 @@ module kin_bank
       .i_commit      (commit),
       .o_hreq_valid  (hreq_valid[HREQ_COMMIT]),
       .o_hreq        (hreq[HREQ_COMMIT]),
-      .i_hreq_grant  (hreq_grant[HREQ_COMMIT]),
+      .i_hreq_clear  (hreq_clear[HREQ_COMMIT]),
       .i_hrsp_valid  (hrsp_valid[HREQ_COMMIT]),
       .i_hrsp_word   (hrsp_word),
       .o_dwrite_valid(dwrite_valid),
@@ -669,6 +670,7 @@ module kin_bank
       .i_hreq_valid  (hreq_valid),
       .i_hreq        (hreq),
       .o_hreq_grant  (hreq_grant),
+      .o_hreq_clear  (hreq_clear),
       .o_hrsp_valid  (hrsp_valid),
       .o_hrsp_word   (hrsp_word),
       .i_dreq_valid  (dreq_valid),

@@ -15,7 +15,7 @@ module kin_bank_commit
     // head table
     output logic                          o_hreq_valid,
     output kin_head_req_t                 o_hreq,
-    input  logic                          i_hreq_grant,
+    input  logic                          i_hreq_clear,
     input  logic                          i_hrsp_valid,
     input  kin_head_t                     i_hrsp_word,
     // descriptor of the new chain
@@ -79,7 +79,9 @@ module kin_bank_commit
   assign o_hreq.entry = queue_head.entry;
   assign o_hreq.slot = queue_head.head;
 
-  assign queue_pop = queue_valid && head_go && (!queue_head.chain || i_hreq_grant);
+  // The table's clear stands for the grant, which is the same whenever the
+  // request is made, so the pop and the landed event skip the arbitration
+  assign queue_pop = queue_valid && head_go && (!queue_head.chain || i_hreq_clear);
 
   // Descriptor written with the head table response
   assign o_dwrite_valid = back_valid_r && back_first_r && back_r.chain;

@@ -12,6 +12,8 @@ module kin_bank_table
     input  logic          [ HREQS-1:0]             i_hreq_valid,
     input  kin_head_req_t [ HREQS-1:0]             i_hreq,
     output logic          [ HREQS-1:0]             o_hreq_grant,
+    // granted if requested
+    output logic          [ HREQS-1:0]             o_hreq_clear,
     output logic          [ HREQS-1:0]             o_hrsp_valid,
     output kin_head_t                              o_hrsp_word,
     // descriptor reads
@@ -37,7 +39,9 @@ module kin_bank_table
   logic                         stage_r;
   kin_head_req_t                stage_req_r;
   logic          [   HREQS-1:0] stage_owner_r;
+  logic          [   HREQS-1:0] blocked;
   logic          [   HREQS-1:0] eligible;
+  logic          [   HREQS-1:0] clear;
   logic          [   HREQS-1:0] grant;
   logic                         stage_writes;
   logic          [   ROW_W-1:0] stage_row;
@@ -52,11 +56,17 @@ module kin_bank_table
   assign stage_writes = stage_r && (stage_req_r.op != HOP_READ);
   assign stage_row    = ROW_W'(stage_req_r.entry >> LANE_W);
 
-  // A read of the row written this cycle would return X, so it waits a cycle
+  // A read of the row written this cycle would return X, so it waits a cycle.
+  // A requester is also told whether it would win if it asked, which depends
+  // only on the requests ahead of it.
   always_comb begin
+    logic ahead;
+    ahead = 1'b0;
     for (int req = 0; req < HREQS; req++) begin
-      eligible[req] = i_hreq_valid[req] &&
-          !(stage_writes && ROW_W'(i_hreq[req].entry >> LANE_W) == stage_row);
+      blocked[req]  = stage_writes && ROW_W'(i_hreq[req].entry >> LANE_W) == stage_row;
+      eligible[req] = i_hreq_valid[req] && !blocked[req];
+      clear[req]    = !ahead && !blocked[req];
+      ahead |= eligible[req];
     end
     grant       = '0;
     granted_req = i_hreq[0];
@@ -70,6 +80,7 @@ module kin_bank_table
   end
 
   assign o_hreq_grant = grant;
+  assign o_hreq_clear = clear;
 
   // ---------------------------------------------------------------------------
   // Head table, stage 1: response and write
@@ -222,6 +233,9 @@ module kin_bank_table
 `ifndef SYNTHESIS
   a_head_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  a_head_grant_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant == (i_hreq_valid & clear));
 
   a_desc_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
