@@ -368,6 +368,12 @@ module tb_kin_top;
   // pause keep some copy of the chunk in flight at every cycle.
   kin_packet early_out[$];
 
+  // A host acknowledges a result on receipt, which can be before the result
+  // is checked, so an acknowledgement of a chunk with a held packet is decided
+  // once that packet has been checked. Decided earlier, it would find the
+  // model's chunk still collecting where the engine's result is final.
+  kin_packet early_in[$];
+
   function automatic void hold_early(kin_packet packet);
     packet.in_flight.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -497,6 +503,33 @@ module tb_kin_top;
     end
   endfunction
 
+  // A packet the engine received in full on port, decided by the model
+  function automatic void take_in(input int port, kin_packet packet);
+    kin_drop_e outcome;
+    outcome = model.receive(port, packet);
+    outcome_count[outcome]++;
+    if (traffic_hooks) begin
+      engine_in.push_back(packet);
+      engine_in_outcome.push_back(outcome);
+    end
+    if (!packet.stopped && model.alt_reason(packet) >= 0 &&
+        (logged_reason(outcome) || logged_reason(model.alt_reason(packet)))) begin
+      errlog_add(packet, int'(outcome));
+    end else if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
+      if (errlog_sure() < 16) begin
+        errlog_expect.push_back('{int'(outcome), port, int'(packet.hdr.child), int'(packet.hdr.group),
+                                int'(packet.hdr.seq), packet});
+      end else begin
+        errlog_overflow = 1'b1;
+      end
+    end
+    while (model.alt_joined.size() != 0) errlog_join(model.alt_joined.pop_front());
+    if (perf_active && !packet.retransmission && packet.first_cycle > perf_start &&
+        packet.last_cycle <= perf_window_end) begin
+      perf_first_beats += packet.data.size();
+    end
+  endfunction
+
   // Runs between clock edges, after every model of the edge has updated
   always @(negedge clk) begin
     if (model != null) model.now = cycle;
@@ -504,30 +537,9 @@ module tb_kin_top;
       for (int p = 0; p < NUM_PORTS; p++) begin
         while (drv[p].done.size() != 0) begin
           kin_packet packet;
-          kin_drop_e outcome;
-          packet  = drv[p].done.pop_front();
-          outcome = model.receive(p, packet);
-          outcome_count[outcome]++;
-          if (traffic_hooks) begin
-            engine_in.push_back(packet);
-            engine_in_outcome.push_back(outcome);
-          end
-          if (!packet.stopped && model.alt_reason(packet) >= 0 &&
-              (logged_reason(outcome) || logged_reason(model.alt_reason(packet)))) begin
-            errlog_add(packet, int'(outcome));
-          end else if (outcome >= DROP_UNKNOWN_GROUP && outcome <= DROP_UNEXPECTED && !packet.stopped) begin
-            if (errlog_sure() < 16) begin
-              errlog_expect.push_back('{int'(outcome), p, int'(packet.hdr.child), int'(packet.hdr.group),
-                                      int'(packet.hdr.seq), packet});
-            end else begin
-              errlog_overflow = 1'b1;
-            end
-          end
-          while (model.alt_joined.size() != 0) errlog_join(model.alt_joined.pop_front());
-          if (perf_active && !packet.retransmission && packet.first_cycle > perf_start &&
-              packet.last_cycle <= perf_window_end) begin
-            perf_first_beats += packet.data.size();
-          end
+          packet = drv[p].done.pop_front();
+          if (packet.hdr.kind == KIND_ACK && waits_behind(packet)) early_in.push_back(packet);
+          else take_in(p, packet);
         end
       end
       for (int i = 0; i < early_out.size(); i++) begin
@@ -541,6 +553,12 @@ module tb_kin_top;
         if (behind || still_in_flight(early_out[i])) continue;
         check_engine_out(early_out[i]);
         early_out.delete(i);
+        i--;
+      end
+      for (int i = 0; i < early_in.size(); i++) begin
+        if (waits_behind(early_in[i])) continue;
+        take_in(early_in[i].port, early_in[i]);
+        early_in.delete(i);
         i--;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -581,6 +599,7 @@ module tb_kin_top;
     errlog_overflow       = 1'b0;
     errlog_maybe_overflow = 1'b0;
     early_out.delete();
+    early_in.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       drv[p].flush();
       drv[p].done.delete();
@@ -1077,6 +1096,8 @@ module tb_kin_top;
     check_pool_invariant();
     if (early_out.size() != 0) kin_fail($sformatf("%0d packets from the engine never checked, first %s", early_out.size(),
                                                   early_out[0].describe()));
+    if (early_in.size() != 0) kin_fail($sformatf("%0d packets to the engine never decided, first %s", early_in.size(),
+                                                 early_in[0].describe()));
     $display("results checked %0d, packets in %0d", model.matched, outcome_count.sum());
     $display("outcomes taken from the engine: %0d refusals admitted, %0d admissions refused, %0d duplicates or replays refused or replayed, %0d discards by timeout",
              model.refusals_overturned, model.admissions_overturned, model.duplicates_overturned,
