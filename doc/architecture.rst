@@ -486,17 +486,62 @@ word holds the next slot of the chain, and also the entry and beat, which only a
 one access per cycle, data and link together.
 
 Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made
-in the cycle it arrives. A quarter is reserved one cycle ahead by the row reader, a buffered result write, the
-two result read lanes, the landing of a parent's result and the free walker, in that order of priority. To
-follow a chain at one access per cycle, the quarter of the next beat is reserved from the known slot or from
-the rotation guess, so the link RAM output only drives the reserved quarter's address. A guess that proves
-wrong costs one cycle.
+in the cycle it arrives. To follow a chain at one access per cycle, the quarter of the next beat is reserved
+one cycle ahead from the known slot or from the rotation guess, so the link RAM output only drives the
+reserved quarter's address. A guess that proves wrong costs one cycle. The reservations are granted in the
+order below, and each requester takes its quarter only when no requester above it has taken the same one.
+
+========  ==========================================  ====================================================
+Priority  Requester                                   Note
+========  ==========================================  ====================================================
+1         Payload write on its fourth cycle held      Its quarter is kept from every requester below
+2         Result read lane whose packet has begun     Beat 0 read and beats left, unless it resumes with
+                                                      beats in hand. A lane that read in this cycle goes
+                                                      ahead of one that did not, otherwise the two lanes
+                                                      alternate
+3         Buffered result write
+4         Begun lane that resumes with beats in hand  Not reading in this cycle, three beats in its
+                                                      output FIFO
+5         Payload write held back by a reservation    Its quarter again in the next cycle
+6         Row reader
+7         Result read lane before its beat 0          The two lanes alternate. Also kept out of the
+                                                      quarter just before a held write's quarter
+8         Landing of a parent's result
+9         Free walker
+========  ==========================================  ====================================================
+
+A result packet is sent at one beat per cycle from the cycle its beat 0 leaves the bank, because the replicator
+pushes the header with beat 0 (section 9). A beat read one cycle late is therefore an idle cycle inside the
+packet on every port of the round, so a begun lane ranks above every other reader. Beat k of a chain lies in
+quarter (a + k) mod 4 while the payload writes keep the rotation, so a lane that reads every cycle steps
+through the quarters. The second begun lane had its beat 0 granted in a quarter the first was not taking, and
+from then on the two stay one or more quarters apart.
+
+A lane that stopped with a full output FIFO while its ports were not ready resumes one beat at a time as beats
+leave. While it is not reading and holds three beats, it goes after the other begun lane and after the
+buffered result write. It can lose at most two cycles in a row that way, one to the buffered write and one to
+the other lane, which has stepped on by the next cycle, and the three beats cover both. The
+bank asserts that a begun lane is refused only by the other begun lane, by the buffered write while it resumes,
+or by a held write on its fourth cycle (``a_begun_granted``).
+
+The row reader steps back to the first chain of the entry at every row, so it meets a lane in step with it
+about once per row and waits one cycle at each meeting. ``make test TESTS=store_bank`` reads a row of four
+chains of 32 beats beside two begun lanes of 32 beats, and the row reader takes 1,629 cycles for 1,536 beats
+over its 12 rounds, 94% of one beat per cycle.
 
 A payload write is decided one cycle before it reaches its quarter, from registered state only, and is then
-made from the write register of its lane. A write that finds its quarter reserved waits one cycle. The
-reservations and payload decisions of that cycle leave its quarter free, so no write waits twice. The payload
-decision also keeps out of the quarter that the buffered result write asks for, which is known from registers,
-so that a payload write held there does not take the quarter from the result's next beat.
+made from the write register of its lane. A write that finds its quarter reserved waits, and claims the quarter
+for the next cycle below the begun lanes and the buffered result write. These step through the quarters, and a
+lane before its beat 0 keeps out of the quarter just before the held one, so that its beat 1 cannot land there.
+A lane's later packet or a new buffered beat can still start one or two quarters before the held write, so the
+write is not bounded by the stepping alone. On its fourth cycle of waiting it therefore keeps every requester
+out of its quarter, and it is written in the next cycle (``a_stall_bounded``, ``a_urgent_written``). A held write
+is thus made at most five cycles after its decision. The packet reports landed no earlier than the cycle after
+the decision, a row request reaches the bank three or more cycles after the report (section 7.3), and its first
+beat is read about six cycles after the request is accepted (section 7.4), so the write leads the first row
+read of its chunk by about four cycles. The payload decision keeps out of the quarter that the buffered result
+write asks for, which is known from registers, so that a payload write held there does not take the quarter
+from the result's next beat.
 
 7.2 Write crossbar and staging
 ------------------------------
@@ -602,12 +647,45 @@ cycle it leaves its quarter. With the head table and the quarter free, beat 0 is
 cycle after the request is taken. The row reader keeps its output FIFO in the path.
 
 A result can be read while it is written, so the bank keeps a written-beat count for each result being
-written. The read of such a result begins once four beats are written, or the whole result when it is
-shorter, and never passes the count after that. A read that began with fewer beats written would run four
-cycles behind the write, where the write's next beat meets the quarter reserved for the read and is
-buffered, and the buffered beat can then lose its quarter to the row reader. The read would catch up with
-the count and leave an idle cycle inside the packet. Begun at four beats, the read runs five cycles behind
-the write and out of its quarter. The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
+written, together with a paced flag. The flag is cleared when a cycle passes without a write of the result
+after its beat 0 and before its fourth beat (``RESULT_START``). The read of a paced result begins once four
+beats are written. The read of a result that is not paced, or that is shorter than four beats, begins after
+its last beat is written. A read never passes the count. A result whose chunk has two chains in one bank is
+written at no more than one beat in two cycles from the start, so it is read whole and its round still takes
+B + 1 cycles.
+
+A paced write that keeps one beat per cycle leads the read by five beats. A read planned in one cycle reads in
+the next, and it may count the written beats of the plan cycle together with a buffered beat written in that
+cycle, because the buffer writes from registers. A read therefore needs a lead of two beats behind a write made
+in the cycle its beat arrives, and one behind a buffered write. A beat written in the cycle it arrives gives
+way to every reservation and payload write, and a buffered beat only to the begun lanes that are reading and
+to a held write on its fourth cycle. The first beat that gives way after the read has begun is written two
+cycles late from the buffer, and the write goes on from the buffer at one beat per cycle with a lead of three,
+out of the read's quarter. The other lane can meet the buffered write once, since a packet that begins later
+cannot take the buffered write's quarter for its beat 0, and a lane that resumes with beats in hand goes after
+the buffered write. ``make test TESTS=top_result_length_load`` counts the packets above B + 1 at the top level.
+
+The bank cannot foresee every delay of a write or a read, and the cases below can still leave one idle cycle,
+or in the second case two, inside a result packet on every port of its round. Each needs load in the bank or
+at the write-back queue, and none is asserted.
+
+==========================================  ==========================================================================
+Case                                        How the read catches up or misses
+==========================================  ==========================================================================
+Write delayed twice after the read begins   The write-back queue holds the direct result while its head waits for
+                                            another bank, a row of the chunk loses its quarter in another bank, or a
+                                            combined beat comes between two direct beats. A first such delay leaves a
+                                            lead of four, where the next beat meets the read lane's own quarter and is
+                                            buffered, leaving a lead of two. A second delay leaves the read one beat
+                                            short. Delays of the same kinds before beat 3 only clear the paced flag
+Slot from another quarter's pool            The allocator took the slot of a later beat from another quarter because
+                                            the preferred pool was empty. The read's rotation guess fails and costs a
+                                            cycle. With two pools empty the lane also shifts phase, can meet the other
+                                            begun lane, and goes second there because it did not read in this cycle
+Payload write on its fourth cycle held      The held write takes its quarter from a begun lane (section 7.1)
+==========================================  ==========================================================================
+
+The count is opened when beat 0 is taken, with no beat written, so that a read that arrives
 while beat 0 is still buffered waits for it. Results of one path reach the queue in chunk order, so one
 direct and one combined result can be taken and unfinished at a time, and the buffer can still hold the last
 beat of one more. The bank therefore keeps three counts, a beat 0 waits for a free one, and the bank asserts
@@ -667,6 +745,14 @@ Case                                               Measured
 16 one-beat results, back to back on one lane      16 beats in 19 cycles
 16 one- and two-beat results on one lane           25 beats in 28 cycles
 32-beat parent's result beside payload traffic     32 beats landed in 32 cycles
+24 results of 32 beats on both lanes beside a      32 cycles from beat 0 in every
+row reader of four chains                          packet
+24 results of 32 beats read behind a write of one  32 cycles from beat 0 in every
+beat per cycle, beside the same row reader         packet, all begun before the
+                                                   write ended
+12 results of 32 beats read behind a write of one  32 cycles from beat 0 in every
+beat in two or three cycles, beside the row        packet, all read whole
+reader
 =================================================  ================================
 
 The rates that the top level needs beside payload traffic are measured by ``make test
@@ -683,17 +769,18 @@ write buffer and the walk of section 7.4.
 =====================================  ======================  ======================  ===============
 Case                                   Before                  Measured                Payload written
 =====================================  ======================  ======================  ===============
-Result write-back beside payload       192 beats, 291 cycles   192 beats, 192 cycles   1.27 per cycle
+Result write-back beside payload       192 beats, 291 cycles   192 beats, 192 cycles   1.16 per cycle
 Result write-back, no payload          192 beats, 192 cycles   192 beats, 192 cycles   none
-Walker beside payload                  144 slots, 383 cycles   144 slots, 144 cycles   1.22 per cycle
+Walker beside payload                  144 slots, 383 cycles   144 slots, 144 cycles   1.28 per cycle
 Walker, no payload                     168 slots, 364 cycles   168 slots, 168 cycles   none
 =====================================  ======================  ======================  ===============
 
 From the first request to the last done, the walk takes 153 cycles beside payload and 177 without (393 and
 373 before). The result writes and the walk take a quarter in every cycle of their windows, so the payload lanes
-wrote 1.27 and 1.22 beats per cycle there, against 1.44 and 1.57 before. Over 16 further seeds, every result write-back run took its 192 beats in 192
-cycles, and 15 walker runs freed one slot per cycle while one freed 132 slots in 135 cycles, where the entry's
-chains of one slot waited for their lookups.
+wrote 1.16 and 1.28 beats per cycle there, against 1.44 and 1.57 before. Over seeds 1 to 16, run on the
+same tests, every result write-back run took its 192 beats in 192 cycles beside 1.16 to 1.35 payload beats per
+cycle, and 15 walker runs freed one slot per cycle while one freed 132 slots in 135 cycles, where the entry's
+chains of one slot waited for their lookups. The walker runs wrote 1.21 to 1.34 payload beats per cycle.
 
 The bank's synthesis is given in section 11.2. The crossbar is built from one block per bank
 (``kin_xbar_bank``), which holds the grants, the column multiplexers, the staging and the result staging of
@@ -913,7 +1000,7 @@ The bank reports a packet with no credit landed as its commit record leaves the 
 event passes to the crossbar in the same cycle unless an older one waits. The descriptor of a lane 0 drain is
 read in the drain cycle, so an express pick is queued for the sequencer in its own cycle (section 8). From the
 read request the header waits for result beat 0, which the bank offers 2 cycles after the request when its
-head table is free. A read of a result still being written starts once four beats are written (section 7.4),
+head table is free. A read of a result still being written starts once four beats are written in consecutive cycles (section 7.4),
 so a 32-beat result's header leaves a cycle later than a one-beat result's, whose single beat is written at
 L+33.
 
@@ -943,7 +1030,8 @@ A result of more than eight children is written by the partial combiner slower t
 its reads are whole reads, which the bank starts only once the last beat is written (section 7.4). The
 first round's header then waits in the output register for the whole write. The lane marks a read as whole
 from the group's child count in the context. A result of up to eight children is read while it is written,
-from its fourth beat written (section 7.4).
+from its fourth beat written when its first four beats were written in consecutive cycles, and otherwise
+whole (section 7.4).
 
 ``make test TESTS=top_result_length`` sends one chunk at a time to an idle engine with every transmit port
 ready and 64 credits per channel. The longest result packet on any port, from header to last beat, is
@@ -957,9 +1045,10 @@ Children       B = 1  B = 2  B = 8  B = 32
 =============  =====  =====  =====  ======
 
 Every round therefore takes B + 1 cycles on an idle engine. The same test then runs sixteen eight-child
-groups at full rate with acknowledging hosts for 6,000 cycles, where 2,440 results took 0.77 cycles above
-B + 1 on average and 7 at most, and the 33-beat results 3 at
-most. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
+groups at full rate with acknowledging hosts for 6,000 cycles, where each of 2,368 results took B + 1 cycles.
+``make test TESTS=top_result_length_load`` runs four root groups of 8, 3, 16 and 32 children on random ports
+with every transmit port ready, and each of its 354 result packets took B + 1 cycles, as at seeds 1 to 3 run
+directly on the same design. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
 8 and 20 children, send-ups, resends, replays and prepared jobs, one at a time and back to back, with the
 20-child results still being written when their jobs arrive, and fails on any packet longer than B + 1
 cycles.
@@ -1236,7 +1325,15 @@ rows were measured, and a row without it (n/m) was not run again. The rows of ``
 ``kin_tracker``, ``kin_rep_lane`` and ``kin_bound_alloc_track`` were measured on commit e30be22 with reset
 timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The rows of ``kin_chunk_control``, ``kin_bank`` and
 ``kin_replicator`` were measured with the same options on the RTL of this revision, with the owed sweep of
-section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row
+section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row of
+``kin_bank`` was measured again with the grant order of section 7.1 and the paced start of section 7.4. It
+meets 480 MHz by 73 ps, on a path from the result read request input through the head table's row compare to
+the output ``o_landed_valid``. The commit queue pops on the table's clear signal, which is its grant without
+its own request, so the landed event does not wait for the commit's own request to pass the table's
+arbitration. Without it the bank missed by 46 ps at that output alone, on a path from a walker register
+through the credit merge, the commit's request and the arbitration (38 levels, 15 of them buffers). The same
+path had +12 ps before the grant order changed, although none of its logic did. The path from a link macro
+through the read lane's plan and grant to the lane's output FIFO occupancy has +325 ps. The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of ``kin_scheduler`` was measured with reset timed
 and ``SYN_CORES=2`` on the RTL of the early descriptor read of section 8. The row of
@@ -1260,7 +1357,7 @@ kin_lane_op (narrow)    2,695      0       327         +534     n/m      0      
 kin_lane_op (FP8)       2,567      0       309         +540     n/m      0        ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                236,089    56      85,477      +25      +534     0        Read lane bypasses, early landed event
+kin_bank                234,352    56      85,477      +73      +444     0        Begun result lanes first, see 7.1
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
 kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read, see the text
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
@@ -1291,7 +1388,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                Quarter 3 link macro read data                 Read lane 0 output FIFO occupancy   +25         45 (9)
+kin_bank                Input ``i_rread_req`` (result read request)    Output ``o_landed_valid``           +73         19 (7)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
 kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +235        17 (8)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)
@@ -1331,7 +1428,7 @@ commit record chosen without the grants. That run met 480 MHz by 98 ps with no f
 path from a link RAM output through a result lane's plan into its occupancy count, in 583 s. The run of the
 table adds the landed event raised at the commit pop and passed to the crossbar without a register (section
 7.3). It meets 480 MHz by 51 ps on the path of the payload decision into the free count, which it does not
-change, and the landed output, which now follows the head table's grant, has 53 ps of slack against its
+change, and the landed output, which then followed the head table's grant, had 53 ps of slack against its
 output delay. It took 394 s.
 
 One bank's block of the crossbar (``kin_xbar_bank``) meets by 98 ps, and by 460 ps at the fast corner, with its

@@ -86,6 +86,7 @@ module kin_bank
   logic             [       HREQS-1:0]                hreq_valid;
   kin_head_req_t    [       HREQS-1:0]                hreq;
   logic             [       HREQS-1:0]                hreq_grant;
+  logic             [       HREQS-1:0]                hreq_clear;
   logic             [       HREQS-1:0]                hrsp_valid;
   kin_head_t                                          hrsp_word;
   logic             [       DREQS-1:0]                dreq_valid;
@@ -126,6 +127,8 @@ module kin_bank
   logic             [     READERS-1:0][QUARTER_W-1:0] reader_quarter;
   logic             [     READERS-1:0]                reader_read;
   logic             [     READERS-1:0][  INDEX_W-1:0] reader_index;
+  logic             [     READERS-1:0]                reader_begun;
+  logic             [     READERS-1:0]                reader_in_hand;
   logic                                               lane_priority_r;
 
   logic                                               row_can_load;
@@ -173,6 +176,8 @@ module kin_bank
   logic             [OPEN_RESULTS-1:0]                write_active_r;
   logic             [OPEN_RESULTS-1:0][  ENTRY_W-1:0] write_entry_r;
   logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_count_r;
+  logic             [OPEN_RESULTS-1:0]                write_paced_r;
+  logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_soon;
 
   // ---------------------------------------------------------------------------
   // Quarters
@@ -207,42 +212,123 @@ module kin_bank
     end
   end
 
-  // A payload write held back by a reservation has its quarter next. Then the
-  // row reader goes first, then a buffered result write, and the two result
-  // lanes swap priority every cycle. The landing and the walker come last.
+  // A held payload write on its fourth cycle of waiting takes its quarter
+  // ahead of every reservation, so it waits at most four cycles. The
+  // requesters above it step through the quarters and rarely meet it that
+  // often, but a lane's next packet or the buffer's next beat may begin at
+  // any quarter, and without this no bound would hold.
+  logic [         1:0][1:0] stall_wait_r;
+  logic [QUARTERS-1:0]      urgent;
+  logic [QUARTERS-1:0]      before_stalled;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (!i_rst_n || !lane_stall[lane]) begin
+        stall_wait_r[lane] <= '0;
+      end else if (stall_wait_r[lane] != 2'd3) begin
+        stall_wait_r[lane] <= stall_wait_r[lane] + 2'd1;
+      end
+    end
+  end
+
   always_comb begin
-    logic [QUARTERS-1:0] claimed;
-    int                  first;
-    int                  second;
-    claimed           = stalled;
-    plan_grant        = '0;
-    rbuf_plan_grant   = 1'b0;
-    walker_plan_grant = 1'b0;
-    if (plan_valid[READER_ROW] && !claimed[plan_quarter[READER_ROW]]) begin
-      plan_grant[READER_ROW]            = 1'b1;
-      claimed[plan_quarter[READER_ROW]] = 1'b1;
+    urgent = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_stall[lane] && stall_wait_r[lane] == 2'd3) begin
+        urgent[write_quarter[lane]] = 1'b1;
+      end
     end
-    if (rbuf_plan_valid && !claimed[rbuf_plan_quarter]) begin
-      rbuf_plan_grant            = 1'b1;
-      claimed[rbuf_plan_quarter] = 1'b1;
+  end
+
+  // Quarters just before a held write's quarter
+  assign before_stalled = {stalled[0], stalled[QUARTERS-1:1]};
+
+  // A result lane whose packet has begun takes its quarter first, because a
+  // beat it misses is an idle cycle on the ports. Two begun lanes that read
+  // every cycle run in different quarters, since the second began in a
+  // quarter the first had left. A begun lane that resumes after its output
+  // FIFO was full goes after one that read in this cycle, and after a
+  // buffered result write, because it has beats in hand. The buffered write
+  // comes next, so that a read running behind it keeps its lead, then a
+  // payload write held back by a reservation, the row reader, the result lanes
+  // before beat 0, the landing and the walker. The two result lanes otherwise
+  // swap priority every cycle. A lane before beat 0 also keeps out of the
+  // quarter just before a held write's, so that its beat 1 does not meet it.
+  // Each requester is refused when one above it wants the same quarter. A
+  // requester above that is refused leaves its quarter to one further up, so
+  // the wants stand in for the grants and no grant waits on another.
+  logic                              lane0_first;
+  logic [         1:0]               resume;
+  logic [ READERS-1:0][QUARTERS-1:0] want;
+  logic [QUARTERS-1:0]               want_rbuf;
+  logic [QUARTERS-1:0]               begun_want;
+  logic [QUARTERS-1:0]               reading_want;
+  logic [QUARTERS-1:0]               early_want;
+  logic [QUARTERS-1:0]               above_rbuf;
+  logic [QUARTERS-1:0]               above_row;
+  logic [QUARTERS-1:0]               above_lanes;
+  logic [QUARTERS-1:0]               above_land;
+  logic [QUARTERS-1:0]               above_walker;
+  logic [         1:0][QUARTERS-1:0] above_lane;
+
+  assign lane0_first = (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) ?
+      reader_reserved[READER_RES0] : !lane_priority_r;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_resume
+    assign resume[lane] = reader_begun[READER_RES0+lane] && !reader_reserved[READER_RES0+lane] &&
+        reader_in_hand[READER_RES0+lane];
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < READERS; reader++) begin
+      want[reader] = '0;
+      if (plan_valid[reader]) begin
+        want[reader][plan_quarter[reader]] = 1'b1;
+      end
     end
-    first  = lane_priority_r ? READER_RES1 : READER_RES0;
-    second = lane_priority_r ? READER_RES0 : READER_RES1;
-    if (plan_valid[first] && !claimed[plan_quarter[first]]) begin
-      plan_grant[first]            = 1'b1;
-      claimed[plan_quarter[first]] = 1'b1;
+    want_rbuf = '0;
+    if (rbuf_plan_valid) begin
+      want_rbuf[rbuf_plan_quarter] = 1'b1;
     end
-    if (plan_valid[second] && !claimed[plan_quarter[second]]) begin
-      plan_grant[second]            = 1'b1;
-      claimed[plan_quarter[second]] = 1'b1;
+  end
+
+  always_comb begin
+    logic [QUARTERS-1:0] begun0;
+    logic [QUARTERS-1:0] begun1;
+    logic [QUARTERS-1:0] early0;
+    logic [QUARTERS-1:0] early1;
+    begun0       = reader_begun[READER_RES0] ? want[READER_RES0] : '0;
+    begun1       = reader_begun[READER_RES1] ? want[READER_RES1] : '0;
+    early0       = reader_begun[READER_RES0] ? '0 : want[READER_RES0];
+    early1       = reader_begun[READER_RES1] ? '0 : want[READER_RES1];
+    begun_want   = begun0 | begun1;
+    reading_want = (resume[0] ? '0 : begun0) | (resume[1] ? '0 : begun1);
+    early_want   = early0 | early1;
+    above_rbuf   = reading_want | urgent;
+    above_row    = begun_want | want_rbuf | stalled;
+    above_lanes  = above_row | want[READER_ROW] | before_stalled;
+    above_land   = above_row | want[READER_ROW] | early_want;
+    above_walker = above_land | want[READER_LAND];
+
+    // Begun lanes, then the lanes before beat 0 below the row reader
+    if (reader_begun[READER_RES0]) begin
+      above_lane[0] = urgent | (lane0_first ? '0 : begun1) | (resume[0] ? want_rbuf : '0);
+    end else begin
+      above_lane[0] = above_lanes | (lane0_first ? '0 : early1);
     end
-    if (plan_valid[READER_LAND] && !claimed[plan_quarter[READER_LAND]]) begin
-      plan_grant[READER_LAND]            = 1'b1;
-      claimed[plan_quarter[READER_LAND]] = 1'b1;
+    if (reader_begun[READER_RES1]) begin
+      above_lane[1] = urgent | (lane0_first ? begun0 : '0) | (resume[1] ? want_rbuf : '0);
+    end else begin
+      above_lane[1] = above_lanes | (lane0_first ? early0 : '0);
     end
-    if (walker_plan_valid && !claimed[walker_plan_quarter]) begin
-      walker_plan_grant = 1'b1;
-    end
+
+    plan_grant              = '0;
+    plan_grant[READER_RES0] = plan_valid[READER_RES0] && !above_lane[0][plan_quarter[READER_RES0]];
+    plan_grant[READER_RES1] = plan_valid[READER_RES1] && !above_lane[1][plan_quarter[READER_RES1]];
+    rbuf_plan_grant         = rbuf_plan_valid && !above_rbuf[rbuf_plan_quarter];
+    plan_grant[READER_ROW]  = plan_valid[READER_ROW] && !above_row[plan_quarter[READER_ROW]];
+    plan_grant[READER_LAND] = plan_valid[READER_LAND] && !above_land[plan_quarter[READER_LAND]];
+    walker_plan_grant       = walker_plan_valid && !above_walker[walker_plan_quarter];
   end
 
   always_ff @(posedge i_clk) begin
@@ -502,6 +588,8 @@ module kin_bank
 
   assign reader_read[READER_LAND] = land_write;
   assign reader_index[READER_LAND] = land_index;
+  assign reader_begun[READER_LAND] = 1'b0;
+  assign reader_in_hand[READER_LAND] = 1'b0;
 
   // A landing's commit waits a cycle in its own register and then goes ahead
   // of the payload's, so neither side waits on the other's decision
@@ -534,7 +622,7 @@ module kin_bank
       .i_commit      (commit),
       .o_hreq_valid  (hreq_valid[HREQ_COMMIT]),
       .o_hreq        (hreq[HREQ_COMMIT]),
-      .i_hreq_grant  (hreq_grant[HREQ_COMMIT]),
+      .i_hreq_clear  (hreq_clear[HREQ_COMMIT]),
       .i_hrsp_valid  (hrsp_valid[HREQ_COMMIT]),
       .i_hrsp_word   (hrsp_word),
       .o_dwrite_valid(dwrite_valid),
@@ -582,6 +670,7 @@ module kin_bank
       .i_hreq_valid  (hreq_valid),
       .i_hreq        (hreq),
       .o_hreq_grant  (hreq_grant),
+      .o_hreq_clear  (hreq_clear),
       .o_hrsp_valid  (hrsp_valid),
       .o_hrsp_word   (hrsp_word),
       .i_dreq_valid  (dreq_valid),
@@ -645,8 +734,10 @@ module kin_bank
       .i_free            (row_free),
       .i_meta            (row_rows),
       .i_hold            (row_hold),
-      .i_limit_on        (1'b0),
-      .i_limit           ('0),
+      .i_limit_stay      (1'b1),
+      .i_limit_step      (1'b1),
+      .i_limit_load      (1'b1),
+      .o_plan_beat       (),
       .o_plan_valid      (plan_valid[READER_ROW]),
       .o_plan_quarter    (plan_quarter[READER_ROW]),
       .i_plan_grant      (plan_grant[READER_ROW]),
@@ -660,6 +751,8 @@ module kin_bank
       .o_free_slot       (free_slot[FREE_ROW]),
       .o_done            (row_done),
       .o_idle            (),
+      .o_begun           (),
+      .o_in_hand         (),
       .o_valid           (o_row_valid),
       .i_ready           (i_row_ready),
       .o_slot            (o_row_beat.slot),
@@ -670,6 +763,8 @@ module kin_bank
   );
 
   assign free_valid[FREE_ROW] = row_freed;
+  assign reader_begun[READER_ROW] = 1'b0;
+  assign reader_in_hand[READER_ROW] = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Result reads
@@ -691,11 +786,15 @@ module kin_bank
         .i_write_active    (write_active_r),
         .i_write_entry     (write_entry_r),
         .i_write_count     (write_count_r),
+        .i_write_paced     (write_paced_r),
+        .i_write_soon      (write_soon),
         .o_plan_valid      (plan_valid[READER_RES0+lane]),
         .o_plan_quarter    (plan_quarter[READER_RES0+lane]),
         .i_plan_grant      (plan_grant[READER_RES0+lane]),
         .o_reserved        (reader_reserved[READER_RES0+lane]),
         .o_reserved_quarter(reader_quarter[READER_RES0+lane]),
+        .o_begun           (reader_begun[READER_RES0+lane]),
+        .o_in_hand         (reader_in_hand[READER_RES0+lane]),
         .o_read            (reader_read[READER_RES0+lane]),
         .o_read_index      (reader_index[READER_RES0+lane]),
         .i_rdata           (q_rdata),
@@ -744,6 +843,33 @@ module kin_bank
         end else if (result_write && write_match[record]) begin
           write_active_r[record] <= !result_beat.last;
           write_count_r[record]  <= BEATS_W'(result_beat.beat) + BEATS_W'(1);
+        end
+      end
+    end
+  end
+
+  // A buffered beat is written in this cycle from registers, so a read
+  // planned now for the next cycle may count it
+  always_comb begin
+    for (int record = 0; record < OPEN_RESULTS; record++) begin
+      write_soon[record] = write_count_r[record] +
+          BEATS_W'(rbuf_pop && rbuf_head.entry == write_entry_r[record]);
+    end
+  end
+
+  // A result stays paced while its first beats are written in consecutive
+  // cycles. Only a paced result is read before its last beat is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_paced_r <= '0;
+    end else begin
+      for (int record = 0; record < OPEN_RESULTS; record++) begin
+        if (result_open && write_open[record]) begin
+          write_paced_r[record] <= 1'b1;
+        end else if (write_active_r[record] && write_count_r[record] != '0 &&
+                     write_count_r[record] < BEATS_W'(RESULT_START) &&
+                     !(result_write && write_match[record])) begin
+          write_paced_r[record] <= 1'b0;
         end
       end
     end
@@ -920,6 +1046,28 @@ module kin_bank
     ) <= 1);
   end
 
+
+  // A begun lane is refused only by the other begun lane, by a held write on
+  // its fourth cycle, or, while it resumes with beats in hand, by the buffered
+  // result write
+  for (genvar lane = 0; lane < 2; lane++) begin : g_begun_checks
+    localparam int READER = READER_RES0 + lane;
+    localparam int OTHER = READER_RES1 - lane;
+
+    a_begun_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        reader_begun[READER] && plan_valid[READER] |-> plan_grant[READER] ||
+        (reader_begun[OTHER] && plan_grant[OTHER] &&
+         plan_quarter[OTHER] == plan_quarter[READER]) || urgent[plan_quarter[READER]] ||
+        (resume[lane] && rbuf_plan_grant && rbuf_plan_quarter == plan_quarter[READER]));
+  end
+
+  // A held write on its fourth cycle finds its quarter free in the next
+  for (genvar lane = 0; lane < 2; lane++) begin : g_urgent_checks
+    a_urgent_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_stall[lane] && stall_wait_r[lane] == 2'd3 |=> lane_write[lane]);
+  end
 
   a_reserved_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

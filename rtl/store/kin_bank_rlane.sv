@@ -24,12 +24,16 @@ module kin_bank_rlane
     input  logic            [OPEN_RESULTS-1:0]              i_write_active,
     input  logic            [OPEN_RESULTS-1:0][ENTRY_W-1:0] i_write_entry,
     input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_count,
+    input  logic            [OPEN_RESULTS-1:0]              i_write_paced,
+    input  logic            [OPEN_RESULTS-1:0][BEATS_W-1:0] i_write_soon,
     // quarter reservation and access
     output logic                                            o_plan_valid,
     output logic            [   QUARTER_W-1:0]              o_plan_quarter,
     input  logic                                            i_plan_grant,
     output logic                                            o_reserved,
     output logic            [   QUARTER_W-1:0]              o_reserved_quarter,
+    output logic                                            o_begun,
+    output logic                                            o_in_hand,
     output logic                                            o_read,
     output logic            [     INDEX_W-1:0]              o_read_index,
     input  logic            [    QUARTERS-1:0][ BEAT_W-1:0] i_rdata,
@@ -45,12 +49,6 @@ module kin_bank_rlane
   localparam int QUEUE = 4;
   localparam int QUEUE_W = $clog2(QUEUE + 1);
 
-  // A result being written is read once this many beats are written. The
-  // write loses its quarter to this read and to the row reader for a few
-  // cycles at the start, and a read that starts closer catches up with it
-  // and leaves an idle cycle inside the packet.
-  localparam int START_BEATS = 4;
-
   typedef struct packed {
     kin_rread_req_t    req;
     logic [SLOT_W-1:0] head;
@@ -59,32 +57,32 @@ module kin_bank_rlane
   // ---------------------------------------------------------------------------
   // Requests, lookups in flight and looked-up requests
   // ---------------------------------------------------------------------------
-  logic                         queued_valid;
-  logic                         queued_pop;
-  kin_rread_req_t               queued;
-  logic                         lookup_room;
-  logic                         lookup_take;
-  kin_rread_req_t               lookup;
-  logic                         flight_valid;
-  kin_rread_req_t               flight;
-  logic           [QUEUE_W-1:0] flight_count;
-  logic                         flight_room;
-  logic                         found_valid;
-  logic                         found_queued;
-  logic                         found_room;
-  found_t                       found;
-  found_t                       found_head;
-  found_t                       found_push;
-  logic           [QUEUE_W-1:0] found_count;
-  logic                         can_load;
-  logic                         load;
-  logic                         limit_on;
-  logic           [ENTRY_W-1:0] limit_entry;
-  logic           [BEATS_W-1:0] limit;
-  logic           [ SLOT_W-1:0] out_slot;
-  logic           [ENTRY_W-1:0] stream_entry_r;
-  logic                         stream_whole_r;
-  logic                         limit_whole;
+  logic                            queued_valid;
+  logic                            queued_pop;
+  kin_rread_req_t                  queued;
+  logic                            lookup_room;
+  logic                            lookup_take;
+  kin_rread_req_t                  lookup;
+  logic                            flight_valid;
+  kin_rread_req_t                  flight;
+  logic           [   QUEUE_W-1:0] flight_count;
+  logic                            flight_room;
+  logic                            found_valid;
+  logic                            found_queued;
+  logic                            found_room;
+  found_t                          found;
+  found_t                          found_head;
+  found_t                          found_push;
+  logic           [   QUEUE_W-1:0] found_count;
+  logic                            can_load;
+  logic                            load;
+  logic                            limit_stay;
+  logic                            limit_step;
+  logic                            limit_load;
+  logic           [BEAT_IDX_W-1:0] plan_beat;
+  logic           [    SLOT_W-1:0] out_slot;
+  logic           [   ENTRY_W-1:0] stream_entry_r;
+  logic                            stream_whole_r;
 
   // A request that finds the queue empty asks for its lookup at once, and is
   // queued only when that lookup is not granted.
@@ -166,26 +164,53 @@ module kin_bank_rlane
     end
   end
 
-  assign limit_entry = load ? found.req.entry : stream_entry_r;
-  assign limit_whole = load ? found.req.whole : stream_whole_r;
-
+  // The records are matched against the streaming and the loading entry, and
+  // the limits of the beat planned again, the next beat and beat 0 are found
+  // from them, so that the load and the issue, which follow the link RAM
+  // output, only select among the three. A result that is whole or not paced
+  // is read only once its record closes. Beat 0 of any other waits for
+  // RESULT_START beats written, and a later beat may count a buffered beat
+  // that is written in this cycle.
   always_comb begin
-    limit_on = 1'b0;
-    limit    = '0;
+    logic                  stream_on;
+    logic [   BEATS_W-1:0] stream_count;
+    logic [   BEATS_W-1:0] stream_soon;
+    logic                  found_on;
+    logic [   BEATS_W-1:0] load_count;
+    logic [BEAT_IDX_W-1:0] step_beat;
+    stream_on    = 1'b0;
+    stream_count = '0;
+    stream_soon  = '0;
+    found_on     = 1'b0;
+    load_count   = '0;
     for (int record = 0; record < OPEN_RESULTS; record++) begin
-      if (i_write_active[record] && i_write_entry[record] == limit_entry) begin
-        limit_on = 1'b1;
-        limit    = i_write_count[record];
+      if (i_write_active[record] && i_write_entry[record] == stream_entry_r) begin
+        stream_on = 1'b1;
+        if (!stream_whole_r && i_write_paced[record]) begin
+          stream_count = i_write_count[record];
+          stream_soon  = i_write_soon[record];
+        end
+      end
+      if (i_write_active[record] && i_write_entry[record] == found.req.entry) begin
+        found_on = 1'b1;
+        if (!found.req.whole && i_write_paced[record]) begin
+          load_count = i_write_count[record];
+        end
       end
     end
+    step_beat = plan_beat + BEAT_IDX_W'(1);
+    limit_stay = !stream_on || (BEATS_W'(plan_beat) < stream_soon &&
+        (plan_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
+    limit_step = !stream_on || (BEATS_W'(step_beat) < stream_soon &&
+        (step_beat != '0 || stream_count >= BEATS_W'(RESULT_START)));
+    limit_load = !found_on || load_count >= BEATS_W'(RESULT_START);
   end
 
   kin_bank_read #(
       .CHAINS(1),
       .DEPTH (4),
       .META_W(1),
-      .BYPASS(1'b1),
-      .START (START_BEATS)
+      .BYPASS(1'b1)
   ) u_read (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -198,8 +223,10 @@ module kin_bank_rlane
       .i_free            (1'b0),
       .i_meta            (LANE),
       .i_hold            (1'b0),
-      .i_limit_on        (limit_on),
-      .i_limit           (limit_whole ? '0 : limit),
+      .i_limit_stay      (limit_stay),
+      .i_limit_step      (limit_step),
+      .i_limit_load      (limit_load),
+      .o_plan_beat       (plan_beat),
       .o_plan_valid      (o_plan_valid),
       .o_plan_quarter    (o_plan_quarter),
       .i_plan_grant      (i_plan_grant),
@@ -213,6 +240,8 @@ module kin_bank_rlane
       .o_free_slot       (),
       .o_done            (),
       .o_idle            (),
+      .o_begun           (o_begun),
+      .o_in_hand         (o_in_hand),
       .o_valid           (o_valid),
       .i_ready           (i_ready),
       .o_slot            (out_slot),
