@@ -894,9 +894,7 @@ target that measured it.
 * Two headers are admitted per cycle across all ports. A port streams back-to-back packets at full rate when
   they are three beats or longer. Back-to-back one-beat chunks on every port are admitted at half rate.
 * The tree takes one pass per cycle. Consecutive chunks issue without a bubble.
-* A multicast round takes ``B + 1`` cycles on every port it uses. Each beat of the contribution channel that
-  a port of the round sends while the round is open can add one cycle to it, because the ports share the wire
-  between the channels (section 4.2) and take each beat of a round together.
+* A multicast round takes ``B + 1`` cycles on every port it uses.
 * Unloaded, the first result beat leaves at most 48 cycles after the last beat of the last contribution,
   for groups of up to eight children.
 
