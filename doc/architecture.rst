@@ -1017,6 +1017,22 @@ the table never holds a job back. A multicast round moves only when every port o
 egress port has a FIFO of 2 beats per virtual channel and an 8-bit credit counter per channel. A beat pushed
 into an empty FIFO can be sent in the same cycle, and is then not written.
 
+The port loads its output register from one virtual channel per cycle. From the load of a result packet's
+header to the load of its last beat, the result channel is loaded whenever it has a beat and a credit, and the
+contribution channel only in the other cycles, because a contribution beat inside a round's packet would stop
+the round on all of its ports. The packet's open flag is the register per channel that also drops the rest of
+a packet cut by a link drop. Between result packets the channels alternate, and a waiting contribution takes
+the beat that follows a result packet's last beat. ``make synth SYN_TOP=kin_egress_port`` gives the port a
+worst setup slack of 633 ps at 480 MHz. ``make test TESTS=egress_result_hold`` (unit) sends 48 multicasts of
+4 to 16 beats, each to a port that is sending a 32-beat send-up and to at least one other port, and fails on an
+idle cycle or a contribution beat inside any result packet of the round.
+
+The contribution beat after a round leaves the next round's header in the port's FIFO. When rounds follow each
+other with no gap in the lane and the contribution takes a beat after each of them, the second such beat fills
+the FIFO one cycle into the next round, and the lane stops for a cycle inside that round's packets on the
+round's other ports, which then take B + 2 cycles. ``egress_result_hold`` sends one round per case and does not
+reach this case.
+
 The emit stage loads a round's header into the lane's output register and holds it there until the bank
 offers the round's first result beat. The header is pushed to the ports in the cycle that beat is loaded
 behind it, and the beats follow at one per cycle while the bank keeps up. The push is decided from the bank's

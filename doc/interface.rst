@@ -230,9 +230,11 @@ one virtual channel without a gap when every packet is three beats or longer (se
 The engine holds a credit counter per port and virtual channel for the switch core's buffers. Each counter
 is zero after reset and is incremented by every pulse on ``i_tx_credit[p][vc]``. A beat is sent on a virtual
 channel only while its counter is nonzero, and it takes one credit. ``o_tx_tvalid`` then stays high, with the
-beat unchanged, until ``i_tx_tready`` is high. The engine chooses between the two virtual channels beat by
-beat, in round-robin order among the channels that have a beat and a credit, so a result never waits behind
-a contribution that has no credit.
+beat unchanged, until ``i_tx_tready`` is high. Each beat is taken from a virtual channel that has a beat and a
+credit, so a result never waits behind a contribution that has no credit. Once the header of a result packet
+is on the bus, the result channel keeps the port until the packet's last beat, and a contribution beat is sent
+only in a cycle in which the result channel has no beat or no credit. Between result packets the two channels
+take turns in round-robin order, so a waiting contribution sends the beat that follows a result packet.
 
 Each port buffers the beats it takes from the replicator in a FIFO of 2 beats per virtual channel and in an
 output register shared by both channels, which holds the beat on the bus. The replicator holds one more beat

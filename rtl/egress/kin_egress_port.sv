@@ -127,8 +127,12 @@ module kin_egress_port
   end
 
   // ---------------------------------------------------------------------------
-  // Beat choice, round-robin between VCs
+  // Beat choice
   // ---------------------------------------------------------------------------
+  // An open result packet keeps the port whenever it has a beat and a credit,
+  // because a multicast round moves on all of its ports together and a
+  // contribution beat inside it would stall every one of them. Otherwise the
+  // VCs take turns, so a contribution goes between two result packets.
   logic                       tvalid_r;
   kin_tx_beat_t               out_r;
   logic                       last_vc_r;
@@ -136,6 +140,7 @@ module kin_egress_port
   logic                       out_free;
   logic                       load;
   logic                       load_vc;
+  logic                       result_open;
   logic                       tx_valid;
   logic                       sent;
 
@@ -156,8 +161,9 @@ module kin_egress_port
     end
   end
 
+  assign result_open = open_r[VC_RESULT];
   assign load = out_free && (eligible != '0);
-  assign load_vc = (eligible == '1) ? !last_vc_r : eligible[1];
+  assign load_vc = (eligible == '1) ? (result_open || !last_vc_r) : eligible[VC_RESULT];
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -249,6 +255,10 @@ module kin_egress_port
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(spend));
+
+  a_result_keeps_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_open && eligible[VC_RESULT] && out_free |-> load && load_vc == 1'(VC_RESULT));
 `endif
 
 endmodule

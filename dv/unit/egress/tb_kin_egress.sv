@@ -1275,27 +1275,198 @@ module tb_kin_egress;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Both VCs share one port beat by beat
+  // Result packets against contributions on one port
   // ---------------------------------------------------------------------------
+  // While a result packet is open on a port, every cycle must carry its next
+  // beat. The contribution channel's eligibility is read inside the port, to
+  // count the cycles in which it had a beat and a credit and lost to the result.
+  bit hold_on;
+  bit hold_open         [P];
+  bit hold_contrib_open [P];
+  bit hold_ended        [P];
+  int hold_idle         [P];
+  int hold_contrib      [P];
+  int hold_packets      [P];
+  int hold_waiting      [P];
+  int hold_between      [P];
+  int hold_starved      [P];
+
+  logic [P-1:0] contrib_eligible;
+
+  for (genvar port = 0; port < P; port++) begin : g_probe
+    assign contrib_eligible[port] = u_dut.g_port[port].u_port.eligible[0];
+  end
+
+  function automatic void hold_clear();
+    hold_open         = '{default: 0};
+    hold_contrib_open = '{default: 0};
+    hold_ended        = '{default: 0};
+    hold_idle         = '{default: 0};
+    hold_contrib      = '{default: 0};
+    hold_packets      = '{default: 0};
+    hold_waiting      = '{default: 0};
+    hold_between      = '{default: 0};
+    hold_starved      = '{default: 0};
+  endfunction
+
+  always @(posedge clk) begin
+    if (hold_on) begin
+      for (int port = 0; port < P; port++) begin
+        bit taken;
+        int vc;
+        taken = tx_tvalid[port] && tx_tready[port];
+        vc    = int'(tx_tuser[port].vc);
+        if (hold_open[port]) begin
+          if (!taken) hold_idle[port]++;
+          else if (vc == 0) hold_contrib[port]++;
+          if (contrib_eligible[port]) hold_waiting[port]++;
+        end
+        if (taken && vc == 1) begin
+          if (!hold_open[port]) begin
+            // A contribution left waiting across the gap between two results
+            if (hold_ended[port] && hold_contrib_open[port] && hold_between[port] == 0)
+              hold_starved[port]++;
+            hold_open[port] = !tx_tlast[port];
+          end else if (tx_tlast[port]) begin
+            hold_open[port] = 0;
+          end
+          if (tx_tlast[port]) begin
+            hold_packets[port]++;
+            hold_ended[port]   = 1;
+            hold_between[port] = 0;
+          end
+        end
+        if (taken && vc == 0) begin
+          hold_contrib_open[port] = !tx_tlast[port];
+          hold_between[port]++;
+        end
+      end
+    end
+  end
+
+  function automatic int find_job(input int entry, input kin_job_e kind);
+    foreach (jobs[id]) begin
+      if (int'(jobs[id].job.entry) == entry && jobs[id].job.kind == kind) return id;
+    end
+    fail($sformatf("no job of kind %0d for entry %0d", kind, entry));
+    return -1;
+  endfunction
+
+  // A multicast of 4 to 16 beats reaches a port that is sending a 32-beat
+  // send-up, either queued in the same cycle or once the send-up's header has
+  // left. Both channels have credit to spare and tready is high. Every result
+  // packet of the round must run from header to last beat on every port with
+  // no idle cycle and no contribution beat, and the send-up must still end.
+  task automatic step_result_hold(input int count);
+    int waited_total;
+    int waited_least;
+    waited_total = 0;
+    waited_least = WATCHDOG_CYCLES;
+    set_core(64, 2, 100, 0);
+    bank_stall_pct = 0;
+    relink();
+    for (int index = 0; index < count; index++) begin
+      int port;
+      int children;
+      int beats;
+      int up_seq;
+      int down_seq;
+      int up_id;
+      int down_id;
+      bit together;
+      port     = index % P;
+      children = $urandom_range((port == 0) ? 2 : port + 1, P);
+      beats    = $urandom_range(4, 16);
+      together = (index % 4 < 2);
+      ctx_table[800+index] = make_ctx(3, 0);
+      ctx_table[900+index] = make_ctx(children, 1);
+      up_seq   = next_seq + (port - next_seq % P + P) % P;
+      down_seq = up_seq + 1;
+      next_seq = up_seq + 2;
+      hold_clear();
+      hold_on = 1;
+
+      queue_job(0, JOB_UP, 800 + index, up_seq, 32 * 32, int'(DT_FP32), 0, $urandom_range(0, K - 1),
+                32);
+      if (!together) begin
+        up_id = job_count;
+        while (job_count == up_id || jobs[up_id].wire_cycle < 0) @(posedge clk);
+        wait_cycles($urandom_range(0, 8));
+      end
+      queue_job(1, JOB_MULTICAST, 900 + index, down_seq, beats * 32, int'(DT_FP32), 0,
+                $urandom_range(0, K - 1), beats);
+      drain();
+      hold_on = 0;
+      check_jobs("result hold");
+
+      up_id   = find_job((800 + index) * 8 + up_seq % 8, JOB_UP);
+      down_id = find_job((900 + index) * 8 + down_seq % 8, JOB_MULTICAST);
+      if (jobs[up_id].received != 1) fail($sformatf("result hold: send-up %0d not sent", up_id));
+      if (jobs[down_id].received != children) begin
+        fail($sformatf("result hold: multicast %0d sent %0d of %0d packets", down_id,
+                       jobs[down_id].received, children));
+      end
+      for (int other = 0; other < P; other++) begin
+        if (hold_idle[other] + hold_contrib[other] != 0) begin
+          fail($sformatf(
+               "result hold: %0d-beat result on port %0d (send-up on port %0d) had %0d idle cycles and %0d contribution beats inside",
+               beats, other, port, hold_idle[other], hold_contrib[other]));
+        end
+        if (hold_packets[other] != int'(other < children)) begin
+          fail($sformatf("result hold: port %0d ended %0d result packets", other, hold_packets[other]));
+        end
+      end
+      if (hold_waiting[port] == 0) begin
+        fail($sformatf("result hold: case %0d, the send-up on port %0d never waited for the result",
+                       index, port));
+      end
+      waited_total += hold_waiting[port];
+      if (hold_waiting[port] < waited_least) waited_least = hold_waiting[port];
+    end
+    $display("measured: result hold, %0d cases, send-up waited %0d cycles in all, at least %0d per case",
+             count, waited_total, waited_least);
+    $display("step result hold: every result packet ran whole beside a waiting send-up");
+    set_core(4, 6, 80, 0);
+    bank_stall_pct = 10;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Send-up between back-to-back replays on one port
+  // ---------------------------------------------------------------------------
+  // Four 6-beat replays to a child on port 5 follow each other while a 32-beat
+  // send-up is sent on the same port. Each replay keeps the port from header
+  // to last beat, and the send-up takes a beat between two replays.
   task automatic step_vc_share();
     int up_id;
-    int gap;
     ctx_table[43] = make_ctx(3, 0);
-    ctx_table[44] = make_ctx(6, 1);
+    ctx_table[44] = make_ctx(8, 1);
     set_core(16, 2, 100, 0);
     bank_stall_pct = 0;
     relink();
-    up_id = job_count;
+    hold_clear();
+    hold_on = 1;
     queue_job(0, JOB_UP, 43, 8 * 40 + 5, 32 * 32, int'(DT_FP32), 0, 1, 32);
-    queue_job(1, JOB_MULTICAST, 44, 8 * 40 + 6, 32 * 32, int'(DT_FP32), 0, 6, 32);
-    drain();
-    check_jobs("vc share");
-    gap = jobs[up_id].last_wire - jobs[up_id+1].last_wire;
-    if (gap < -8 || gap > 8) begin
-      fail($sformatf("vc share: the VCs of port 5 finished %0d cycles apart", gap));
+    for (int index = 0; index < 4; index++) begin
+      queue_job(1, JOB_REPLAY, 44, 8 * 41 + index, 6 * 32, int'(DT_FP32), 5, index % K, 6);
     end
-    $display("step vc share: both VCs of port 5 finished within %0d cycles",
-             (gap < 0) ? -gap : gap);
+    drain();
+    hold_on = 0;
+    check_jobs("vc share");
+    up_id = find_job(43 * 8 + 5, JOB_UP);
+    if (hold_packets[5] != 4) fail($sformatf("vc share: port 5 ended %0d replays", hold_packets[5]));
+    if (hold_idle[5] + hold_contrib[5] != 0) begin
+      fail($sformatf("vc share: replays on port 5 had %0d idle cycles and %0d contribution beats inside",
+                     hold_idle[5], hold_contrib[5]));
+    end
+    if (hold_starved[5] != 0) begin
+      fail($sformatf("vc share: %0d replays on port 5 followed another with the send-up waiting",
+                     hold_starved[5]));
+    end
+    if (hold_waiting[5] == 0) fail("vc share: the send-up never waited for a replay");
+    if (jobs[up_id].last_wire < jobs[find_job(44 * 8 + 3, JOB_REPLAY)].last_wire) begin
+      fail("vc share: the send-up ended before the last replay");
+    end
+    $display("step vc share: 4 replays on port 5 whole, the send-up took beats between them");
     set_core(4, 6, 80, 0);
     bank_stall_pct = 10;
   endtask
@@ -2171,8 +2342,8 @@ module tb_kin_egress;
 
   // Mode 0 queues jobs one at a time, mode 1 queues six result-lane jobs at
   // once and then four partial-lane jobs, mode 2 arms prepared jobs one at a
-  // time and mode 3 arms four in consecutive cycles. The two virtual channels
-  // of a port share it beat by beat, so back-to-back jobs keep to one lane.
+  // time and mode 3 arms four in consecutive cycles. A contribution takes a
+  // beat of its port between two results, so back-to-back jobs keep to one lane.
   task automatic round_phase(input int beats, input int mode);
     string names[4] = '{"queued jobs, idle", "queued jobs, back to back",
                         "prepared jobs, idle", "prepared jobs, back to back"};
@@ -2688,7 +2859,8 @@ module tb_kin_egress;
     lossy_port     = -1;
     lossy_from     = 0;
     measure_from   = 0;
-    stream_on         = 0;
+    stream_on      = 0;
+    hold_on        = 0;
     round_on       = 0;
     stall_port     = -1;
     rbeats_read    = '{0, 0};
@@ -2712,6 +2884,12 @@ module tb_kin_egress;
     if (round_length) begin
       step_round_length();
       $display("jobs %0d, packets %0d, cycles %0d", job_count, count_received(), cyc);
+      $display("TEST PASSED");
+      $finish;
+    end
+
+    if ($test$plusargs("result_hold")) begin
+      step_result_hold(48);
       $display("TEST PASSED");
       $finish;
     end

@@ -24,3 +24,5 @@ $(eval $(call kin_test,egress_served_timing,tb_kin_egress,$(EGRESS_TB_F),$(EGRES
 $(eval $(call kin_test,egress_cancel_handover,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+cancel_handover,52))
 # Spared tracker jobs, absorbed by their prepared job or dropped unread
 $(eval $(call kin_test,egress_spared,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+spared,49))
+# A multicast result against a send-up on one of its ports
+$(eval $(call kin_test,egress_result_hold,tb_kin_egress,$(EGRESS_TB_F),$(EGRESS_TB)/tb_kin_egress.sv,+result_hold,53))
