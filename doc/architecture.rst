@@ -1022,16 +1022,22 @@ header to the load of its last beat, the result channel is loaded whenever it ha
 contribution channel only in the other cycles, because a contribution beat inside a round's packet would stop
 the round on all of its ports. The packet's open flag is the register per channel that also drops the rest of
 a packet cut by a link drop. Between result packets the channels alternate, and a waiting contribution takes
-the beat that follows a result packet's last beat. ``make synth SYN_TOP=kin_egress_port`` gives the port a
-worst setup slack of 633 ps at 480 MHz. ``make test TESTS=egress_result_hold`` (unit) sends 48 multicasts of
-4 to 16 beats, each to a port that is sending a 32-beat send-up and to at least one other port, and fails on an
-idle cycle or a contribution beat inside any result packet of the round.
+the beat that follows a result packet's last beat.
 
-The contribution beat after a round leaves the next round's header in the port's FIFO. When rounds follow each
-other with no gap in the lane and the contribution takes a beat after each of them, the second such beat fills
-the FIFO one cycle into the next round, and the lane stops for a cycle inside that round's packets on the
-round's other ports, which then take B + 2 cycles. ``egress_result_hold`` sends one round per case and does not
-reach this case.
+That beat leaves the next round's header in the port's result FIFO, which then stays one beat behind the lane
+for the whole round. A second contribution beat at the end of the round would fill the FIFO one cycle into the
+following round and stop the lane inside the packets of that round's other ports. The port's result ready for
+a header with payload is therefore the FIFO's empty flag, and for every other beat, a notice included, its
+not-full flag. The lane holds the following round's header for one cycle while the FIFO drains, and the round
+then runs without a gap. The ready is decoded from the lane's output register and the FIFO's count, so that no
+path runs through the push. The port asserts the rule (``a_header_behind_empty``).
+
+``make synth SYN_TOP=kin_egress_port`` gives the port a worst setup slack of 631 ps at 480 MHz. ``make test
+TESTS=egress_result_hold`` (unit) sends 48 multicasts of 4 to 16 beats, each to a port that is sending a
+32-beat send-up and to at least one other port, and then 48 runs of 4 such multicasts back to back. It fails on
+an idle cycle or a contribution beat inside any result packet, and on more idle cycles between rounds on any
+port than the send-up beats sent between them. In the 192 back-to-back rounds the send-up sent 144 beats
+between rounds.
 
 The emit stage loads a round's header into the lane's output register and holds it there until the bank
 offers the round's first result beat. The header is pushed to the ports in the cycle that beat is loaded

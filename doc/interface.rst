@@ -238,11 +238,17 @@ take turns in round-robin order, so a waiting contribution sends the beat that f
 
 Each port buffers the beats it takes from the replicator in a FIFO of 2 beats per virtual channel and in an
 output register shared by both channels, which holds the beat on the bus. The replicator holds one more beat
-per virtual channel, which it hands to every port of a multicast round together. When a port stalls from the
-header of a packet onward with nothing else buffered, the packet's job therefore reads the number of result
-beats given below from the operand store and then stops. A job whose result is no longer than that reads its
-whole result and ends while the port stays stalled, and the job behind it on the same virtual channel reads
-nothing until the port moves.
+per virtual channel, which it hands to every port of a multicast round together. A port takes the header of
+a result packet with payload only while its result FIFO is empty. When rounds follow each other without a
+gap, a contribution beat sent between two result packets leaves one beat in the port's result FIFO during the
+next round, and the header of the round after it waits one cycle on every port of that round. A contribution
+therefore never stops a round inside its packets. A retry notice has no payload and needs only a free place in
+the FIFO.
+
+When a port stalls from the header of a packet onward with nothing else buffered, the packet's job reads the
+number of result beats given below from the operand store and then stops. A job whose result is no longer
+than that reads its whole result and ends while the port stays stalled, and the job behind it on the same
+virtual channel reads nothing until the port moves.
 
 ==============================================  ==============  ==========  ==================
 Stall                                           Port buffers    Replicator  Result beats read
@@ -252,7 +258,7 @@ No credit on the virtual channel                2 beats         1 beat      2
 ==============================================  ==============  ==========  ==================
 
 The beats buffered in the port include the header. ``make test TESTS=egress_unit`` checks both rows with a
-multicast to one child, once for a result longer than the figure and once for a result equal to it.
+multicast to one child, once each for a result longer than the figure, equal to it and of one beat.
 
 4.3 Link-ready
 --------------

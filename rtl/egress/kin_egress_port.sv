@@ -35,6 +35,7 @@ module kin_egress_port
   // ---------------------------------------------------------------------------
   kin_tx_beat_t [NUM_VCS-1:0] fifo_in;
   kin_tx_beat_t [NUM_VCS-1:0] fifo_head;
+  logic         [NUM_VCS-1:0] fifo_ready;
   logic         [NUM_VCS-1:0] fifo_valid;
   logic         [NUM_VCS-1:0] fifo_pop;
   logic         [NUM_VCS-1:0] head_valid;
@@ -63,7 +64,7 @@ module kin_egress_port
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(i_push[vc] && !(consumed[vc] && !fifo_valid[vc])),
-        .o_ready(o_ready[vc]),
+        .o_ready(fifo_ready[vc]),
         .i_data (fifo_in[vc]),
         .o_valid(fifo_valid[vc]),
         .i_ready(fifo_pop[vc]),
@@ -75,6 +76,21 @@ module kin_egress_port
     // A beat pushed into an empty FIFO can leave in the same cycle
     assign head_valid[vc] = fifo_valid[vc] || i_push[vc];
     assign head_beat[vc]  = fifo_valid[vc] ? fifo_head[vc] : fifo_in[vc];
+  end
+
+  // A result header with payload is taken only into an empty FIFO, so that a
+  // port that gave a beat to a contribution drains before its next round
+  // starts. A FIFO that fills inside a packet would stall the round on every
+  // port.
+  logic payload_header;
+
+  assign payload_header = i_beat[VC_RESULT].header && !i_beat[VC_RESULT].last;
+
+  always_comb begin
+    o_ready = fifo_ready;
+    if (payload_header && fifo_valid[VC_RESULT]) begin
+      o_ready[VC_RESULT] = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -255,6 +271,10 @@ module kin_egress_port
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(spend));
+
+  a_header_behind_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push[VC_RESULT] && payload_header |-> !fifo_valid[VC_RESULT]);
 
   a_result_keeps_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

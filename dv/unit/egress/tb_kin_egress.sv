@@ -1290,6 +1290,9 @@ module tb_kin_egress;
   int hold_waiting      [P];
   int hold_between      [P];
   int hold_starved      [P];
+  int hold_gap          [P];
+  int hold_spent        [P];
+  int hold_end_cycle    [P];
 
   logic [P-1:0] contrib_eligible;
 
@@ -1307,6 +1310,9 @@ module tb_kin_egress;
     hold_waiting      = '{default: 0};
     hold_between      = '{default: 0};
     hold_starved      = '{default: 0};
+    hold_gap          = '{default: 0};
+    hold_spent        = '{default: 0};
+    hold_end_cycle    = '{default: 0};
   endfunction
 
   always @(posedge clk) begin
@@ -1326,14 +1332,20 @@ module tb_kin_egress;
             // A contribution left waiting across the gap between two results
             if (hold_ended[port] && hold_contrib_open[port] && hold_between[port] == 0)
               hold_starved[port]++;
+            // Idle cycles and contribution beats since the last result packet
+            if (hold_ended[port]) begin
+              hold_gap[port]   += cyc - hold_end_cycle[port] - 1 - hold_between[port];
+              hold_spent[port] += hold_between[port];
+            end
             hold_open[port] = !tx_tlast[port];
           end else if (tx_tlast[port]) begin
             hold_open[port] = 0;
           end
           if (tx_tlast[port]) begin
             hold_packets[port]++;
-            hold_ended[port]   = 1;
-            hold_between[port] = 0;
+            hold_ended[port]     = 1;
+            hold_between[port]   = 0;
+            hold_end_cycle[port] = cyc;
           end
         end
         if (taken && vc == 0) begin
@@ -1352,23 +1364,34 @@ module tb_kin_egress;
     return -1;
   endfunction
 
-  // A multicast of 4 to 16 beats reaches a port that is sending a 32-beat
-  // send-up, either queued in the same cycle or once the send-up's header has
-  // left. Both channels have credit to spare and tready is high. Every result
-  // packet of the round must run from header to last beat on every port with
-  // no idle cycle and no contribution beat, and the send-up must still end.
-  task automatic step_result_hold(input int count);
+  // Multicasts of 4 to 16 beats reach a port that is sending a 32-beat send-up,
+  // queued either in the same cycle or once the send-up's header has left.
+  // With more than one round per case the multicasts are queued together, so
+  // their rounds follow each other in the lane. Both channels have credit to
+  // spare and tready is high. Every result packet must run from header to last
+  // beat on every port with no idle cycle and no contribution beat, the gaps
+  // between rounds on a port may add up to no more than the send-up's beats
+  // between them, and the send-up must still end.
+  task automatic step_result_hold(input int count, input int rounds);
     int waited_total;
     int waited_least;
+    int gap_total;
+    int spent_total;
+    int up_group;
+    int down_group;
     waited_total = 0;
     waited_least = WATCHDOG_CYCLES;
+    gap_total    = 0;
+    spent_total  = 0;
+    up_group     = (rounds == 1) ? 800 : 700;
+    down_group   = (rounds == 1) ? 900 : 960;
     set_core(64, 2, 100, 0);
     bank_stall_pct = 0;
     relink();
     for (int index = 0; index < count; index++) begin
       int port;
       int children;
-      int beats;
+      int beats[$];
       int up_seq;
       int down_seq;
       int up_id;
@@ -1376,56 +1399,78 @@ module tb_kin_egress;
       bit together;
       port     = index % P;
       children = $urandom_range((port == 0) ? 2 : port + 1, P);
-      beats    = $urandom_range(4, 16);
       together = (index % 4 < 2);
-      ctx_table[800+index] = make_ctx(3, 0);
-      ctx_table[900+index] = make_ctx(children, 1);
+      beats.delete();
+      ctx_table[up_group+index] = make_ctx(3, 0);
+      ctx_table[down_group+index] = make_ctx(children, 1);
       up_seq   = next_seq + (port - next_seq % P + P) % P;
       down_seq = up_seq + 1;
-      next_seq = up_seq + 2;
+      next_seq = down_seq + rounds;
       hold_clear();
       hold_on = 1;
 
-      queue_job(0, JOB_UP, 800 + index, up_seq, 32 * 32, int'(DT_FP32), 0, $urandom_range(0, K - 1),
-                32);
+      queue_job(0, JOB_UP, up_group + index, up_seq, 32 * 32, int'(DT_FP32), 0,
+                $urandom_range(0, K - 1), 32);
       if (!together) begin
         up_id = job_count;
         while (job_count == up_id || jobs[up_id].wire_cycle < 0) @(posedge clk);
         wait_cycles($urandom_range(0, 8));
       end
-      queue_job(1, JOB_MULTICAST, 900 + index, down_seq, beats * 32, int'(DT_FP32), 0,
-                $urandom_range(0, K - 1), beats);
+      for (int round = 0; round < rounds; round++) begin
+        beats.push_back($urandom_range(4, 16));
+        queue_job(1, JOB_MULTICAST, down_group + index, down_seq + round, beats[round] * 32,
+                  int'(DT_FP32), 0, $urandom_range(0, K - 1), beats[round]);
+      end
       drain();
       hold_on = 0;
       check_jobs("result hold");
 
-      up_id   = find_job((800 + index) * 8 + up_seq % 8, JOB_UP);
-      down_id = find_job((900 + index) * 8 + down_seq % 8, JOB_MULTICAST);
+      up_id = find_job((up_group + index) * 8 + up_seq % 8, JOB_UP);
       if (jobs[up_id].received != 1) fail($sformatf("result hold: send-up %0d not sent", up_id));
-      if (jobs[down_id].received != children) begin
-        fail($sformatf("result hold: multicast %0d sent %0d of %0d packets", down_id,
-                       jobs[down_id].received, children));
+      for (int round = 0; round < rounds; round++) begin
+        down_id = find_job((down_group + index) * 8 + (down_seq + round) % 8, JOB_MULTICAST);
+        if (jobs[down_id].received != children) begin
+          fail($sformatf("result hold: multicast %0d sent %0d of %0d packets", down_id,
+                         jobs[down_id].received, children));
+        end
       end
       for (int other = 0; other < P; other++) begin
         if (hold_idle[other] + hold_contrib[other] != 0) begin
+          string sizes;
+          sizes = "";
+          foreach (beats[round]) sizes = {sizes, $sformatf(" %0d", beats[round])};
           fail($sformatf(
-               "result hold: %0d-beat result on port %0d (send-up on port %0d) had %0d idle cycles and %0d contribution beats inside",
-               beats, other, port, hold_idle[other], hold_contrib[other]));
+               "result hold: case %0d, results of%s beats on port %0d (send-up on port %0d) had %0d idle cycles and %0d contribution beats inside",
+               index, sizes, other, port, hold_idle[other], hold_contrib[other]));
         end
-        if (hold_packets[other] != int'(other < children)) begin
+        if (hold_packets[other] != ((other < children) ? rounds : 0)) begin
           fail($sformatf("result hold: port %0d ended %0d result packets", other, hold_packets[other]));
         end
+        if (hold_gap[other] > hold_spent[port]) begin
+          fail($sformatf(
+               "result hold: case %0d, %0d idle cycles between rounds on port %0d for %0d send-up beats between them on port %0d",
+               index, hold_gap[other], other, hold_spent[port], port));
+        end
+        gap_total += hold_gap[other];
       end
       if (hold_waiting[port] == 0) begin
         fail($sformatf("result hold: case %0d, the send-up on port %0d never waited for the result",
                        index, port));
       end
+      if (hold_starved[port] != 0) begin
+        fail($sformatf("result hold: case %0d, %0d rounds on port %0d followed another with the send-up waiting",
+                       index, hold_starved[port], port));
+      end
+      spent_total  += hold_spent[port];
       waited_total += hold_waiting[port];
       if (hold_waiting[port] < waited_least) waited_least = hold_waiting[port];
     end
-    $display("measured: result hold, %0d cases, send-up waited %0d cycles in all, at least %0d per case",
-             count, waited_total, waited_least);
-    $display("step result hold: every result packet ran whole beside a waiting send-up");
+    $display("measured: result hold, %0d cases, %0d rounds per case, send-up waited %0d cycles in all, at least %0d per case",
+             count, rounds, waited_total, waited_least);
+    $display("measured: result hold, %0d rounds, %0d send-up beats and %0d idle port cycles between rounds",
+             count * rounds, spent_total, gap_total);
+    $display("step result hold: every result packet ran whole beside a waiting send-up, %0d rounds per case",
+             rounds);
     set_core(4, 6, 80, 0);
     bank_stall_pct = 10;
   endtask
@@ -1913,6 +1958,7 @@ module tb_kin_egress;
   task automatic port_depth_case(input int beats, input bit no_credit, input int want_read);
     int first;
     int read_from;
+    if (beats < want_read) want_read = beats;
     hold[0][1] = no_credit;
     relink();
     stall_port = no_credit ? -1 : 0;
@@ -1946,9 +1992,11 @@ module tb_kin_egress;
     bank_stall_pct = 0;
     port_depth_case(32, 0, 3);
     port_depth_case(3, 0, 3);
+    port_depth_case(1, 0, 3);
     port_depth_case(32, 1, 2);
     port_depth_case(2, 1, 2);
-    $display("step port depth: 3 payload beats read with tready low, 2 with no credit");
+    port_depth_case(1, 1, 2);
+    $display("step port depth: 3 payload beats read with tready low, 2 with no credit, for results of 1 to 32 beats");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2889,7 +2937,8 @@ module tb_kin_egress;
     end
 
     if ($test$plusargs("result_hold")) begin
-      step_result_hold(48);
+      step_result_hold(48, 1);
+      step_result_hold(48, 4);
       $display("TEST PASSED");
       $finish;
     end
