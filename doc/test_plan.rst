@@ -1389,6 +1389,11 @@ and every later event waits for it and for the headers of packets still being se
 before it leaves the FIFO, so a sent packet that nothing expects yet is put back once by 40 cycles. The test
 takes it that the engine logs every decision within 32 cycles of the header leaving the FIFO.
 
+A retransmission of a chunk whose partial the model holds also waits until 40 cycles after its header has
+left the FIFO and until every upward packet of the chunk that began by then has arrived. The model takes an
+upward job that it has not seen by then as queued at the header, so the upward packets that it expects are
+checked ahead of the retransmission, up to the first one that nothing expects yet.
+
 Where the specification leaves the outcome free, or where it rests on the pool's timing, the engine's
 choice is taken from the log as the table below gives. Every other logged drop must be one the model
 predicts, with the same reason, port, child, group and sequence.

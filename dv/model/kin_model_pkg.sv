@@ -2353,7 +2353,9 @@ package kin_model_pkg;
     // starts near time_origin, and its jobs stop reading before the model
     // sees their last beat, so readings near either edge are open.
     // resend_first and resend_last bound the queuing of the last resend,
-    // which an open resend leaves unknown.
+    // which an open resend leaves unknown. An upward job not yet seen once now
+    // is past header + JOB_TAIL is taken as queued at the header, so every
+    // upward packet of the chunk that began by then must have been checked.
     localparam int TIME_UNIT    = 1024;
     localparam int TIME_SLACK   = 16;
     localparam int JOB_TAIL     = 40;

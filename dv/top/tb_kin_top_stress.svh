@@ -1385,6 +1385,51 @@ function automatic void st_release_replies(kin_packet cause);
   end
 endfunction
 
+// A retransmission to a partial entry is decided only once every upward
+// packet of its chunk that began within JOB_TAIL cycles of its header has been
+// checked, because the model takes an upward job not yet seen by then as
+// queued at the header. Those packets are handed over ahead of it, up to the
+// first one that nothing expects yet, which may be the resend it causes.
+function automatic bit st_partial_copy(kin_packet packet);
+  kin_entry entry;
+  int       g;
+  g = packet.hdr.group;
+  if (packet.hdr.kind != KIND_CONTRIB || !model.group[g].valid) return 1'b0;
+  entry = model.group[g].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+  return entry.seq == int'(packet.hdr.seq) && entry.state == ENTRY_PARTIAL;
+endfunction
+
+function automatic bit st_is_upward(kin_packet out, kin_packet packet);
+  return out.port == int'(packet.hdr.seq) % NUM_PORTS && out.vc == VC_CONTRIB && out.hdr.kind == KIND_CONTRIB &&
+         out.hdr.group == packet.hdr.group && out.hdr.seq == packet.hdr.seq;
+endfunction
+
+function automatic bit st_upward_known(kin_packet packet);
+  kin_packet part;
+  longint    limit;
+  limit = packet.header_exit + kin_model::JOB_TAIL;
+  part  = mon[int'(packet.hdr.seq) % NUM_PORTS].assembling[VC_CONTRIB];
+  if (cycle <= limit) return 1'b0;
+  return part == null || part.first_cycle > limit || !st_is_upward(part, packet);
+endfunction
+
+function automatic bit st_hand_upward(kin_packet packet);
+  foreach (st_events[i]) begin
+    kin_packet out;
+    out = st_events[i];
+    if (!st_event_out[i] || !st_is_upward(out, packet)) continue;
+    if (out.first_cycle > packet.header_exit + kin_model::JOB_TAIL || !model.is_expected(out)) return 1'b0;
+    st_events.delete(i);
+    st_event_out.delete(i);
+    st_event_delay.delete(i);
+    st_event_cause.delete(i);
+    st_release_replies(out);
+    model.check_out(out);
+    return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 function automatic void stress_dispatch();
   longint sending;
   sending = STRESS_NEVER;
@@ -1417,6 +1462,13 @@ function automatic void stress_dispatch();
         kin_fail($sformatf("stress: no decision for %0d cycles on %s", STRESS_STUCK, packet.describe()));
       end
       break;
+    end
+    if (!st_event_out[next] && st_partial_copy(packet)) begin
+      if (!st_upward_known(packet)) break;
+      if (st_hand_upward(packet)) continue;
+
+      // An admission earlier in this pass leaves now at its own last beat
+      model.now = cycle;
     end
 
     // A header can be decided before it leaves its FIFO, so a packet sent
