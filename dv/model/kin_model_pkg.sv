@@ -1582,6 +1582,7 @@ package kin_model_pkg;
           entry.engine_done = 1'b1;
           foreach (entry.reopen[c]) entry.reopen[c] = 1'b0;
         end
+        release_issued(packet);
       end
       if (packet.hdr.kind == KIND_RESULT) begin
         kin_entry entry;
@@ -1926,17 +1927,96 @@ package kin_model_pkg;
       end
     endfunction
 
+    // Released chunks, kept with the entry they left until the chunk that
+    // released them is seen to issue, keyed by group and entry
+    kin_entry released_old[int];
+    kin_entry released_entry[int];
+    longint   released_issue[int];
+
     // Release of the entry that serves seq. Its queued jobs are cancelled, so
     // what they would still send becomes optional.
     function automatic void release_entry(input int g, input int seq);
       kin_entry entry;
       entry = group[g].entry[seq % ENTRIES_PER_GROUP];
       if (entry.seq != seq) return;
+      keep_released(g, entry);
       settle_operands(g, seq);
       free_entry(g, entry);
       cancel_entry(entry);
       entry.clear();
       entry.seq = (seq + ENTRIES_PER_GROUP) & 16'hFFFF;
+    endfunction
+
+    function automatic void keep_released(input int g, kin_entry entry);
+      kin_entry old;
+      int       key;
+      key = g * ENTRIES_PER_GROUP + entry.seq % ENTRIES_PER_GROUP;
+      if (entry.state != ENTRY_FINAL && entry.state != ENTRY_ACKED) begin
+        released_old.delete(key);
+        return;
+      end
+      old        = new(entry.seq);
+      old.state  = entry.state;
+      old.acked  = entry.acked;
+      old.count  = entry.count;
+      old.epoch  = entry.epoch;
+      old.result = entry.result;
+      released_old[key]   = old;
+      released_entry[key] = entry;
+      released_issue[key] = -1;
+    endfunction
+
+    // The first multicast or send-up of the chunk four ahead shows that the
+    // release has entered its lane
+    function automatic void release_issued(kin_packet packet);
+      int seq;
+      int key;
+      seq = (int'(packet.hdr.seq) - CHUNK_WINDOW) & 16'hFFFF;
+      key = int'(packet.hdr.group) * ENTRIES_PER_GROUP + seq % ENTRIES_PER_GROUP;
+      if (!released_old.exists(key) || released_old[key].seq != seq || released_issue[key] >= 0) return;
+      released_issue[key] = packet.first_cycle;
+    endfunction
+
+    // The entry as it was before its release, for a copy of the released
+    // chunk that the engine may have decided ahead of the release. The engine
+    // queues a release and decides the headers already in the lane on the old
+    // entry. No bound on that wait is given, so the window closes only at the
+    // issue of the releasing chunk, which waits for the release.
+    function automatic kin_entry before_release(kin_packet packet);
+      kin_entry entry;
+      longint   header;
+      int       key;
+      key = int'(packet.hdr.group) * ENTRIES_PER_GROUP + packet.hdr.seq % ENTRIES_PER_GROUP;
+      if (!released_old.exists(key) || released_old[key].seq != int'(packet.hdr.seq)) return null;
+      entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
+      if (released_entry[key] != entry || entry.seq != ((int'(packet.hdr.seq) + ENTRIES_PER_GROUP) & 16'hFFFF)) begin
+        return null;
+      end
+      header = (packet.header_exit >= 0) ? packet.header_exit : packet.first_cycle;
+      if (released_issue[key] >= 0 && header >= released_issue[key]) return null;
+      return released_old[key];
+    endfunction
+
+    // A stale contribution inside that window may take the old entry's
+    // outcome instead: a replay of its final result, or a duplicate once
+    // every child acknowledged
+    function automatic kin_drop_e stale(input int g, kin_packet packet, input kin_drop_e format);
+      kin_entry  old;
+      kin_drop_e other;
+      old = before_release(packet);
+      if (old == null || packet.hdr.kind != KIND_CONTRIB || packet.alt != null) return DROP_STALE;
+      if (old.state == ENTRY_ACKED) begin
+        other = DROP_DUPLICATE;
+      end else if (format != DROP_NONE) begin
+        other = format;
+      end else begin
+        other = DROP_REPLAY;
+        replay(g, old, packet.hdr.child, 1'b1);
+        packet.answer = old.jobs[old.jobs.size() - 1].packets[0];
+      end
+      open_alt(packet, DROP_STALE, other);
+      note = "copy of a released chunk that may be ahead of its release";
+      return DROP_STALE;
     endfunction
 
     // Chunk discarded by a late error or a timeout: the stored payloads and the
@@ -2073,7 +2153,7 @@ package kin_model_pkg;
       // Sequence checks of every kind. A drop decided at the header writes
       // nothing, so it keeps its own reason whatever the packet's tlast, tkeep
       // or poison.
-      if (distance < 0) return DROP_STALE;
+      if (distance < 0) return stale(g, packet, format);
       if (distance >= ENTRIES_PER_GROUP) return DROP_OVERRUN;
 
       // Acknowledgement

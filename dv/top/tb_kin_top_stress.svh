@@ -1255,6 +1255,20 @@ function automatic kin_drop_e st_decide(kin_packet packet);
     st_result_failed[index][st_chunk_of(index, packet.hdr.seq) % 8] = packet.tail_exit;
   end
 
+  // A copy of a chunk whose release may still have waited for its lane takes
+  // the old entry's outcome when the log holds no STALE for it
+  if (outcome == DROP_STALE && model.alt_reason(packet) >= 0) begin
+    if (st_claim_log(packet, DROP_STALE)) begin
+      model.close_alt(packet.alt, 1'b0);
+      if (packet.answer != null && packet.answer.job != null) model.forget_job(packet.answer.job);
+      return outcome;
+    end
+    model.close_alt(packet.alt, 1'b1);
+    outcome = kin_drop_e'(packet.outcome);
+    $display("stress: cycle %0d no STALE in the log, decided ahead of its release as %s: %s (beats %0d to %0d, header out %0d)",
+             cycle, outcome.name(), packet.describe(), packet.first_cycle, packet.last_cycle, packet.header_exit);
+  end
+
   // Every lookup drop the model predicts must be in the log. A repeat the
   // model counts as a duplicate may have been answered as a replay, and one
   // it replays may have been a duplicate while its chunk was in the tree.
