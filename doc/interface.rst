@@ -442,9 +442,11 @@ can become final out of order.
 
 A child follows the window rule: it sends chunk ``s`` only after it holds the result of chunk ``s - 4``. A
 contribution for chunk ``s`` therefore proves that its sender holds result ``s - 4``. When every child has been
-seen for chunk ``s``, the entry that serves ``s - 4`` is released. Its sequence advances to ``s + 4`` at once,
-its queued replicator jobs are cancelled, and its slots are freed as soon as no job is reading them. A release
-applies only while the entry still serves ``s - 4``. Chunk ``s`` is not reduced before the release of ``s - 4``
+seen for chunk ``s``, a release of the entry that serves ``s - 4`` is queued. It takes effect when it is decided
+in the entry's lane (section 10.4.7), so a packet of chunk ``s - 4`` decided before that still finds the entry
+serving ``s - 4``, and a retransmission can then be replayed or dropped as ``DUPLICATE`` rather than dropped as
+``STALE``. When the release takes effect, the entry's sequence advances to ``s + 4``, its queued replicator jobs
+are cancelled, and its slots are freed as soon as no job is reading them. A release applies only while the entry still serves ``s - 4``. Chunk ``s`` is not reduced before the release of ``s - 4``
 has taken effect, so a child that keeps the window never finds the entry of its next chunk still serving
 ``s - 4``, and a contribution within the window is never dropped as ``OVERRUN``.
 
