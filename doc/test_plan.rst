@@ -455,9 +455,10 @@ the engine does.
   notice, from the accounts it holds. It also decides the charge with the slots of its frees of the
   last 1,000 cycles taken away and with its charges of headers in the last 8 cycles given back,
   because the engine frees later and charges earlier than the model. A test can widen both by
-  ``pool_margin``. Where the readings differ the charge is uncertain. The model admits the
-  contribution, marks the chunk uncertain and admits every later copy of the chunk on trust.
-  Replays and resends of an uncertain chunk are optional.
+  ``pool_margin``. The slots of other groups' uncertain charges are also given back in that reading,
+  because the engine may have refused them without a notice. Where the readings differ the charge is
+  uncertain. The model admits the contribution, marks the chunk uncertain and admits every later copy
+  of the chunk on trust. Replays and resends of an uncertain chunk are optional.
 * The model returns the operand slots of a complete chunk, other than the result child's, when the
   last child is stored. The engine frees them as the reduction reads them, and issue can wait
   thousands of cycles while the result job queue is nearly full. The reading that takes recent frees
@@ -503,12 +504,23 @@ the engine does.
   expect while a contribution of its chunk is still being sent is checked once that contribution has been
   decided, and later packets of the same chunk wait behind it. A packet still waiting at the end of a
   test fails it.
-* An uncertain charge may have been refused in the engine, and that refusal takes a claim in every
-  bank where its shared part did not fit and no claim stood. The model keeps such a claim as possible
-  in every bank where the charge has a shared part, for ``CLAIM_TIME`` x 16 cycles plus 8. A later
-  charge of another group is also read with the largest possible claim of each bank, and it is
-  uncertain where that reading refuses it. The tests that run charges concurrently also set
-  ``pool_margin`` so that every charge with a shared part is uncertain.
+* An uncertain charge may have been refused in the engine. That refusal takes a claim in every bank
+  where its shared part did not fit and no claim stood, and it leaves the group's own claims standing.
+  The model keeps each such claim as possible, for ``CLAIM_TIME`` x 16 cycles plus 8, with the shared
+  part the refusal would have had. A later charge of another group is also read with the largest
+  possible claim of each bank, and it is uncertain where that reading refuses it. The tests that run
+  charges concurrently also set ``pool_margin`` so that every charge with a shared part is uncertain.
+* The engine decides charges in the order their headers are selected, and the model at their last
+  beats. The model orders two charges by their header exits when these are more than 8 cycles apart,
+  and leaves the order open otherwise or when an exit is not yet known. A claim from a charge that may
+  come after the one decided is read both with and without it, and a refusal ordered before a claim
+  the model gave earlier takes that bank's claim in its place.
+* A retry notice to the copy that charged an uncertain chunk shows that the charge was refused. A
+  possible claim of that charge becomes the bank's claim when its part was too large in every reading
+  and no other claim can have come first, in place of any claim the model gave since to a later
+  refusal. The other possible claims stay open, and the claim the model holds in their banks is then
+  read both ways until it ends. A result or partial of the chunk, or a charge of the group that the
+  model is sure of, ends the group's possible claims.
 * The half-free rule can stop the notice of any refusal, so the engine's choice for an open copy may
   never show on the ports. The model then keeps the choice open to the end of the test, and the
   counters are compared with the predicted counts changed by any selection of the open choices. A copy

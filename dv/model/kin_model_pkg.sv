@@ -483,11 +483,20 @@ package kin_model_pkg;
       kin_packet source;
     } pool_event_t;
 
+    // A claim the engine may hold and the model not. charge is the arrival
+    // of the uncertain charge that may have taken or kept it, taken that of
+    // the refusal that began it, key and open its order (engine_order), and
+    // sure tells that the claim stands once that charge is known refused.
     typedef struct {
       int     bank;
       int     group;
       int     slots;
       longint ends;
+      longint taken;
+      longint charge;
+      longint key;
+      bit     open;
+      bit     sure;
     } maybe_claim_t;
 
     // Operand slots of a complete chunk, freed in the model at completion and
@@ -536,6 +545,14 @@ package kin_model_pkg;
     int             claim_group[NUM_BANKS];
     int             claim_slots[NUM_BANKS];
     longint         claim_until[NUM_BANKS];
+    longint         claim_at[NUM_BANKS];
+    longint         claim_key[NUM_BANKS];
+    bit             claim_open[NUM_BANKS];
+    bit             claim_doubt[NUM_BANKS];
+    int             misfit[NUM_BANKS];
+    int             misfit_readings;
+    int             misfit_group;
+    longint         misfit_at;
     longint         claims_taken;
     longint         now;
     pool_event_t    pool_events[$];
@@ -603,7 +620,15 @@ package kin_model_pkg;
         claim_group[k] = -1;
         claim_slots[k] = 0;
         claim_until[k] = 0;
+        claim_at[k]    = 0;
+        claim_key[k]   = 0;
+        claim_open[k]  = 1'b0;
+        claim_doubt[k] = 1'b0;
+        misfit[k]      = 0;
       end
+      misfit_readings    = 0;
+      misfit_group       = -1;
+      misfit_at          = -1;
       claims_taken       = 0;
       now                = 0;
       pool_events.delete();
@@ -1001,19 +1026,63 @@ package kin_model_pkg;
       return claim_time != 0 && claim_group[bank] >= 0 && at < claim_until[bank];
     endfunction
 
+    // Order of two charge decisions in the engine, read from their header
+    // exits: 1 when a came first, -1 when b did, 0 when open. The key of a
+    // header whose exit is not known is its arrival, a lower bound.
+    function automatic int engine_order(input longint a, input bit a_open, input longint b, input bit b_open);
+      if (!a_open && a + CHARGE_SETTLE < b) return 1;
+      if (!b_open && b + CHARGE_SETTLE < a) return -1;
+      return 0;
+    endfunction
+
+    // A claim of another group that the engine may hold in the bank and
+    // that may have been taken before a refusal with the given key
+    function automatic bit maybe_before(input int g, input int bank, input longint at, input longint key,
+                                        input bit open);
+      foreach (maybe_claim[i]) begin
+        if (maybe_claim[i].bank != bank || maybe_claim[i].group == g || maybe_claim[i].ends <= at) continue;
+        if (engine_order(maybe_claim[i].key, maybe_claim[i].open, key, open) != -1) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // Claims the engine may hold and the model not: a charge the model took
-    // as uncertain may have been refused there, and the refusal takes a claim
-    // in every bank where no claim stood and its shared part did not fit.
-    // The largest such claim of another group is the one read.
-    function automatic void maybe_claims(input int g, input int beats, input longint at);
+    // as uncertain may have been refused there. The refusal takes a claim in
+    // every bank where no claim stood and its shared part did not fit, and
+    // it leaves the group's own claims standing. Called before the charge is
+    // made, so that the parts are those of a refusal. A claim is sure when
+    // every reading of the charge found the part too large and no other
+    // claim can have come first.
+    function automatic void maybe_claims(input int g, input int beats, input longint at, input longint exit = -1);
+      longint key;
+      bit     open;
       if (claim_time == 0) return;
       while (maybe_claim.size() != 0 && maybe_claim[0].ends <= at - CHARGE_SETTLE) void'(maybe_claim.pop_front());
+      key  = (exit >= 0) ? exit : at;
+      open = exit < 0;
       for (int k = 0; k < banks_used(g); k++) begin
         int part;
-        if (claim_stands(k, at)) continue;
+        bit sure;
+        if (claim_stands(k, at) && claim_group[k] == g) begin
+          maybe_claim.push_back('{k, g, claim_slots[k], claim_until[k] + CHARGE_SETTLE, claim_at[k], at, claim_key[k],
+                                  claim_open[k], !claim_doubt[k]});
+          continue;
+        end
         void'(bank_verdict(g, k, children_in(g, k) * beats, 0, 1'b0, part));
         if (part == 0) continue;
-        maybe_claim.push_back('{k, g, part, at + 16 * claim_time + CHARGE_SETTLE});
+        sure = misfit_group == g && misfit_at == at && misfit[k] == misfit_readings;
+        if (claim_stands(k, at)) begin
+          int order;
+          order = engine_order(claim_key[k], claim_open[k], key, open);
+          if (order == 1 && !claim_doubt[k]) continue;
+          if (order != -1) sure = 1'b0;
+        end
+        if (maybe_before(g, k, at, key, open)) sure = 1'b0;
+        maybe_claim.push_back('{k, g, part, at + 16 * claim_time + CHARGE_SETTLE, at, at, key, open, sure});
+        if (verbose) begin
+          $display("model: cycle %0d group %0d may hold the claim of bank %0d, %0d slots, %s", now, g, k, part,
+                   sure ? "sure if refused" : "open");
+        end
       end
     endfunction
 
@@ -1028,6 +1097,63 @@ package kin_model_pkg;
           slots = maybe_claim[i].slots;
         end
       end
+    endfunction
+
+    // The engine refused a charge of group g that the model took as
+    // uncertain at cycle charge_at. Its claims become the model's where they
+    // are sure, replacing any claim the model gave meanwhile to a later
+    // refusal, which the engine could not have given. The others stay open,
+    // and so does the model's claim in their banks.
+    function automatic void claims_refused(input int g, input longint charge_at);
+      for (int i = maybe_claim.size() - 1; i >= 0; i--) begin
+        maybe_claim_t maybe;
+        int           k;
+        bit           sure;
+        maybe = maybe_claim[i];
+        if (maybe.group != g || maybe.charge != charge_at) continue;
+        k = maybe.bank;
+        if (maybe.ends - CHARGE_SETTLE <= now) begin
+          maybe_claim.delete(i);
+          continue;
+        end
+        sure = maybe.sure;
+        if (claim_stands(k, now) && claim_group[k] != g) begin
+          int order;
+          order = engine_order(claim_key[k], claim_open[k], maybe.key, maybe.open);
+          if (order == 1 && !claim_doubt[k]) begin
+            maybe_claim.delete(i);
+            continue;
+          end
+          if (order != -1) sure = 1'b0;
+        end
+        if (maybe_before(g, k, now, maybe.key, maybe.open)) sure = 1'b0;
+        if (!sure) begin
+          if (claim_stands(k, now) && claim_group[k] != g) claim_doubt[k] = 1'b1;
+          if (verbose) $display("model: cycle %0d claim of group %0d in bank %0d stays open", now, g, k);
+          continue;
+        end
+        if (verbose) begin
+          $display("model: cycle %0d refusal of group %0d at %0d holds the claim of bank %0d, %0d slots, in place of %s",
+                   now, g, maybe.taken, k, maybe.slots, claim_stands(k, now) ?
+                   $sformatf("group %0d's taken at %0d", claim_group[k], claim_at[k]) : "none");
+        end
+        claim_group[k] = g;
+        claim_slots[k] = maybe.slots;
+        claim_until[k] = maybe.ends - CHARGE_SETTLE;
+        claim_at[k]    = maybe.taken;
+        claim_key[k]   = maybe.key;
+        claim_open[k]  = maybe.open;
+        claim_doubt[k] = 1'b0;
+        maybe_claim.delete(i);
+      end
+    endfunction
+
+    // A charge of group g that the engine made ends its claims there
+    function automatic void claims_charged(input int g, input longint latest = -1);
+      for (int i = maybe_claim.size() - 1; i >= 0; i--) begin
+        if (maybe_claim[i].group == g && (latest < 0 || maybe_claim[i].charge <= latest)) maybe_claim.delete(i);
+      end
+      if (latest < 0) foreach (claim_group[k]) if (claim_group[k] == g) claim_group[k] = -1;
     endfunction
 
     // Chunk charge of a first contribution whose header arrived at cycle at
@@ -1047,8 +1173,16 @@ package kin_model_pkg;
       foreach (low[k]) begin
         low[k]        = pool_margin;
         high[k]       = pool_margin;
+        misfit[k]     = 0;
+
+        // A claim from a header that may have been decided after this one,
+        // or one that the engine may not hold, is read both ways
         claim_near[k] = claim_group[k] >= 0 && claim_time != 0 &&
                         (claim_until[k] - at <= CHARGE_SETTLE && at - claim_until[k] <= CHARGE_SETTLE);
+        if (claim_stands(k, at) && claim_group[k] != g &&
+            (claim_doubt[k] || engine_order(claim_key[k], claim_open[k], (exit >= 0) ? exit : at, exit < 0) != 1)) begin
+          claim_near[k] = 1'b1;
+        end
         maybe_claim_at(g, k, at, maybe_owner[k], maybe_slots[k]);
       end
       foreach (pool_events[i]) begin
@@ -1056,6 +1190,12 @@ package kin_model_pkg;
         if (pool_events[i].slots > 0 && pool_events[i].header > at - CHARGE_SETTLE) high[pool_events[i].bank] += pool_events[i].slots;
       end
       foreach (low[k]) low[k] += operands_held(-1, k);
+
+      // Uncertain charges that the engine may have refused silently
+      foreach (group[other]) begin
+        if (!group[other].valid || other == g) continue;
+        for (int k = 0; k < banks_used(other); k++) high[k] += open_charges(other, k);
+      end
       accepted = 0;
       readings = 0;
       for (int reading = 0; reading < 12; reading++) begin
@@ -1065,6 +1205,7 @@ package kin_model_pkg;
         for (int k = 0; k < banks_used(g); k++) begin
           int slack;
           int part;
+          int verdict;
           bit claim_on;
           slack    = (reading % 3 == 0) ? 0 : ((reading % 3 == 1) ? -low[k] : high[k]);
           slack   += (reading >= 6) ? shift[k] : 0;
@@ -1075,10 +1216,25 @@ package kin_model_pkg;
               ok = 1'b0;
             end
           end
-          if (bank_verdict(g, k, children_in(g, k) * beats, slack, claim_on, part) != 1) ok = 1'b0;
+          verdict = bank_verdict(g, k, children_in(g, k) * beats, slack, claim_on, part);
+          if (verdict != 1) ok = 1'b0;
+          if (verdict == 0) misfit[k]++;
         end
         readings++;
         if (ok) accepted++;
+      end
+      misfit_group    = g;
+      misfit_at       = at;
+      misfit_readings = readings;
+      if (verbose) begin
+        string claims;
+        claims = "";
+        for (int k = 0; k < banks_used(g); k++) begin
+          claims = {claims, claim_stands(k, at) ? $sformatf(" %0d:g%0d:%0d%s", k, claim_group[k], claim_slots[k],
+                                                            claim_near[k] ? "?" : "") : $sformatf(" %0d:-", k)};
+        end
+        $display("model: cycle %0d charge of group %0d first %0d exit %0d: %0d of %0d readings accept, claims%s", now,
+                 g, at, exit, accepted, readings, claims);
       end
       if (accepted == readings) return 1;
       if (accepted == 0) return 0;
@@ -1086,22 +1242,60 @@ package kin_model_pkg;
     endfunction
 
     // Claims of a refused charge, in the banks where its shared part did not
-    // fit and no claim stands
-    function automatic void take_claims(input int g, input int beats, input longint at);
+    // fit and no claim stands. A standing claim that came from a later
+    // header gives way, and one whose order is open stays with this claim
+    // as the alternative.
+    function automatic void take_claims(input int g, input int beats, input longint at, input longint exit = -1);
+      longint key;
+      bit     open;
       if (claim_time == 0) return;
+      key  = (exit >= 0) ? exit : at;
+      open = exit < 0;
       for (int k = 0; k < banks_used(g); k++) begin
         int part;
-        if (claim_stands(k, at)) continue;
         if (bank_verdict(g, k, children_in(g, k) * beats, 0, 1'b0, part) != 0) continue;
+
+        // An open claim of another group may have lost the bank to this one
+        foreach (maybe_claim[i]) begin
+          if (maybe_claim[i].bank == k && maybe_claim[i].group != g && maybe_claim[i].ends > at &&
+              engine_order(key, open, maybe_claim[i].key, maybe_claim[i].open) != -1) begin
+            maybe_claim[i].sure = 1'b0;
+          end
+        end
+
+        if (claim_stands(k, at)) begin
+          int order;
+          if (claim_group[k] == g) continue;
+          order = engine_order(claim_key[k], claim_open[k], key, open);
+          if (order != -1) begin
+            if (order == 0) claim_doubt[k] = 1'b1;
+            if (claim_doubt[k]) begin
+              maybe_claim.push_back('{k, g, part, at + 16 * claim_time + CHARGE_SETTLE, at, at, key, open, 1'b0});
+            end
+            continue;
+          end
+          if (verbose) begin
+            $display("model: cycle %0d claim of group %0d in bank %0d came from a later header and gives way", now,
+                     claim_group[k], k);
+          end
+        end
         claim_group[k] = g;
         claim_slots[k] = part;
         claim_until[k] = at + 16 * claim_time;
+        claim_at[k]    = at;
+        claim_key[k]   = key;
+        claim_open[k]  = open;
+        claim_doubt[k] = maybe_before(g, k, at, key, open);
         claims_taken++;
+        if (verbose) begin
+          $display("model: cycle %0d group %0d takes the claim of bank %0d, %0d slots%s", now, g, k, part,
+                   claim_doubt[k] ? ", open" : "");
+        end
       end
     endfunction
 
     function automatic void end_claims(input int g);
-      foreach (claim_group[k]) if (claim_group[k] == g) claim_group[k] = -1;
+      claims_charged(g);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1579,6 +1773,7 @@ package kin_model_pkg;
         kin_entry entry;
         entry = group[packet.hdr.group].entry[packet.hdr.seq % ENTRIES_PER_GROUP];
         if (entry.seq == int'(packet.hdr.seq)) begin
+          if (entry.uncertain && !entry.engine_done) claims_charged(packet.hdr.group, entry.charge_first);
           entry.engine_done = 1'b1;
           foreach (entry.reopen[c]) entry.reopen[c] = 1'b0;
         end
@@ -1769,7 +1964,7 @@ package kin_model_pkg;
         if (copy.answer != null && copy.answer.job != null) make_optional(copy.answer.job);
         if (entry.count == 0) begin
           charge_chunk(g, copy.beats(), 1, copy.first_cycle, copy);
-          for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
+          claims_charged(g);
           entry.count = copy.hdr.count;
         end
         if (verbose) $display("model: cycle %0d the engine admitted the copy %s", now, copy.describe());
@@ -2209,7 +2404,7 @@ package kin_model_pkg;
           if (entry.count == 0) begin
             verdict = decide_charge(g, packet.beats(), packet.first_cycle, packet.header_exit);
             if (verdict == 0) begin
-              take_claims(g, packet.beats(), packet.first_cycle);
+              take_claims(g, packet.beats(), packet.first_cycle, packet.header_exit);
               foreach (entry.refused_child[c]) entry.refused_child[c] = 1'b0;
               entry.refused_at           = packet.first_cycle;
               entry.refused_count        = packet.hdr.count;
@@ -2234,6 +2429,8 @@ package kin_model_pkg;
               if (!ambiguous) note = "chunk charge refused";
               return DROP_NO_SPACE;
             end
+            if (verdict < 0) maybe_claims(g, packet.beats(), packet.first_cycle, packet.header_exit);
+            else claims_charged(g);
             charge_chunk(g, packet.beats(), 1, packet.first_cycle, packet);
             for (int k = 0; k < banks_used(g); k++) if (claim_group[k] == g) claim_group[k] = -1;
             entry.count        = packet.hdr.count;
@@ -2241,7 +2438,6 @@ package kin_model_pkg;
             if (verdict < 0) begin
               entry.uncertain = 1'b1;
               charges_unsure++;
-              maybe_claims(g, packet.beats(), packet.first_cycle);
             end
             note = (verdict < 0) ? "chunk charge uncertain" : "chunk charge accepted";
           end
@@ -2435,6 +2631,7 @@ package kin_model_pkg;
       relabel(packet, DROP_NONE, DROP_NO_SPACE);
       packet.outcome = int'(DROP_NO_SPACE);
       if (entry.admitted[child] == packet) entry.admitted[child] = null;
+      if (entry.uncertain && packet.first_cycle == entry.charge_first) claims_refused(g, entry.charge_first);
       if (entry.state != ENTRY_COLLECT) begin
         if (!entry.engine_done) entry.reopen[child] = 1'b1;
         return;
@@ -2444,6 +2641,8 @@ package kin_model_pkg;
       entry.stored[child]  = 1'b0;
       entry.operand[child] = null;
       if (!entry.any_stored()) begin
+        if (entry.uncertain) claims_refused(g, entry.charge_first);
+        if (verbose) $display("model: cycle %0d chunk %0d of group %0d returns its charge", now, entry.seq, g);
         charge_chunk(g, beats_of(entry.count, group[g].ctx.dtype), -1);
         entry.count = 0;
       end
