@@ -134,11 +134,14 @@ Failing tests are listed with the kind of their failure, the failure line they m
   retransmission decided before the send-up that answers it is handed over can be judged to queue no resend,
   where the model's own rule would leave the resend optional (found by the same probe, seed 134, group 381).
   Not mended.
-* The reference model can rate as surely refused a chunk charge that the engine grants, and its pool and claim
-  state then drifts from the engine's with no check failing (seen on the current design in `top_skew_drain_ci`,
-  group 34 chunk 1). The likely origin, not confirmed, is a retry notice that overturns a charge the model held
-  uncertain without taking the claims the engine's refusal took. With another store timing a later retry
-  notice exposes the drift. Not mended.
+* The reference model can rate as surely refused a chunk charge that the engine grants through a claim that the
+  model holds only as possible. In `top_skew_drain_ci` (seed 124) the engine refuses group 34 chunk 0 at cycle
+  7479 and takes its claim in all eight banks. Group 16 is refused within 8 cycles of it by header exit, so the
+  model keeps both claims open, and at cycle 7580 it refuses group 34 chunk 1 while the engine grants it through
+  its own claim. The model's pool of that group then drifts with no check failing. Not mended.
+* `top_skew_timeout_ci` leaves group 62 chunk 5 without a result 120,000 cycles after the window, with 39 chunk
+  timeouts, and no bank's room or fair share refuses the chunk at the end. Not traced (the claims of the issue
+  below or the discard of every round by a timeout shorter than the loss timeout may cause it).
 * `top_skew_lag_drain_ci` stops at a retry notice to child 3 of group 25 chunk 1 that the model requires and
   the engine leaves out under the half-free rule, as the specification allows. The model counts the result jobs
   of headers at their last beat, while the engine decides them at their header, so its count of the job
