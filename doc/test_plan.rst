@@ -508,8 +508,10 @@ the engine does.
   where its shared part did not fit and no claim stood, and it leaves the group's own claims standing.
   The model keeps each such claim as possible, for ``CLAIM_TIME`` x 16 cycles plus 8, with the shared
   part the refusal would have had. A later charge of another group is also read with the largest
-  possible claim of each bank, and it is uncertain where that reading refuses it. The tests that run
-  charges concurrently also set ``pool_margin`` so that every charge with a shared part is uncertain.
+  possible claim of each bank, and it is uncertain where that reading refuses it. A charge of a group
+  that may itself hold a bank's claim is also read with that claim alone standing there. The tests
+  that run charges concurrently also set ``pool_margin`` so that every charge with a shared part is
+  uncertain.
 * The engine decides charges in the order their headers are selected, and the model at their last
   beats. The model orders two charges by their header exits when these are more than 8 cycles apart,
   and leaves the order open otherwise or when an exit is not yet known. A claim from a charge that may

@@ -1164,6 +1164,7 @@ package kin_model_pkg;
       int  high[NUM_BANKS];
       int  shift[NUM_BANKS];
       bit  claim_near[NUM_BANKS];
+      bit  own_claim[NUM_BANKS];
       int  maybe_owner[NUM_BANKS];
       int  maybe_slots[NUM_BANKS];
       bit  install_near;
@@ -1184,6 +1185,13 @@ package kin_model_pkg;
           claim_near[k] = 1'b1;
         end
         maybe_claim_at(g, k, at, maybe_owner[k], maybe_slots[k]);
+
+        // Where the group may hold the bank's claim, no other claim stands
+        // there in that reading
+        own_claim[k] = 1'b0;
+        foreach (maybe_claim[i]) begin
+          if (maybe_claim[i].group == g && maybe_claim[i].bank == k && maybe_claim[i].ends > at) own_claim[k] = 1'b1;
+        end
       end
       foreach (pool_events[i]) begin
         if (pool_events[i].slots < 0 && pool_events[i].at > at - FREE_SETTLE) low[pool_events[i].bank] -= pool_events[i].slots;
@@ -1210,7 +1218,8 @@ package kin_model_pkg;
           slack    = (reading % 3 == 0) ? 0 : ((reading % 3 == 1) ? -low[k] : high[k]);
           slack   += (reading >= 6) ? shift[k] : 0;
           claim_on = claim_stands(k, at) ^ (reading % 6 >= 3 && claim_near[k]);
-          if (reading % 6 >= 3 && !claim_on && maybe_slots[k] > 0) begin
+          if (reading % 6 >= 3 && own_claim[k]) claim_on = 1'b0;
+          if (reading % 6 >= 3 && !claim_on && !own_claim[k] && maybe_slots[k] > 0) begin
             if (bank_verdict(g, k, children_in(g, k) * beats, slack, 1'b1, part, maybe_owner[k],
                              maybe_slots[k]) != 1) begin
               ok = 1'b0;
