@@ -882,3 +882,41 @@ task automatic acct_close(input longint window, output longint accepted);
   if (bad) kin_fail($sformatf("%s: the loss account does not add up to the window's beat slots", acct_name));
   if (acct_unmatched != 0) kin_fail($sformatf("%s: %0d decisions or events match no packet", acct_name, acct_unmatched));
 endtask
+
+// ---------------------------------------------------------------------------
+// Decisions of one port
+// ---------------------------------------------------------------------------
+// +admit_trace_port=P prints every admission decision of port P with the
+// header it was made for, and every landing event that the port counters take
+// for an admitted packet. Only nets are read, so the stimulus is unchanged.
+int           admit_trace_port = -1;
+kin_adm_req_t admit_trace_q[NUM_VCS][$];
+
+initial void'($value$plusargs("admit_trace_port=%d", admit_trace_port));
+
+always @(negedge clk) begin
+  if (rst_n && admit_trace_port >= 0 && admit_trace_port < NUM_PORTS) begin
+    int p;
+    p = admit_trace_port;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      if (dut.adm_valid[p][v] && dut.adm_ready[p][v]) admit_trace_q[v].push_back(dut.adm_req[p][v]);
+
+      if (dut.rsp_valid[p][v]) begin
+        kin_adm_req_t request;
+        if (admit_trace_q[v].size() == 0) begin
+          $display("admit: cycle %0d port %0d vc %0d decision %s without a request", cycle, p, v,
+                   drop_name(int'(dut.rsp[p][v].reason)));
+        end else begin
+          request = admit_trace_q[v].pop_front();
+          $display("admit: cycle %0d port %0d vc %0d kind %0d group %0d seq %0d child %0d count %0d: %s entry %0d%s",
+                   cycle, p, v, request.kind, request.group, request.seq, request.child, request.count,
+                   drop_name(int'(dut.rsp[p][v].reason)), dut.rsp[p][v].entry, dut.rsp[p][v].write ? " write" : "");
+        end
+      end
+
+      if (acct_event_valid[p][v]) begin
+        $display("admit: cycle %0d port %0d vc %0d counted %s", cycle, p, v, drop_name(int'(acct_event_reason[p][v])));
+      end
+    end
+  end
+end
