@@ -1428,7 +1428,8 @@ discards its chunk (6.4, 7)                  not stored. ``PORT_COUNT`` may coun
 Contribution whose header arrived before     Taken as landing, as above. ``DUPLICATE`` in the log:
 the faulty tail left its FIFO                dropped, its child stored in the old chunk. Where its
                                              header left the FIFO later, a later copy of its child
-                                             logged as ``DUPLICATE`` shows it stored anew
+                                             logged as ``DUPLICATE`` shows it stored anew, unless an
+                                             undecided copy of the same key may own that entry
 Later contribution of a chunk with a late    ``DUPLICATE`` in the log: decided before the error was
 error                                        found. Otherwise admitted and stored as a new first
                                              contribution

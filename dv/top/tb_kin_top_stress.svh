@@ -943,7 +943,10 @@ function automatic void st_forget_doubt(kin_packet packet);
 endfunction
 
 // A later copy of a child whose copy was taken as caught while it may have
-// been stored anew. A duplicate in the log shows that it was stored.
+// been stored anew. A duplicate in the log shows that it was stored, unless
+// another copy of the same key, still undecided, may have logged it. That
+// copy is then the duplicate, and this one is decided on the entry as the
+// model holds it.
 function automatic bit st_straddle_stored(kin_packet packet);
   kin_packet earlier;
   int        index;
@@ -954,7 +957,8 @@ function automatic bit st_straddle_stored(kin_packet packet);
   if (earlier == null || earlier == packet) return 1'b0;
   st_straddle[index][slot][packet.hdr.child] = null;
   st_forget_doubt(earlier);
-  if (earlier.hdr.seq != packet.hdr.seq || !st_claim_log(packet, DROP_DUPLICATE)) return 1'b0;
+  if (earlier.hdr.seq != packet.hdr.seq || st_log_rival(packet)) return 1'b0;
+  if (!st_claim_log(packet, DROP_DUPLICATE)) return 1'b0;
   st_store(earlier, DROP_NONE);
   st_entry_taker[index][slot][packet.hdr.child] = packet;
   st_straddles_stored++;
