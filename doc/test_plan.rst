@@ -1258,13 +1258,12 @@ top_result_length_load  Four root groups of 8, 3, 16 and 32 children with random
                         payload beats and the others 1 to 32. Every transmit port is  of packets above ``B + 1``
                         ready in every cycle, with 64 credits per channel returned    and the worst excess are
                         in the cycle after each beat                                  printed as figures
-top_result_length_mix   Root and non-root groups of 1, 2, 9 and 32 children, 16       ``B + 1`` cycles for every
-                        chunks each under the window rule with acknowledging hosts.   result packet, plus the
-                        Chunk 0 carries 32 payload beats, chunk 1 one beat, and 80%   contribution-channel beats
-                        of the others one of the two. The testbench answers every     sent on the ports of its round
-                        partial as the parent 0 to 24 cycles after its last beat.     while the round is open. One
-                        Ports and credits as top_result_length_load                   acknowledgement up per chunk.
-                                                                                      Partials are measured against
+top_result_length_mix   Root and non-root groups of 1, 2, 9 and 32 children, 16       ``B + 1`` cycles from the
+                        chunks each under the window rule with acknowledging hosts.   header of every result packet
+                        Chunk 0 carries 32 payload beats, chunk 1 one beat, and 80%   to its last beat, as for
+                        of the others one of the two. The testbench answers every     top_result_length. One
+                        partial as the parent 0 to 24 cycles after its last beat.     acknowledgement up per chunk.
+                        Ports and credits as top_result_length_load                   Partials are measured against
                                                                                       their own port and reported
                                                                                       only
 top_three_beat          24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
@@ -1280,23 +1279,18 @@ top_three_beat_stream   As top_three_beat with the children of the 24 groups in 
                         500 of traffic
 ======================  ============================================================  ==============================
 
-In top_result_length_mix the allowance follows the performance section of the interface specification. A
-port chooses between its two virtual channels beat by beat, and the ports of a multicast round take each of
-its beats together, so every contribution-channel beat sent on any port of the round while the round is open
-can delay the round on every port. The round is open from its first header on any port to its last beat on
-its last port. Every result packet of the round must end within ``B + 1`` cycles of its own header plus the
-number of contribution-channel beats on the round's ports in that window, each beat counted once for the
-round. The testbench records every beat taken from each port, checks that a packet's own channel carries
-exactly its beats from header to last beat, and counts an idle cycle inside the packet against the target.
+In top_result_length_mix the testbench records every beat taken from each port. It checks that a result
+packet's own channel carries exactly its beats from header to last beat, and an idle cycle inside the packet
+counts against the target.
 
 The packets of a round are gathered by group, chunk and ``c / 8``, each on a port of its own and starting
-within 32 cycles of the round's first header. A replay to one child forms a round of its own. Because each
-packet is measured from its own header, a port that starts a round late while it still sends the round
-before it is not charged with the wait, and the round gets no allowance for it. The contribution-channel
-beats that delayed the earlier round are counted in that round, and those sent after the later round's first
-header are counted in both. The specification gives no length for a partial, so partials are measured against
-their own port's result-channel beats and printed as ``figure mixed_partial_gap_cycles`` without a target
-unless ``+check_partials`` is given.
+within 32 cycles of the round's first header. A replay to one child forms a round of its own. The
+contribution-channel beats sent on the round's ports from its first header to its last beat on its last port
+are counted once for the round and do not extend the target. The worst packet is printed with its round's
+count, and the largest count of any round is printed as ``figure mixed_round_vc0_beats`` without a target.
+The specification gives no length for a partial, so partials are measured against their own port's
+result-channel beats and printed as ``figure mixed_partial_gap_cycles`` without a target unless
+``+check_partials`` is given.
 
 The latency test prints the worst case of each kind and of both together, and the last as
 ``figure latency_cycles``. The offset test prints its cycles as a table by offset and its worst case as

@@ -313,6 +313,8 @@ bit          load_collect_on;
 longint      load_packets;
 longint      load_long;
 longint      load_shared;
+int          load_shared_worst;
+longint      load_long_inside;
 int          load_gap_worst;
 string       load_worst_case;
 longint      load_chunk_packets[LENGTH_GROUPS][LENGTH_CHUNKS];
@@ -369,13 +371,15 @@ always @(negedge clk) begin
 end
 
 function automatic void load_clear(input int groups, input int chunks);
-  load_groups     = groups;
-  load_chunks     = chunks;
-  load_packets    = 0;
-  load_long       = 0;
-  load_shared     = 0;
-  load_gap_worst  = 0;
-  load_worst_case = "none";
+  load_groups       = groups;
+  load_chunks       = chunks;
+  load_packets      = 0;
+  load_long         = 0;
+  load_shared       = 0;
+  load_shared_worst = 0;
+  load_long_inside  = 0;
+  load_gap_worst    = 0;
+  load_worst_case   = "none";
   load_first_copy.delete();
   foreach (load_chunk_packets[i, s]) begin
     load_chunk_packets[i][s] = 0;
@@ -432,13 +436,15 @@ function automatic int load_between(kin_packet packet);
   return other;
 endfunction
 
-// A result packet may take B + 1 cycles plus the allowance given
-function automatic void load_take(kin_packet packet, input int allowance);
+// A result packet must take B + 1 cycles. The contribution-channel beats on
+// its round are only counted and printed.
+function automatic void load_take(kin_packet packet, input int round_beats);
   int i;
   int s;
   int beats;
   int span;
   int gap;
+  int other;
   i = load_index[packet.hdr.group];
   s = packet.hdr.seq;
   if (i < 0 || s >= load_chunks) begin
@@ -450,23 +456,28 @@ function automatic void load_take(kin_packet packet, input int allowance);
   end
 
   span = int'(packet.last_cycle - packet.first_cycle) + 1;
-  void'(load_between(packet));
-  gap = span - (beats + 1) - allowance;
+  other = load_between(packet);
+  gap   = span - (beats + 1);
   load_packets++;
   load_chunk_packets[i][s]++;
   load_first_copy[host_key(packet.hdr.group, s, packet.hdr.child)] = 1'b1;
-  if (allowance > 0) load_shared++;
+  if (round_beats > 0) load_shared++;
+  if (round_beats > load_shared_worst) load_shared_worst = round_beats;
   if (gap <= 0) return;
 
   load_long++;
+  if (other > 0) load_long_inside++;
   load_chunk_long[i][s]++;
-  if (span - allowance > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span - allowance;
+  if (span > load_chunk_worst[i][s]) load_chunk_worst[i][s] = span;
   if (gap > load_gap_worst) begin
     load_gap_worst  = gap;
     load_worst_case = $sformatf("group %0d (%0d children) chunk %0d child %0d port %0d: %0d beats (%0d payload) in %0d cycles from cycle %0d",
                                 packet.hdr.group, lim_children(i), s, packet.hdr.child, packet.port,
                                 packet.data.size(), beats, span, packet.first_cycle);
-    if (allowance > 0) load_worst_case = {load_worst_case, $sformatf(", %0d beats of vc 0 on its round", allowance)};
+    if (round_on) begin
+      load_worst_case = {load_worst_case, $sformatf(", %0d beats of vc 0 and %0d idle cycles inside it on its port, %0d beats of vc 0 on its round",
+                                                    other, span - packet.data.size() - other, round_beats)};
+    end
   end
 endfunction
 
@@ -731,16 +742,13 @@ endtask
 // transmit port is ready in every cycle with 64 credits per channel, each
 // returned in the cycle after its beat.
 //
-// Every result packet must leave in B + 1 cycles plus the contribution-channel
-// beats sent on any port of its round while the round is open, because the two
-// channels of a port share its beats and the ports take each beat of a round
-// together. Each packet is measured from its own header. A port that starts
-// the round late because it still sends the round before it is therefore not
-// charged with that wait, and the round gets no allowance for it, since the
-// beats that delayed the earlier round count in that round. Partials are
-// measured against their own port's result-channel beats and reported only,
-// because the specification gives their length nowhere (+check_partials fails
-// on them too). Acknowledgements up are counted, one for each chunk.
+// Every result packet must leave in B + 1 cycles from its own header to its
+// last beat. The contribution-channel beats sent on the ports of its round
+// while the round is open are counted and printed with a long packet, but
+// they add nothing to the target. Partials are measured against their own
+// port's result-channel beats and reported only, because the specification
+// gives their length nowhere (+check_partials fails on them too).
+// Acknowledgements up are counted, one for each chunk.
 localparam int MIX_CHUNKS       = 16;
 localparam int MIX_SIZES        = 4;
 localparam int MIX_PARENT_DELAY = 24;
@@ -868,13 +876,15 @@ task automatic test_result_length_mix();
 
   // Figures
   load_chunk_lines("result length in a mix", 1'b1);
-  $display("result length in a mix: %0d result packets for %0d results in %0d cycles, %0d of them with vc 0 beats between, worst %s",
+  $display("result length in a mix: %0d result packets for %0d results in %0d cycles, %0d of them with vc 0 beats on their round, worst %s",
            load_packets, expected, cycle - start, load_shared, load_worst_case);
+  $display("result length in a mix: %0d of %0d packets above B + 1 with vc 0 beats inside them on their port", load_long_inside,
+           load_long);
   $display("result length in a mix: %0d partials for %0d chunks, %0d with vc 1 beats between, %0d answers from the parent, worst partial %s",
            up_packets, expected_up, up_shared, parent_answers, up_worst_case);
-  $display("figure mixed_result_gap_cycles %0d (target 0 cycles above B + 1 and the vc 0 beats between)",
-           load_gap_worst);
+  $display("figure mixed_result_gap_cycles %0d (target 0 cycles above B + 1)", load_gap_worst);
   $display("figure mixed_result_long_packets %0d (target 0)", load_long);
+  $display("figure mixed_round_vc0_beats %0d (reported only)", load_shared_worst);
   if (check_partials) $display("figure mixed_partial_gap_cycles %0d (target 0 cycles above B + 1 and the vc 1 beats between)", up_gap_worst);
   else $display("figure mixed_partial_gap_cycles %0d (reported only)", up_gap_worst);
   if (load_first_copy.num() != expected) begin
