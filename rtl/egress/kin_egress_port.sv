@@ -35,6 +35,7 @@ module kin_egress_port
   // ---------------------------------------------------------------------------
   kin_tx_beat_t [NUM_VCS-1:0] fifo_in;
   kin_tx_beat_t [NUM_VCS-1:0] fifo_head;
+  logic         [NUM_VCS-1:0] fifo_ready;
   logic         [NUM_VCS-1:0] fifo_valid;
   logic         [NUM_VCS-1:0] fifo_pop;
   logic         [NUM_VCS-1:0] head_valid;
@@ -63,7 +64,7 @@ module kin_egress_port
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(i_push[vc] && !(consumed[vc] && !fifo_valid[vc])),
-        .o_ready(o_ready[vc]),
+        .o_ready(fifo_ready[vc]),
         .i_data (fifo_in[vc]),
         .o_valid(fifo_valid[vc]),
         .i_ready(fifo_pop[vc]),
@@ -75,6 +76,21 @@ module kin_egress_port
     // A beat pushed into an empty FIFO can leave in the same cycle
     assign head_valid[vc] = fifo_valid[vc] || i_push[vc];
     assign head_beat[vc]  = fifo_valid[vc] ? fifo_head[vc] : fifo_in[vc];
+  end
+
+  // A result header with payload is taken only into an empty FIFO, so that a
+  // port that gave a beat to a contribution drains before its next round
+  // starts. A FIFO that fills inside a packet would stall the round on every
+  // port.
+  logic payload_header;
+
+  assign payload_header = i_beat[VC_RESULT].header && !i_beat[VC_RESULT].last;
+
+  always_comb begin
+    o_ready = fifo_ready;
+    if (payload_header && fifo_valid[VC_RESULT]) begin
+      o_ready[VC_RESULT] = 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -127,8 +143,12 @@ module kin_egress_port
   end
 
   // ---------------------------------------------------------------------------
-  // Beat choice, round-robin between VCs
+  // Beat choice
   // ---------------------------------------------------------------------------
+  // An open result packet keeps the port whenever it has a beat and a credit,
+  // because a multicast round moves on all of its ports together and a
+  // contribution beat inside it would stall every one of them. Otherwise the
+  // VCs take turns, so a contribution goes between two result packets.
   logic                       tvalid_r;
   kin_tx_beat_t               out_r;
   logic                       last_vc_r;
@@ -136,6 +156,7 @@ module kin_egress_port
   logic                       out_free;
   logic                       load;
   logic                       load_vc;
+  logic                       result_open;
   logic                       tx_valid;
   logic                       sent;
 
@@ -156,8 +177,9 @@ module kin_egress_port
     end
   end
 
+  assign result_open = open_r[VC_RESULT];
   assign load = out_free && (eligible != '0);
-  assign load_vc = (eligible == '1) ? !last_vc_r : eligible[1];
+  assign load_vc = (eligible == '1) ? (result_open || !last_vc_r) : eligible[VC_RESULT];
 
   always_comb begin
     for (int vc = 0; vc < NUM_VCS; vc++) begin
@@ -249,6 +271,14 @@ module kin_egress_port
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(spend));
+
+  a_header_behind_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push[VC_RESULT] && payload_header |-> !fifo_valid[VC_RESULT]);
+
+  a_result_keeps_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_open && eligible[VC_RESULT] && out_free |-> load && load_vc == 1'(VC_RESULT));
 `endif
 
 endmodule
