@@ -247,9 +247,11 @@ CR-7    A non-root engine whose parent's pool is full   minor     A notice from 
 Result rounds under load left idle cycles inside their packets, because the row reader took the quarters
 that a result read needed, and a parent's result that came back within a few cycles of the partial was
 dropped as a duplicate. The bank's grant order was revised to serve result reads whose packet has begun
-first and to read a result early only behind a paced write, and the replicator now shows every ended send-up
-to the job queue. Both revisions were reviewed in the same way as the plan. The cases and their outcome are
-listed below. Cases SR-1 and SR-4 have no fix and stand in the known issues of the README.
+first and to read a result early only behind a paced write, and the egress ports now keep an open result
+packet on the wire ahead of the contribution channel. The replicator shows every ended send-up to the job
+queue. The store and replicator revisions were reviewed in the same way as the plan. SR-6 was found by a
+testbench probe of the egress port with rounds sent back to back beside a send-up. The cases and their
+outcome are listed below. Cases SR-1 and SR-4 have no fix and stand in the known issues of the README.
 
 ======  ==============================================  ========  ==================================================  ============================
 ID      Failing case                                    Severity  Fix or reason for none                              Covered by
@@ -279,6 +281,12 @@ SR-4    The result child's chain took a slot of the     serious   None. A slot t
 SR-5    The row reader waits a cycle at about every     minor     No change of rank. Beside two begun lanes the row   store_bank (unit level,
         row while a lane is begun. Four chains per                reader of four chains delivers 1,536 beats in       1,536 beats in 1,629
         bank lose up to one pass in five.                         1,629 cycles.                                       cycles)
+SR-6    At a non-root engine a send-up on one port of   serious   An open result packet keeps its port, and a result  egress_result_hold (unit
+        a round takes every other beat of that port in            header with payload is taken only into an empty     level) and
+        round-robin order. The port's result FIFO                 port FIFO, so a contribution beat goes between two  top_result_length_mix
+        fills and the round stops on all its ports.               packets and the next round starts a cycle later.
+        A contribution beat sent between two back-to-
+        back rounds fills it one cycle into the next.
 SV-1    A result start waits two cycles in selection    serious   The tracker lane compares the answer's entry and    track_served_start (unit
         behind two owed sweeps. The parent answers a              sequence with the shown send-ups at s3 and does     level)
         one-beat partial in the cycle of its last                 not count a matching send-up that is still in
@@ -294,7 +302,3 @@ SV-3    The served timing takes the parent's header     minor     The timing tab
         one cycle after the last beat, but an answer              the last beat and gives a margin of 4 cycles.       top_result_prompt
         in the same cycle is allowed.
 ======  ==============================================  ========  ==================================================  ============================
-
-Checking a mix of root and non-root groups showed that the channel interleave of the transmit ports and the
-round length could not both hold as specified, because a beat of the contribution channel on any port of a
-round holds the round on all its ports. The specification now lets each such beat add one cycle to the round.
