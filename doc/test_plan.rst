@@ -693,8 +693,9 @@ on output, bytes beyond the count zero (3.1 to 3.3)       packet is checked by t
 Header checks of the port (3.5)                           top_drops, top_drop_log
 NO_CREDIT per beat (4.1)                                  top_no_credit
 Credit pulse and beat in one cycle (4.1, 4.2, 7)          top_credit_same_cycle
-Round-robin of the channels, result passing a             top_egress_stall
-contribution without credit (4.2)
+Choice of the channels, an open result packet keeping     top_egress_stall, top_result_length_mix. The egress
+the port, result passing a contribution without credit    unit test egress_result_hold drives back-to-back rounds
+(4.2)                                                     beside a send-up
 Egress stall table, both rows (4.2)                       top_egress_stall
 Link-ready within 8 cycles, first beat in the first       Every test (enable), top_reset_busy
 cycle after it rises (4.3)
