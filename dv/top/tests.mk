@@ -180,6 +180,7 @@ $(eval $(call kin_test,top_result_length_load,tb_kin_top,rtl/kin_top.f,$(TOP_SRC
 # Result packet length among root and non-root groups of 1, 2, 9 and 32
 # children, with the parent's answers and acknowledging hosts
 $(eval $(call kin_test,top_result_length_mix,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length_mix,199,$(TOP_VFLAGS)))
+$(eval $(call kin_test,top_result_length_mix_3,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length_mix,3,$(TOP_VFLAGS)))
 $(eval $(call kin_test,top_three_beat,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=three_beat,191,$(TOP_VFLAGS)))
 # The three-beat stream from 500 cycles of traffic, the children of the groups
 # in a random order on the port
