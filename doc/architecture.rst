@@ -647,14 +647,15 @@ cycle it leaves its quarter. With the head table and the quarter free, beat 0 is
 cycle after the request is taken. The row reader keeps its output FIFO in the path.
 
 A result can be read while it is written, so the bank keeps a written-beat count for each result being
-written, together with a paced flag. The flag is cleared when a cycle passes without a write of the result
-after its beat 0 and before its fourth beat (``RESULT_START``). The read of a paced result begins once four
-beats are written. The read of a result that is not paced, or that is shorter than four beats, begins after
-its last beat is written. A read never passes the count. A result whose chunk has two chains in one bank is
-written at no more than one beat in two cycles from the start, so it is read whole and its round still takes
-B + 1 cycles.
+written, together with a run of beats written in consecutive cycles. A cycle without a write of the result
+after its beat 0 clears the run, and the result is paced once the run reaches four beats (``RESULT_START``).
+The run is then no longer kept. The read of a paced result begins once it is paced, so a write that gave way
+early is read as soon as it has again kept one beat per cycle for four beats. The read of a result that is
+never paced, which includes every result shorter than four beats, begins after its last beat is written. A
+read never passes the count. A result whose chunk has two chains in one bank is written at no more than one
+beat in two cycles, so it is read whole and its round still takes B + 1 cycles.
 
-A paced write that keeps one beat per cycle leads the read by five beats. A read planned in one cycle reads in
+A paced write that keeps one beat per cycle leads the read by at least five beats. A read planned in one cycle reads in
 the next, and it may count the written beats of the plan cycle together with a buffered beat written in that
 cycle, because the buffer writes from registers. A read therefore needs a lead of two beats behind a write made
 in the cycle its beat arrives, and one behind a buffered write. A beat written in the cycle it arrives gives
@@ -677,7 +678,8 @@ Write delayed twice after the read begins   The write-back queue holds the direc
                                             combined beat comes between two direct beats. A first such delay leaves a
                                             lead of four, where the next beat meets the read lane's own quarter and is
                                             buffered, leaving a lead of two. A second delay leaves the read one beat
-                                            short. Delays of the same kinds before beat 3 only clear the paced flag
+                                            short. Delays of the same kinds before the result is paced only put off
+                                            the start of its read
 Slot from another quarter's pool            The allocator took the slot of a later beat from another quarter because
                                             the preferred pool was empty. The read's rotation guess fails and costs a
                                             cycle. With two pools empty the lane also shifts phase, can meet the other

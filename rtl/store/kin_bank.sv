@@ -176,7 +176,8 @@ module kin_bank
   logic             [OPEN_RESULTS-1:0]                write_active_r;
   logic             [OPEN_RESULTS-1:0][  ENTRY_W-1:0] write_entry_r;
   logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_count_r;
-  logic             [OPEN_RESULTS-1:0]                write_paced_r;
+  logic             [OPEN_RESULTS-1:0][    RUN_W-1:0] write_run_r;
+  logic             [OPEN_RESULTS-1:0]                write_paced;
   logic             [OPEN_RESULTS-1:0][  BEATS_W-1:0] write_soon;
 
   // ---------------------------------------------------------------------------
@@ -786,7 +787,7 @@ module kin_bank
         .i_write_active    (write_active_r),
         .i_write_entry     (write_entry_r),
         .i_write_count     (write_count_r),
-        .i_write_paced     (write_paced_r),
+        .i_write_paced     (write_paced),
         .i_write_soon      (write_soon),
         .o_plan_valid      (plan_valid[READER_RES0+lane]),
         .o_plan_quarter    (plan_quarter[READER_RES0+lane]),
@@ -857,22 +858,30 @@ module kin_bank
     end
   end
 
-  // A result stays paced while its first beats are written in consecutive
-  // cycles. Only a paced result is read before its last beat is written.
+  // A result is paced once RESULT_START of its beats are written in
+  // consecutive cycles. A cycle without a write restarts the run until then,
+  // so a result that falls behind early is read once it has caught up again.
+  // Only a paced result is read before its last beat is written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_paced_r <= '0;
+      write_run_r <= '0;
     end else begin
       for (int record = 0; record < OPEN_RESULTS; record++) begin
         if (result_open && write_open[record]) begin
-          write_paced_r[record] <= 1'b1;
-        end else if (write_active_r[record] && write_count_r[record] != '0 &&
-                     write_count_r[record] < BEATS_W'(RESULT_START) &&
-                     !(result_write && write_match[record])) begin
-          write_paced_r[record] <= 1'b0;
+          write_run_r[record] <= RUN_W'(rwrite_direct);
+        end else if (write_active_r[record] && !write_paced[record]) begin
+          if (result_write && write_match[record]) begin
+            write_run_r[record] <= write_run_r[record] + RUN_W'(1);
+          end else if (write_count_r[record] != '0) begin
+            write_run_r[record] <= '0;
+          end
         end
       end
     end
+  end
+
+  for (genvar record = 0; record < OPEN_RESULTS; record++) begin : g_paced
+    assign write_paced[record] = (write_run_r[record] == RUN_W'(RESULT_START));
   end
 
   always_ff @(posedge i_clk) begin

@@ -100,11 +100,13 @@ package kin_store_pkg;
   // more. Beat 0 waits for a free record.
   localparam int OPEN_RESULTS = 3;
 
-  // A result being written is read once this many beats are written, each in
-  // the cycle after the one before. A read that starts closer to the write,
-  // or behind a write that has already fallen behind one beat per cycle,
-  // would catch up with it inside the packet, so such a result is read whole.
+  // A result being written is read once this many of its beats are written,
+  // each in the cycle after the one before. A read that starts closer to the
+  // write, or behind a write that has fallen behind one beat per cycle since,
+  // would catch up with it inside the packet. A result that never shows such
+  // a run is read whole.
   localparam int RESULT_START = 4;
+  localparam int RUN_W = $clog2(RESULT_START + 1);
 
   // Slot takes of the two write lanes, before the quarter grants. The bank
   // forms the takes from these and the grants, outside the write lanes, so
