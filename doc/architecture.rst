@@ -522,7 +522,8 @@ leave. While it is not reading and holds three beats, it goes after the other be
 buffered result write. It can lose at most two cycles in a row that way, one to the buffered write and one to
 the other lane, which has stepped on by the next cycle, and the three beats cover both. The
 bank asserts that a begun lane is refused only by the other begun lane, by the buffered write while it resumes,
-or by a held write on its fourth cycle (``a_begun_granted``).
+or by a held write on its fourth cycle, and that a lane that resumes refuses the other only while both resume
+(``a_begun_granted``).
 
 The row reader steps back to the first chain of the entry at every row, so it meets a lane in step with it
 about once per row and waits one cycle at each meeting. ``make test TESTS=store_bank`` reads a row of four
@@ -666,9 +667,10 @@ out of the read's quarter. The other lane can meet the buffered write once, sinc
 cannot take the buffered write's quarter for its beat 0, and a lane that resumes with beats in hand goes after
 the buffered write. ``make test TESTS=top_result_length_load`` counts the packets above B + 1 at the top level.
 
-The bank cannot foresee every delay of a write or a read, and the cases below can still leave one idle cycle,
-or in the second case two, inside a result packet on every port of its round. Each needs load in the bank or
-at the write-back queue, and none is asserted.
+The bank cannot foresee every delay of a write or a read, and the cases below can still leave idle cycles
+inside a result packet on every port of its round, one in the first and third cases, two in the second, and
+in the last one for every cycle that its write falls behind beyond the read's lead. Each needs load in the bank
+or at the write-back queue, and none is asserted.
 
 ==========================================  ==========================================================================
 Case                                        How the read catches up or misses
@@ -685,6 +687,11 @@ Slot from another quarter's pool            The allocator took the slot of a lat
                                             cycle. With two pools empty the lane also shifts phase, can meet the other
                                             begun lane, and goes second there because it did not read in this cycle
 Payload write on its fourth cycle held      The held write takes its quarter from a begun lane (section 7.1)
+Row of the chunk in the result's own bank   A chunk of one child has its row and its direct result in one bank. The
+                                            row reader ranks below both begun lanes, the buffered result write and a
+                                            held write. The three that step through the quarters can pass the
+                                            quarter it waits for in successive cycles, so it can lose three or four
+                                            cycles in a row, and the result reaches the bank as many cycles late
 ==========================================  ==========================================================================
 
 The count is opened when beat 0 is taken, with no beat written, so that a read that arrives

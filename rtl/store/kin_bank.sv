@@ -244,20 +244,20 @@ module kin_bank
   // Quarters just before a held write's quarter
   assign before_stalled = {stalled[0], stalled[QUARTERS-1:1]};
 
-  // A result lane whose packet has begun takes its quarter first, because a
-  // beat it misses is an idle cycle on the ports. Two begun lanes that read
-  // every cycle run in different quarters, since the second began in a
-  // quarter the first had left. A begun lane that resumes after its output
-  // FIFO was full goes after one that read in this cycle, and after a
-  // buffered result write, because it has beats in hand. The buffered write
-  // comes next, so that a read running behind it keeps its lead, then a
-  // payload write held back by a reservation, the row reader, the result lanes
-  // before beat 0, the landing and the walker. The two result lanes otherwise
-  // swap priority every cycle. A lane before beat 0 also keeps out of the
-  // quarter just before a held write's, so that its beat 1 does not meet it.
+  // A result lane whose packet has begun takes its quarter first, because a beat
+  // it misses is an idle cycle on the ports. Two begun lanes that read every
+  // cycle run in different quarters, since the second began in a quarter the
+  // first had left. A begun lane that resumes after its output FIFO was full
+  // goes after the other begun lane, even one that did not read in this cycle,
+  // and after a buffered result write, because it has beats in hand. The
+  // buffered write comes next, so that a read running behind it keeps its lead,
+  // then a payload write held back by a reservation, the row reader, the result
+  // lanes before beat 0, the landing and the walker. The two result lanes
+  // otherwise swap priority every cycle. A lane before beat 0 also keeps out of
+  // the quarter just before a held write's, so that its beat 1 does not meet it.
   // Each requester is refused when one above it wants the same quarter. A
-  // requester above that is refused leaves its quarter to one further up, so
-  // the wants stand in for the grants and no grant waits on another.
+  // requester above that is refused leaves its quarter to one further up, so the
+  // wants stand in for the grants and no grant waits on another.
   logic                              lane0_first;
   logic [         1:0]               resume;
   logic [ READERS-1:0][QUARTERS-1:0] want;
@@ -273,7 +273,7 @@ module kin_bank
   logic [         1:0][QUARTERS-1:0] above_lane;
 
   assign lane0_first = (reader_reserved[READER_RES0] != reader_reserved[READER_RES1]) ?
-      reader_reserved[READER_RES0] : !lane_priority_r;
+      reader_reserved[READER_RES0] : (resume[0] != resume[1]) ? resume[1] : !lane_priority_r;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_resume
     assign resume[lane] = reader_begun[READER_RES0+lane] && !reader_reserved[READER_RES0+lane] &&
@@ -1056,9 +1056,10 @@ module kin_bank
   end
 
 
-  // A begun lane is refused only by the other begun lane, by a held write on
-  // its fourth cycle, or, while it resumes with beats in hand, by the buffered
-  // result write
+  // A begun lane is refused only by the other begun lane, which may be one
+  // that resumes with beats in hand only while this one resumes too, by a held
+  // write on its fourth cycle, or, while it resumes, by the buffered result
+  // write
   for (genvar lane = 0; lane < 2; lane++) begin : g_begun_checks
     localparam int READER = READER_RES0 + lane;
     localparam int OTHER = READER_RES1 - lane;
@@ -1066,7 +1067,7 @@ module kin_bank
     a_begun_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         reader_begun[READER] && plan_valid[READER] |-> plan_grant[READER] ||
-        (reader_begun[OTHER] && plan_grant[OTHER] &&
+        (reader_begun[OTHER] && plan_grant[OTHER] && (resume[lane] || !resume[1-lane]) &&
          plan_quarter[OTHER] == plan_quarter[READER]) || urgent[plan_quarter[READER]] ||
         (resume[lane] && rbuf_plan_grant && rbuf_plan_quarter == plan_quarter[READER]));
   end
