@@ -94,20 +94,20 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 5 pass on the final design: `top_stress_1` to `top_stress_4`; `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats; under load 0.81 cycles above B + 1 on average and 7 at most (`top_result_length`, reported only), and 155 of 354 packets long, the worst by 21 cycles, among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_load"` |
+| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine and under load (`top_result_length`); every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`); every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`) (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_load top_result_length_mix top_result_length_mix_3"` |
 | Parent's result 0 to 8 cycles after the partial's last beat | 162 of 162 answers taken, multicast and acknowledged, with 1- and 32-beat partials of three chunks sent back to back (final design) | every answer taken | `make test TESTS=top_result_prompt` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.67% of beat slots at the CI seed, with 6,465 refusals for space (final design); 89.56% to 91.33% at seeds 1 to 4, run directly on the final design without the scheduler's withdraw check | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 30.01% of beat slots with 30,353 refusals for space, every one of 139 started chunks answered 114,928 cycles after the window (`top_throughput32_drain_ci`, final design); the window with acknowledging hosts stops at a result the model did not predict | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 21,400 refusals for space and no credit-stalled slot in `top_skew_drain_ci` (final design); the windows with acknowledging hosts (`top_skew_ci`, `top_skew_ack_ci`, `top_skew_lag_ci`) stop at port counters before their figures, and `top_skew_lag_drain_ci` at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92% and 91.74% and 91.33% at seeds 1, 3 and 4, run directly on the design before the resuming lane's rank was fixed, where seed 2 stopped in its drain at an unexpected result | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 45.34% of beat slots in the window with acknowledging hosts (`top_throughput32_ci`); every started chunk answered after the window without acknowledgements (`top_throughput32_drain_ci`) (final design) | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,151 refusals for space and 206 credit-stalled slots with acknowledging hosts (`top_skew_ci`), 12,329 and 2,792 with child 7 late (`top_skew_lag_ci`) (final design); `top_skew_lag_drain_ci` stops at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
 | Drain after the windows | every started chunk answered (final design): with chunk timeout 0, 975 chunks 30,727 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 487 after 88,053 cycles (`top_throughput_drain_ci`), 523 after 82,992 (`top_throughput_one_port_ci`), 336 after 80,136 (`top_skew_drain_ci`), 347 after 53,891 with acknowledging hosts (`top_skew_ack_ci`) and 357 after 88,071 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 487 after 113,428 cycles (`top_throughput_timeout_ci`) and 336 after 110,889 (`top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
-| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, and m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
+| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +25 ps, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +96 ps with the result read grant order, an egress port +631 ps with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 1,907 s on the final design: the engine build and top-level tests took 1,902 s (a 700 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,069 s | within 30 minutes | `bash .ci/run` |
 
@@ -116,32 +116,21 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 Failing tests are listed with the kind of their failure, the failure line they must show and their reasons in
 `dv/tests/known_failures.txt`. A listed test that fails in any other way fails `make test`.
 
-* The 32-child window with acknowledging hosts (`top_throughput32_ci`) stops at a result to child 26 of
-  group 9 chunk 10 that the reference model did not predict, not traced.
-* The skew windows with acknowledging hosts (`top_skew_ci`, `top_skew_ack_ci`, `top_skew_lag_ci`) stop at
-  port counters where the model predicts `UNEXPECTED` drops that the engine does not make. A host acknowledges
-  a result that the testbench still holds back from the model, because the chunk's contributions were still in
-  flight in the model's view, and the acknowledgement reaches the model first (traced on `top_skew_ack_ci`,
-  group 35 chunk 6). This is an ordering fault of the testbench, not mended. Earlier, `top_skew_lag_ci` stopped
-  at a retry notice after an earlier child's charge was refused in bank 7 with no notice, which the interface
-  allows and the model does not rate uncertain.
-* The reference model releases a chunk at once when it takes the header that completes the next chunk's seen
-  children, while the engine queues the release and decides a header already behind it on the unreleased
-  entry (interface 10.4.7). A late copy of the released chunk one cycle behind that header is then a replay in
-  the engine and stale in the model. Interface 6.3 still says the sequence advances at once. Found by a probe
-  with another store timing (seed 133 of the stress test, group 829 chunk 7968), not mended.
-* The stress scoreboard hands the model its inputs by header exit and the engine's packets by first beat, so a
-  retransmission decided before the send-up that answers it is handed over can be judged to queue no resend,
-  where the model's own rule would leave the resend optional (found by the same probe, seed 134, group 381).
-  Not mended.
+* The 32-child window with acknowledging hosts (`top_throughput32_ci`) reaches 45.34% against 75%. At other
+  seeds it stopped at a result to child 26 of group 9 chunk 10 that the reference model did not predict, not
+  traced.
 * The reference model can rate as surely refused a chunk charge that the engine grants through a claim that the
   model holds only as possible. In `top_skew_drain_ci` (seed 124) the engine refuses group 34 chunk 0 at cycle
   7479 and takes its claim in all eight banks. Group 16 is refused within 8 cycles of it by header exit, so the
   model keeps both claims open, and at cycle 7580 it refuses group 34 chunk 1 while the engine grants it through
   its own claim. The model's pool of that group then drifts with no check failing. Not mended.
-* `top_skew_timeout_ci` leaves group 62 chunk 5 without a result 120,000 cycles after the window, with 39 chunk
-  timeouts, and no bank's room or fair share refuses the chunk at the end. Not traced (the claims of the issue
-  below or the discard of every round by a timeout shorter than the loss timeout may cause it).
+* `top_skew_timeout_ci` leaves group 62 chunk 5 without a result 120,000 cycles after the window. The chunk is
+  refused for about 110,000 cycles, almost every time in bank 1 by the fair share, which the group's own results
+  kept for hosts that never acknowledge push over its limit. Interface 6.7 bounds no such wait, and 6.3 names
+  only later chunks as holding a group for good. Once charged, the chunk waits for one child whose refusal got
+  no retry notice under the half-free rule, and that child's loss-timeout copy is due 2,002 cycles after the
+  drain limit (traced). The testbench's report of such a chunk calls it refused by no bank although it holds its
+  charge, and the charge trace prints wrong free, use and limit columns.
 * `top_skew_lag_drain_ci` stops at a retry notice to child 3 of group 25 chunk 1 that the model requires and
   the engine leaves out under the half-free rule, as the specification allows. The model counts the result jobs
   of headers at their last beat, while the engine decides them at their header, so its count of the job
@@ -167,16 +156,15 @@ Failing tests are listed with the kind of their failure, the failure line they m
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
-* Under load a result round takes more than B + 1 cycles, against B + 1 for every round in the specification.
-  In `top_result_length_load` (four loaded groups of 8, 3, 16 and 32 children with every transmit port ready)
-  155 of 354 result packets are long, the worst by 21 cycles at its seed and by up to 53 cycles at seeds 1 to 6
-  run directly. The bank grants a quarter to the row reader ahead of both result read lanes, and a row reader
-  that walks several chains of an entry meets a lane reading in step with it at every row. A read of a result
-  still being written starts once four beats are written, and a write delayed long enough lets the read catch
-  up with it. A result of more than 8 children is read only once it is fully written.
+* A result packet can still take more than B + 1 cycles in four cases the bank cannot foresee, listed in the
+  architecture's operand store section: a paced write delayed twice after its read began, a slot taken from
+  another quarter's pool, a held payload write on its fourth cycle, and the row of a one-child chunk starved in
+  its result's own bank by the requesters ranked above the row reader. The last was traced in
+  `top_result_length_mix` at seed 3 on an earlier design (one packet 4 cycles long). None is asserted, and no
+  test of the final design shows one.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
-  Each block meets 480 MHz against its port budgets (the bank +25 ps, the replicator +180 ps, the ingress port
+  Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +180 ps, the ingress port
   +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
   the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
   after that compare was added.
@@ -191,17 +179,17 @@ Failing tests are listed with the kind of their failure, the failure line they m
   copy may have been the first admitted one. Where every first copy was stored but result beat 0 waits past a
   loss timeout, the specification also allows `DUPLICATE`, and the model offers only a replay. A copy chained
   by the model's replay rule can still take two alternatives in the counter search.
-* The eight-child window reaches 84.67% against 95% at its CI seed, where 6,465 packets are refused for space
+* The eight-child window reaches 84.22% against 95% at its CI seed, where 768 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
-  once the banks' free slots run short. Run directly at seeds 1 to 4, the final design without the scheduler's withdraw check
-  reached 89.56% to 91.33% with at most 70 refusals, and the design before this revision 89.43% and 90.56% at seeds 1 and 4.
-  The rest is lost to credit stalls behind heads waiting for their admission decision and to the credit
-  round trip after a blocked head.
+  once the banks' free slots run short. Because the store serves result reads whose packet has begun ahead of
+  the row reader and reads a result that lost its pace only once it is written again at one beat per cycle,
+  results stay longer in the banks than under a grant order that serves the row reader first. The rest is lost to credit stalls behind heads waiting for their admission
+  decision and to the credit round trip after a blocked head.
 * One-beat chunks reach 0.12 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
   result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
 * Skew windows refuse chunks for space from their first cycles, when every group offers four chunks at once
-  (12,549 refusals and 536 credit-stalled slots in `top_skew_ci`).
+  (12,151 refusals and 206 credit-stalled slots in `top_skew_ci`).
 * With claims on, a 128-slot charge was not taken against a stream of small charges (`top_charge_claim`),
   not traced to the claim rule or the allocator, and `top_charge_claim_off` reaches its 1,200 s limit.
 * Measurement hosts can hold a first transmission about 2,000 cycles behind refused retransmissions.
