@@ -1294,7 +1294,9 @@ top_three_beat_stream   As top_three_beat with the children of the 24 groups in 
                         500 of traffic
 ======================  ============================================================  ==============================
 
-In top_result_length_mix the testbench records every beat taken from each port. It checks that a result
+top_result_length_mix runs at seed 199, and top_result_length_mix_3 runs the same test at seed 3, where a
+row starved in its result's own bank once lengthened a packet. In top_result_length_mix the testbench
+records every beat taken from each port. It checks that a result
 packet's own channel carries exactly its beats from header to last beat, and an idle cycle inside the packet
 counts against the target.
 
