@@ -119,11 +119,12 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The 32-child window with acknowledging hosts (`top_throughput32_ci`) reaches 45.34% against 75%. At other
   seeds it stopped at a result to child 26 of group 9 chunk 10 that the reference model did not predict, not
   traced.
-* The reference model can rate as surely refused a chunk charge that the engine grants through a claim that the
-  model holds only as possible. In `top_skew_drain_ci` (seed 124) the engine refuses group 34 chunk 0 at cycle
-  7479 and takes its claim in all eight banks. Group 16 is refused within 8 cycles of it by header exit, so the
-  model keeps both claims open, and at cycle 7580 it refuses group 34 chunk 1 while the engine grants it through
-  its own claim. The model's pool of that group then drifts with no check failing. Not mended.
+* The reference model follows the claims of charge refusals that it held uncertain until a retry notice
+  showed them, but where two groups were refused within 8 cycles of each other by header exit it keeps both
+  claims as possible and reads other groups' uncertain charges as possibly free. Charges near such refusals are
+  then uncertain in the model and checked only against the choices that give what the engine shows (group 34
+  chunk 1 of `top_skew_drain_ci` at cycle 7580, which the engine grants through its own claim). The 8-cycle
+  margin is the model's, not the specification's.
 * `top_skew_timeout_ci` leaves group 62 chunk 5 without a result 120,000 cycles after the window. The chunk is
   refused for about 110,000 cycles, almost every time in bank 1 by the fair share, which the group's own results
   kept for hosts that never acknowledge push over its limit. Interface 6.7 bounds no such wait, and 6.3 names
