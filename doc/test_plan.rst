@@ -1266,7 +1266,8 @@ top_result_length       An idle engine with every transmit port ready and 64    
                         and 32 children and 1, 2, 8 and 32 payload beats. Then 16     to its last beat. The figure
                         eight-child groups at full rate with acknowledging hosts for  under load is reported without
                         6,000 cycles                                                  a target unless ``+check_load``
-                                                                                      is given
+                                                                                      is given, as in
+                                                                                      top_result_length_checked
 top_result_length_load  Four root groups of 8, 3, 16 and 32 children with random      ``B + 1`` cycles for every
                         types, opcodes and ports, six chunks each under the window    result packet, as for
                         rule with acknowledging hosts. Chunks 0 and 3 carry 32        top_result_length. The count

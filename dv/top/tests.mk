@@ -174,6 +174,8 @@ $(eval $(call kin_test,top_skew_ack_ci,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test
 # Result packet length, three-beat streaming, ready outputs in reset, a reset
 # of one edge and installs under traffic
 $(eval $(call kin_test,top_result_length,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length,190,$(TOP_VFLAGS)))
+# The same with its loaded part held to B + 1
+$(eval $(call kin_test,top_result_length_checked,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length +check_load,190,$(TOP_VFLAGS)))
 # Result packet length among four groups of 8, 3, 16 and 32 children running
 # six chunks each with acknowledging hosts
 $(eval $(call kin_test,top_result_length_load,tb_kin_top,rtl/kin_top.f,$(TOP_SRC),+test=result_length_load,198,$(TOP_VFLAGS)))

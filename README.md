@@ -90,18 +90,18 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests against the reference model | 96 of the 107 top-level tests of `make test` pass on the final design; the 11 that fail are listed with their causes | every test passes | `make test` |
+| Top-level tests against the reference model | 99 of the 108 top-level tests of `make test` pass on the final design, and the 9 that fail are listed with their causes; `top_result_length_checked`, added after that run, fails as listed | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 5 pass on the final design: `top_stress_1` to `top_stress_4`; `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine and under load (`top_result_length`); every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`); every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`) (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_load top_result_length_mix top_result_length_mix_3"` |
+| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine (`top_result_length`); among sixteen eight-child groups at full rate 2,487 of 2,488 packets, one shorter packet taking B + 2 (`top_result_length_checked`); every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`); every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`) (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_checked top_result_length_load top_result_length_mix top_result_length_mix_3"` |
 | Parent's result 0 to 8 cycles after the partial's last beat | 162 of 162 answers taken, multicast and acknowledged, with 1- and 32-beat partials of three chunks sent back to back (final design) | every answer taken | `make test TESTS=top_result_prompt` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
 | Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92% and 91.74% and 91.33% at seeds 1, 3 and 4, run directly on the design before the resuming lane's rank was fixed, where seed 2 stopped in its drain at an unexpected result | at least 95% | `make test TESTS=top_throughput_ci` |
-| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 45.34% of beat slots in the window with acknowledging hosts (`top_throughput32_ci`); every started chunk answered after the window without acknowledgements (`top_throughput32_drain_ci`) (final design) | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
-| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 12,151 refusals for space and 206 credit-stalled slots with acknowledging hosts (`top_skew_ci`), 12,329 and 2,792 with child 7 late (`top_skew_lag_ci`) (final design); `top_skew_lag_drain_ci` stops at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
+| Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 45.34% of beat slots in the window with acknowledging hosts (`top_throughput32_ci`); without acknowledgements 20,924 refusals for space and every one of 117 started chunks answered 81,627 cycles after the window (`top_throughput32_drain_ci`) (final design) | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
+| Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 23,260 refusals for space and no credit-stalled slot without acknowledgements (`top_skew_drain_ci`); 12,151 refusals and 206 credit-stalled slots with acknowledging hosts (`top_skew_ci`), 12,329 and 2,792 with child 7 late (`top_skew_lag_ci`) (final design); `top_skew_lag_drain_ci` stops at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
-| Drain after the windows | every started chunk answered (final design): with chunk timeout 0, 975 chunks 30,727 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 487 after 88,053 cycles (`top_throughput_drain_ci`), 523 after 82,992 (`top_throughput_one_port_ci`), 336 after 80,136 (`top_skew_drain_ci`), 347 after 53,891 with acknowledging hosts (`top_skew_ack_ci`) and 357 after 88,071 (`top_skew_lag_drain_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 487 after 113,428 cycles (`top_throughput_timeout_ci`) and 336 after 110,889 (`top_skew_timeout_ci`) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
+| Drain after the windows | every started chunk answered (final design): with chunk timeout 0, 964 chunks 30,227 cycles after the eight-child window with acknowledging hosts (`top_throughput_ack_ci`), 502 after 93,516 cycles (`top_throughput_drain_ci`), 561 after 79,259 (`top_throughput_one_port_ci`), 341 after 89,377 (`top_skew_drain_ci`) and 355 after 57,959 with acknowledging hosts (`top_skew_ack_ci`); with a chunk timeout of 8,192 cycles and hosts that never acknowledge, 502 after 111,929 cycles (`top_throughput_timeout_ci`) and 341 after 108,290 (`top_skew_timeout_ci`); `top_skew_lag_drain_ci` misses one retry notice (listed) | every started chunk answered | `make test` (the `_drain_ci`, `_ack_ci` and `_timeout_ci` tests) |
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
@@ -109,7 +109,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +96 ps with the result read grant order, an egress port +631 ps with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 1,907 s on the final design: the engine build and top-level tests took 1,902 s (a 700 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,069 s | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 2,148 s on the final design: the engine build and top-level tests took 2,137 s (a 934 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,567 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -125,13 +125,12 @@ Failing tests are listed with the kind of their failure, the failure line they m
   then uncertain in the model and checked only against the choices that give what the engine shows (group 34
   chunk 1 of `top_skew_drain_ci` at cycle 7580, which the engine grants through its own claim). The 8-cycle
   margin is the model's, not the specification's.
-* `top_skew_timeout_ci` leaves group 62 chunk 5 without a result 120,000 cycles after the window. The chunk is
-  refused for about 110,000 cycles, almost every time in bank 1 by the fair share, which the group's own results
-  kept for hosts that never acknowledge push over its limit. Interface 6.7 bounds no such wait, and 6.3 names
-  only later chunks as holding a group for good. Once charged, the chunk waits for one child whose refusal got
-  no retry notice under the half-free rule, and that child's loss-timeout copy is due 2,002 cycles after the
-  drain limit (traced). The testbench's report of such a chunk calls it refused by no bank although it holds its
-  charge, and the charge trace prints wrong free, use and limit columns.
+* A chunk can be refused by the fair share for as long as its group's own results are kept for hosts that never
+  acknowledge, and interface 6.3 names only later chunks as holding a group for good. On an earlier design
+  `top_skew_timeout_ci` left group 62 chunk 5 unanswered at its drain limit this way: refused for about 110,000
+  cycles in bank 1, then waiting for a child whose refusal got no retry notice under the half-free rule. The
+  test passes on the final design. The testbench's report of an unanswered chunk calls it refused by no bank
+  even when it holds its charge, and the charge trace prints wrong free, use and limit columns.
 * `top_skew_lag_drain_ci` stops at a retry notice to child 3 of group 25 chunk 1 that the model requires and
   the engine leaves out under the half-free rule, as the specification allows. The model counts the result jobs
   of headers at their last beat, while the engine decides them at their header, so its count of the job
@@ -161,8 +160,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
   architecture's operand store section: a paced write delayed twice after its read began, a slot taken from
   another quarter's pool, a held payload write on its fourth cycle, and the row of a one-child chunk starved in
   its result's own bank by the requesters ranked above the row reader. The last was traced in
-  `top_result_length_mix` at seed 3 on an earlier design (one packet 4 cycles long). None is asserted, and no
-  test of the final design shows one.
+  `top_result_length_mix` at seed 3 on an earlier design (one packet 4 cycles long). None is asserted.
+  `top_result_length_checked` shows one packet of 2,488 taking B + 2 among sixteen eight-child groups at full
+  rate, not traced.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
   Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +180 ps, the ingress port
@@ -210,8 +210,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 1,907 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
-  700 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,069 s on the
+* `.ci/run` takes 2,148 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
+  934 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,567 s on the
   shared 8 cores.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
