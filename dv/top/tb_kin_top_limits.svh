@@ -178,6 +178,7 @@ task automatic test_result_length();
   longint load_gap_sum;
   int     load_worst;
   int     load_full_worst;
+  string  load_worst_packet;
   int     gap_x100;
   bit     check_load;
   check_load = $test$plusargs("check_load");
@@ -245,12 +246,14 @@ task automatic test_result_length();
   end
   engine_in.delete();
   engine_out.delete();
-  traffic_hooks   = 1'b1;
-  lim_on          = 1'b1;
-  load_results    = 0;
-  load_gap_sum    = 0;
-  load_worst      = 0;
-  load_full_worst = 0;
+  traffic_hooks     = 1'b1;
+  lim_on            = 1'b1;
+  load_results      = 0;
+  load_gap_sum      = 0;
+  load_worst        = 0;
+  load_full_worst   = 0;
+  load_worst_packet = "none";
+  tx_sample(1'b1);
   fork
     lim_run();
   join_none
@@ -265,11 +268,15 @@ task automatic test_result_length();
       gap = int'(packet.last_cycle - packet.first_cycle) + 1 - packet.data.size();
       load_results++;
       load_gap_sum += gap;
-      if (gap > load_worst) load_worst = gap;
+      if (gap > load_worst) begin
+        load_worst        = gap;
+        load_worst_packet = length_packet_detail(packet);
+      end
       if (packet.data.size() == MAX_BEATS + 1 && gap > load_full_worst) load_full_worst = gap;
     end
   end
   traffic_hooks = 1'b0;
+  tx_sample(1'b0);
   engine_in.delete();
   engine_out.delete();
   lim_finish();
@@ -280,12 +287,13 @@ task automatic test_result_length();
            load_results, LENGTH_LOAD_CYCLES, gap_x100 / 100, gap_x100 % 100, load_worst, load_full_worst);
   if (check_load) $display("figure result_length_load_gap_cycles %0d (target 0 cycles above B + 1)", load_worst);
   else $display("figure result_length_load_gap_cycles %0d (reported only)", load_worst);
+  $display("result length under load: worst packet %s", load_worst_packet);
   $display("result length: worst case %s", worst_case);
   $display("figure result_length_gap_cycles %0d (target 0 cycles above B + 1)", worst);
   if (load_results == 0) kin_fail("no result under load");
   if (worst > 0) kin_fail($sformatf("a result packet took %0d cycles above B + 1 (%s)", worst, worst_case));
   if (check_load && load_worst > 0) begin
-    kin_fail($sformatf("a result packet under load took %0d cycles above B + 1", load_worst));
+    kin_fail($sformatf("a result packet under load took %0d cycles above B + 1: %s", load_worst, load_worst_packet));
   end
 endtask
 
@@ -369,6 +377,45 @@ always @(negedge clk) begin
     end
   end
 end
+
+function automatic void tx_sample(input bit on);
+  foreach (tx_beat_cycle[p, v]) tx_beat_cycle[p][v].delete();
+  tx_sampling = on;
+endfunction
+
+// Cycles of a result packet, from its header, with no beat of its own
+// channel on its port, and the other channel's beats there
+function automatic string length_packet_detail(kin_packet packet);
+  int    beats;
+  int    span;
+  int    own;
+  string idle;
+  string other;
+  beats = packet.data.size() - 1;
+  span  = int'(packet.last_cycle - packet.first_cycle) + 1;
+  idle  = "";
+  other = "";
+  own   = 0;
+  for (longint at = packet.first_cycle; at <= packet.last_cycle; at++) begin
+    bit taken;
+    taken = 1'b0;
+    foreach (tx_beat_cycle[packet.port][packet.vc][k]) if (tx_beat_cycle[packet.port][packet.vc][k] == at) taken = 1'b1;
+    if (taken) own++;
+    else idle = {idle, $sformatf(" %0d (after beat %0d)", at - packet.first_cycle, own - 1)};
+    foreach (tx_beat_cycle[packet.port][1 - packet.vc][k]) begin
+      if (tx_beat_cycle[packet.port][1 - packet.vc][k] == at) other = {other, $sformatf(" %0d", at - packet.first_cycle)};
+    end
+  end
+  if (own != packet.data.size()) begin
+    kin_fail($sformatf("%0d beats on vc %0d of port %0d from cycle %0d to %0d for a packet of %0d: %s", own, packet.vc,
+                       packet.port, packet.first_cycle, packet.last_cycle, packet.data.size(), packet.describe()));
+  end
+  if (idle == "") idle = " none";
+  if (other == "") other = " none";
+  return $sformatf("group %0d chunk %0d child %0d port %0d vc %0d, B %0d, header at cycle %0d, %0d cycles, idle at%s, vc %0d beats at%s",
+                   packet.hdr.group, packet.hdr.seq, packet.hdr.child, packet.port, packet.vc, beats,
+                   packet.first_cycle, span, idle, 1 - packet.vc, other);
+endfunction
 
 function automatic void load_clear(input int groups, input int chunks);
   load_groups       = groups;
