@@ -162,7 +162,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
   its result's own bank by the requesters ranked above the row reader. The last was traced in
   `top_result_length_mix` at seed 3 on an earlier design (one packet 4 cycles long). None is asserted.
   `top_result_length_checked` shows one packet of 2,488 taking B + 2 among sixteen eight-child groups at full
-  rate, not traced.
+  rate, traced to the first case: the chunk's row lost its quarter in another bank five times, and the result's
+  beat 9 was written one cycle after its read needed it.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
   Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +180 ps, the ingress port
