@@ -679,9 +679,9 @@ Write delayed twice after the read begins   The write-back queue holds the direc
                                             another bank, a row of the chunk loses its quarter in another bank, or a
                                             combined beat comes between two direct beats. A first such delay leaves a
                                             lead of four, where the next beat meets the read lane's own quarter, or a
-                                            quarter the row reader holds, and is buffered, leaving a lead of two. A second delay leaves the read one beat
-                                            short. Delays of the same kinds before the result is paced only put off
-                                            the start of its read
+                                            quarter the row reader holds, and is buffered, leaving a lead of two. A
+                                            second delay leaves the read one beat short. Delays of the same kinds
+                                            before the result is paced only put off the start of its read
 Slot from another quarter's pool            The allocator took the slot of a later beat from another quarter because
                                             the preferred pool was empty. The read's rotation guess fails and costs a
                                             cycle. With two pools empty the lane also shifts phase, can meet the other
