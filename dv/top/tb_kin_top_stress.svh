@@ -1403,6 +1403,13 @@ function automatic void st_release_replies(kin_packet cause);
   end
 endfunction
 
+function automatic void st_remove_event(input int i);
+  st_events.delete(i);
+  st_event_out.delete(i);
+  st_event_delay.delete(i);
+  st_event_cause.delete(i);
+endfunction
+
 // A retransmission to a partial entry is decided only once every upward
 // packet of its chunk that began within JOB_TAIL cycles of its header has been
 // checked, because the model takes an upward job not yet seen by then as
@@ -1437,10 +1444,7 @@ function automatic bit st_hand_upward(kin_packet packet);
     out = st_events[i];
     if (!st_event_out[i] || !st_is_upward(out, packet)) continue;
     if (out.first_cycle > packet.header_exit + kin_model::JOB_TAIL || !model.is_expected(out)) return 1'b0;
-    st_events.delete(i);
-    st_event_out.delete(i);
-    st_event_delay.delete(i);
-    st_event_cause.delete(i);
+    st_remove_event(i);
     st_release_replies(out);
     model.check_out(out);
     return 1'b1;
@@ -1463,6 +1467,7 @@ function automatic void stress_dispatch();
     kin_drop_e outcome;
     int        next;
     longint    key;
+    bit        out;
     next = 0;
     key  = st_event_key(0);
     for (int i = 1; i < st_events.size(); i++) begin
@@ -1497,17 +1502,14 @@ function automatic void stress_dispatch();
       st_event_delay[next] = STRESS_CAUSE_WAIT;
       continue;
     end
-    st_events.delete(next);
-    st_event_delay.delete(next);
-    st_event_cause.delete(next);
-    if (st_event_out[next]) begin
-      st_event_out.delete(next);
+    out = st_event_out[next];
+    st_remove_event(next);
+    if (out) begin
       st_release_replies(packet);
       if (packet.hdr.kind == KIND_RETRY) st_check_notice(packet);
       else model.check_out(packet);
       continue;
     end
-    st_event_out.delete(next);
     outcome = st_decide(packet);
     outcome_count[outcome]++;
     if (int'(packet.hdr.group) == trace_group || packet.port == st_trace_port) begin
