@@ -247,46 +247,51 @@ CR-7    A non-root engine whose parent's pool is full   minor     A notice from 
 Result rounds under load left idle cycles inside their packets, because the row reader took the quarters
 that a result read needed, and a parent's result that came back within a few cycles of the partial was
 dropped as a duplicate. The bank's grant order was revised to serve result reads whose packet has begun
-first and to read a result early only behind a paced write, and the egress ports now keep an open result
-packet on the wire ahead of the contribution channel. The replicator shows every ended send-up to the job
-queue. The store and replicator revisions were reviewed in the same way as the plan. SR-6 was found by a
+first and to read a result early only behind a paced write, and the egress ports keep an open result packet
+on the wire ahead of the contribution channel. The replicator shows every ended send-up to the job
+queue. The store and replicator revisions were reviewed in the same way as the plan. RR-6 was found by a
 testbench probe of the egress port with rounds sent back to back beside a send-up. The cases and their
-outcome are listed below. Cases SR-1 and SR-4 have no fix and stand in the known issues of the README.
+outcome are listed below. Cases RR-1 and RR-4 have no fix and stand among the known issues of the project
+overview (Khoper-INA, Known issues).
 
 ======  ==============================================  ========  ==================================================  ============================
 ID      Failing case                                    Severity  Fix or reason for none                              Covered by
 ======  ==============================================  ========  ==================================================  ============================
-SR-1    A direct result paced at beats 0 to 3 is then   serious   None. Each delay of the write after beat 3 would    Not yet (listed)
-        delayed twice by one cycle (two beats of a                need a bound in the sequencer's write-back queue,
-        32-child result in the write-back queue, or               in the other banks' row reads and in the combined
-        two refused row reads). The first delay gives             path. The cases that remain are listed in the
-        a lead of 4, where the write meets its own                architecture's operand store section.
-        read's quarter and is buffered (lead 2). The
-        second gives lead 1, and the read is held
-        inside the packet.
-SR-2    A begun lane that pauses on its own ports       serious   A begun lane that did not read in the cycle before  a_begun_granted in every
-        takes the buffered result write's quarter at              and holds three beats in its output FIFO ranks      test (no directed test)
-        each resume. After one give-way, two resumes              below the buffered result write.
-        bring the lead to 1 and put an idle cycle into
+RR-1    A direct result paced by four writes in         serious   None. Each delay of the write after it is paced     Not yet.
+        consecutive cycles is then delayed twice by               would need a bound in the sequencer's write-back    top_result_length_checked
+        one cycle (two beats of a 32-child result in              queue, in the other banks' row reads and in the     fails on it (listed)
+        the write-back queue, or two refused row                  combined path. The cases that remain are listed in
+        reads). The first delay gives a lead of 4,                Khoper-INA Microarchitecture, section 7.4.
+        where the write meets its own read's quarter
+        and is buffered (lead 2). The second gives
+        lead 1, and the read is held inside the
+        packet.
+RR-2    A begun lane that pauses on its own ports       serious   A begun lane that is not reading in this cycle and  a_begun_granted in every
+        takes the buffered result write's quarter at              holds three beats in its output FIFO ranks below    test (no directed test)
+        each resume. After one give-way, two resumes              the buffered result write and the other begun
+        bring the lead to 1 and put an idle cycle into            lane.
         a packet whose ports are all ready.
-SR-3    A held payload write is refused by the row      serious   A held write on its fourth waiting cycle keeps      a_stall_bounded and
+RR-3    A held payload write is refused by the row      serious   A held write on its fourth waiting cycle keeps      a_stall_bounded and
         reader, a lane's last beat, the other lane,               every requester out of its quarter, and a lane      a_urgent_written in every
         the first lane's next packet at beat 1 and the            before beat 0 keeps out of the quarter just before  test
         buffered write. It waits 5 cycles against the             a held write. A begun lane that meets that fourth
         bound of 4.                                               cycle loses one beat (listed).
-SR-4    The result child's chain took a slot of the     serious   None. A slot taken from another quarter's pool      Not yet (listed)
-        next quarter because the preferred pool was               breaks the rotation, and the guess costs the round
-        empty. The read's guess fails and leaves an               one cycle.
-        idle cycle on every port of the round.
-SR-5    The row reader waits a cycle at about every     minor     No change of rank. Beside two begun lanes the row   store_bank (unit level,
-        row while a lane is begun. Four chains per                reader of four chains delivers 1,536 beats in       1,536 beats in 1,629
-        bank lose up to one pass in five.                         1,629 cycles.                                       cycles)
-SR-6    At a non-root engine a send-up on one port of   serious   An open result packet keeps its port, and a result  egress_result_hold (unit
+RR-4    The result child's chain took a slot of the     serious   None. A slot taken from another quarter's pool      Not yet (listed)
+        next quarter because the preferred pool was               breaks the rotation, and the failed guess costs
+        empty. The read's guess fails and leaves an               the round one cycle, or two when two pools are
+        idle cycle on every port of the round.                    empty and the lane then goes second to the other
+                                                                  begun lane.
+RR-5    The row reader waits a cycle at about every     minor     No change of rank, because a beat that a begun      store_bank (unit level)
+        row while a lane is begun. Four chains per                lane misses is an idle cycle on every port of its
+        bank lose up to one pass in five.                         round. The row reader's measured rate is given in
+                                                                  Khoper-INA Microarchitecture, section 7.1.
+RR-6    At a non-root engine a send-up on one port of   serious   An open result packet keeps its port, and a result  egress_result_hold (unit
         a round takes every other beat of that port in            header with payload is taken only into an empty     level) and
-        round-robin order. The port's result FIFO                 port FIFO, so a contribution beat goes between two  top_result_length_mix
-        fills and the round stops on all its ports.               packets and the next round starts a cycle later.
-        A contribution beat sent between two back-to-
-        back rounds fills it one cycle into the next.
+        round-robin order. The port's result FIFO                 port FIFO. A contribution beat then goes between    top_result_length_mix
+        fills and the round stops on all its ports. A             two packets, and a later round's header waits one
+        contribution beat sent between two                        cycle on all its ports.
+        back-to-back rounds fills it one cycle into
+        the next.
 SV-1    A result start waits two cycles in selection    serious   The tracker lane compares the answer's entry and    track_served_start (unit
         behind two owed sweeps. The parent answers a              sequence with the shown send-ups at s3 and does     level)
         one-beat partial in the cycle of its last                 not count a matching send-up that is still in

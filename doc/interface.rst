@@ -221,8 +221,8 @@ beat that arrives on a virtual channel for which the switch core holds no credit
 detect this.
 A beat that arrives while the count is zero is ``NO_CREDIT``, also in a cycle in which a credit pulse leaves.
 
-Headers are checked and admitted ahead of the FIFO head. A port therefore streams back-to-back packets on
-one virtual channel without a gap when every packet is three beats or longer (section 9).
+Headers are checked and admitted ahead of the FIFO head, so back-to-back packets on one virtual channel
+stream at the rate given in section 9.
 
 4.2 Transmit credits
 --------------------
@@ -898,13 +898,14 @@ ERRLOG_SEQ      15:0    RO      Chunk sequence
 9. Performance
 ==============
 
-The engine is specified for the throughput below. Measured figures are in the README, each with the make
-target that measured it.
+The engine is specified for the throughput below. Each measured figure is listed with the make target that
+measured it in the project overview (Khoper-INA, Measured results).
 
 * Two headers are admitted per cycle across all ports. A port streams back-to-back packets at full rate when
   they are three beats or longer. Back-to-back one-beat chunks on every port are admitted at half rate.
 * The tree takes one pass per cycle. Consecutive chunks issue without a bubble.
-* A multicast round takes ``B + 1`` cycles on every port it uses.
+* A result packet takes ``B + 1`` cycles from its header to its last beat on every port of its multicast
+  round while those ports are ready and hold credit.
 * Unloaded, the first result beat leaves at most 48 cycles after the last beat of the last contribution,
   for groups of up to eight children.
 

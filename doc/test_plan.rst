@@ -1274,13 +1274,12 @@ top_result_length_load  Four root groups of 8, 3, 16 and 32 children with random
                         payload beats and the others 1 to 32. Every transmit port is  of packets above ``B + 1``
                         ready in every cycle, with 64 credits per channel returned    and the worst excess are
                         in the cycle after each beat                                  printed as figures
-top_result_length_mix   Root and non-root groups of 1, 2, 9 and 32 children, 16       ``B + 1`` cycles from the
-                        chunks each under the window rule with acknowledging hosts.   header of every result packet
-                        Chunk 0 carries 32 payload beats, chunk 1 one beat, and 80%   to its last beat, as for
-                        of the others one of the two. The testbench answers every     top_result_length. One
-                        partial as the parent 0 to 24 cycles after its last beat.     acknowledgement up per chunk.
-                        Ports and credits as top_result_length_load                   Partials are measured against
-                                                                                      their own port and reported
+top_result_length_mix   Root and non-root groups of 1, 2, 9 and 32 children, 16       ``B + 1`` cycles for every
+                        chunks each under the window rule with acknowledging hosts.   result packet, as for
+                        Chunk 0 carries 32 payload beats, chunk 1 one beat, and 80%   top_result_length. One
+                        of the others one of the two. The testbench answers every     acknowledgement up per chunk.
+                        partial as the parent 0 to 24 cycles after its last beat.     Partials are measured against
+                        Ports and credits as top_result_length_load                   their own port and reported
                                                                                       only
 top_three_beat          24 eight-child groups with every child on receive port 0,     One beat per cycle on port 0
                         each contribution a header and two payload beats, sent back   and no cycle in which the
@@ -1295,11 +1294,10 @@ top_three_beat_stream   As top_three_beat with the children of the 24 groups in 
                         500 of traffic
 ======================  ============================================================  ==============================
 
-top_result_length_mix runs at seed 199, and top_result_length_mix_3 runs the same test at seed 3, where a
-row starved in its result's own bank once lengthened a packet. In top_result_length_mix the testbench
-records every beat taken from each port. It checks that a result
-packet's own channel carries exactly its beats from header to last beat, and an idle cycle inside the packet
-counts against the target.
+top_result_length_mix runs at seed 199, and top_result_length_mix_3 runs the same test at seed 3. The
+testbench records every beat taken from each port and checks that a result packet's own channel carries
+exactly its beats from header to last beat. A cycle inside the packet without one of its beats, idle or taken
+by a contribution beat, counts against the target.
 
 The packets of a round are gathered by group, chunk and ``c / 8``, each on a port of its own and starting
 within 32 cycles of the round's first header. A replay to one child forms a round of its own. The
