@@ -904,8 +904,7 @@ measured it in the project overview (Khoper-INA, Measured results).
 * Two headers are admitted per cycle across all ports. A port streams back-to-back packets at full rate when
   they are three beats or longer. Back-to-back one-beat chunks on every port are admitted at half rate.
 * The tree takes one pass per cycle. Consecutive chunks issue without a bubble.
-* A result packet takes ``B + 1`` cycles from its header to its last beat on every port of its multicast
-  round while those ports are ready and hold credit.
+* A multicast round takes ``B + 1`` cycles on every port it uses.
 * Unloaded, the first result beat leaves at most 48 cycles after the last beat of the last contribution,
   for groups of up to eight children.
 
