@@ -1061,8 +1061,7 @@ A result of more than eight children is written by the partial combiner slower t
 its reads are whole reads, which the bank starts only once the last beat is written (section 7.4). The
 first round's header then waits in the output register for the whole write. The lane marks a read as whole
 from the group's child count in the context. A result of up to eight children is read while it is written,
-from its fourth beat written when its first four beats were written in consecutive cycles, and otherwise
-whole (section 7.4).
+once it is paced, and otherwise whole (section 7.4).
 
 ``make test TESTS=top_result_length`` sends one chunk at a time to an idle engine with every transmit port
 ready and 64 credits per channel. The longest result packet on any port, from header to last beat, is
@@ -1076,13 +1075,13 @@ Children       B = 1  B = 2  B = 8  B = 32
 =============  =====  =====  =====  ======
 
 Every round therefore takes B + 1 cycles on an idle engine. The same test then runs sixteen eight-child
-groups at full rate with acknowledging hosts for 6,000 cycles, where each of 2,368 results took B + 1 cycles.
-``make test TESTS=top_result_length_load`` runs four root groups of 8, 3, 16 and 32 children on random ports
-with every transmit port ready, and each of its 354 result packets took B + 1 cycles, as at seeds 1 to 3 run
-directly on the same design. ``make test TESTS=egress_round_length`` (unit) sends results of 1, 2, 8 and 32 beats as multicasts to
-8 and 20 children, send-ups, resends, replays and prepared jobs, one at a time and back to back, with the
-20-child results still being written when their jobs arrive, and fails on any packet longer than B + 1
-cycles.
+groups at full rate with acknowledging hosts for 6,000 cycles and reports the packets above B + 1, which
+``make test TESTS=top_result_length_checked`` fails on. ``make test TESTS=top_result_length_load`` runs four
+root groups of 8, 3, 16 and 32 children on random ports with every transmit port ready. The figures of both
+are in the project overview (Khoper-INA, Measured results). ``make test TESTS=egress_round_length`` (unit)
+sends results of 1, 2, 8 and 32 beats as multicasts to 8 and 20 children, send-ups, resends, replays and
+prepared jobs, one at a time and back to back, with the 20-child results still being written when their jobs
+arrive, and fails on any packet longer than B + 1 cycles.
 
 When jobs wait, the reads of a job are issued while the jobs ahead of it in the emit FIFO are still being sent,
 so the next header follows the last beat of a round and the job's first result beat is back before its header
@@ -1090,12 +1089,10 @@ has left. The shortest rounds set the depth of the emit FIFO. A run of one-beat 
 job, and six jobs cover a read latency of up to 8 cycles from the request taken by the bank to beat 0 offered,
 against 2 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
 (unit) sends 400 eight-child jobs and 120 jobs of 9 to 32 children back to back, with chunks of 1 to 32 beats
-and runs of one-beat chunks, at read latencies of 5 and 8 cycles, as with a busy head table. After the first job no port and no cycle of
-the result lane is idle. With the emit FIFO of 4 jobs of the previous revision the 8-cycle case left 213 idle
-cycles inside packets on every port. The test lets a bank take 8 requests ahead of its reads, as the read lane
-does with 4 requests queued and 4 looked up. While the head table holds the lookups back the lane takes only 4,
-and a trial of the test with 4 left 25 idle cycles inside packets over 30 seeds at 8 cycles of latency, and
-none at 7.
+and runs of one-beat chunks, at read latencies of 5 and 8 cycles, as with a busy head table. After the first
+job no port and no cycle of the result lane is idle. The test lets a bank take 8 requests ahead of its reads,
+as the read lane does with 4 requests queued and 4 looked up. While the head table holds the lookups back the
+lane takes only 4, and a read latency of 8 cycles can then leave idle cycles inside packets.
 
 9.1 Retry notices
 -----------------

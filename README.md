@@ -166,7 +166,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   beat 9 was written one cycle after its read needed it.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
-  Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +180 ps, the ingress port
+  Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +196 ps, the ingress port
   +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
   the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
   after that compare was added.
@@ -183,13 +183,13 @@ Failing tests are listed with the kind of their failure, the failure line they m
   by the model's replay rule can still take two alternatives in the counter search.
 * The eight-child window reaches 84.22% against 95% at its CI seed, where 768 packets are refused for space
   and their retry notices and retransmissions follow (`top_throughput_ci`). The window swings with the seed
-  once the banks' free slots run short. Because the store serves result reads whose packet has begun ahead of
-  the row reader and reads a result that lost its pace only once it is written again at one beat per cycle,
-  results stay longer in the banks than under a grant order that serves the row reader first. The rest is lost to credit stalls behind heads waiting for their admission
-  decision and to the credit round trip after a blocked head.
+  once the banks' free slots run short. The store serves result reads whose packet has begun ahead of the row
+  reader, and reads a result that lost its pace only once it is written again at one beat per cycle, so a
+  chunk's rows and results hold their slots for longer under load. The rest is lost to credit stalls behind
+  heads waiting for their admission decision and to the credit round trip after a blocked head.
 * One-beat chunks reach 0.12 chunks per cycle against 0.25. The measurement hosts send one sequence for every
   group in a row, and admission picks the lane by sequence parity, so one lane idles. The two lanes also take
-  result starts, releases and sweeps, and the result start's job room is now taken when a chunk issues.
+  result starts, releases and sweeps, and the result start's job room is taken when a chunk issues.
 * Skew windows refuse chunks for space from their first cycles, when every group offers four chunks at once
   (12,151 refusals and 206 credit-stalled slots in `top_skew_ci`).
 * With claims on, a 128-slot charge was not taken against a stream of small charges (`top_charge_claim`),
