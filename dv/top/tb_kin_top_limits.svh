@@ -162,9 +162,8 @@ endtask
 // An idle engine, every transmit port ready with 64 credits per channel, one
 // chunk at a time. A result packet of B payload beats must leave in B + 1
 // cycles from its header to its last beat. The same is then measured for
-// results among eight-child groups at full rate. That part is reported only,
-// because the rounds under load still run long, and +check_load makes it fail
-// as the idle part does.
+// results among eight-child groups at full rate. That part is reported only
+// unless +check_load makes a long packet fail as in the idle part.
 localparam int LENGTH_LOAD_GROUPS = 16;
 localparam int LENGTH_LOAD_CYCLES = 6000;
 
