@@ -49,7 +49,9 @@ make ci
 ```
 
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. It needs the tools of
-the rtl-flow image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla.
+the rtl-flow image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla. It stops
+at once when its build folder has less than 12 GB of disk free, since the builds and their caches take about
+9 GB.
 `make ci` runs the checks of `make lint elab test formal coverage` and one mutant row of each unit but the
 reduction block. The engine's full-size build and the top-level tests start first, and the other checks run
 beside them, the longest first. Each unit testbench is built once, with line coverage and the bound
