@@ -99,7 +99,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine (`top_result_length`); among sixteen eight-child groups at full rate 2,487 of 2,488 packets, one shorter packet taking B + 2 (`top_result_length_checked`); every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`); every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`) (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_checked top_result_length_load top_result_length_mix top_result_length_mix_3"` |
 | Parent's result 0 to 8 cycles after the partial's last beat | 162 of 162 answers taken, multicast and acknowledged, with 1- and 32-beat partials of three chunks sent back to back (final design) | every answer taken | `make test TESTS=top_result_prompt` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92% and 91.74% and 91.33% at seeds 1, 3 and 4, run directly on the design before the resuming lane's rank was fixed, where seed 2 stopped in its drain at an unexpected result | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92%, 91.74%, 91.33%, 90.70% and 92.37% at seeds 1, 3, 4, 7 and 8 with at most 134 refusals, and 77.29%, 73.94% and 73.50% at seeds 2, 5 and 6 with 8,417 to 9,712 refusals, run directly on the final design, every started chunk answered at each seed (at seed 2 54,955 cycles after the window) | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 45.34% of beat slots in the window with acknowledging hosts (`top_throughput32_ci`); without acknowledgements 20,924 refusals for space and every one of 117 started chunks answered 81,627 cycles after the window (`top_throughput32_drain_ci`) (final design) | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 23,260 refusals for space and no credit-stalled slot without acknowledgements (`top_skew_drain_ci`); 12,151 refusals and 206 credit-stalled slots with acknowledging hosts (`top_skew_ci`), 12,329 and 2,792 with child 7 late (`top_skew_lag_ci`) (final design); `top_skew_lag_drain_ci` stops at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
