@@ -274,11 +274,38 @@ module kin_egress_port
 
   a_header_behind_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push[VC_RESULT] && payload_header |-> !fifo_valid[VC_RESULT]);
+      i_push[VC_RESULT] && i_beat[VC_RESULT].header && !i_beat[VC_RESULT].last |->
+      !fifo_valid[VC_RESULT]);
 
+  // Result packet on the bus, from its header sent to its last beat sent
+  logic bus_result_open_r;
+  logic bus_result_open_nxt;
+  logic result_offered;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_link_ready) begin
+      bus_result_open_r <= 1'b0;
+    end else begin
+      bus_result_open_r <= bus_result_open_nxt;
+    end
+  end
+
+  always_comb begin
+    bus_result_open_nxt = bus_result_open_r;
+    if (o_tx_tvalid && i_tx_tready && o_tx_tuser.vc == 1'(VC_RESULT)) begin
+      bus_result_open_nxt = !o_tx_tlast;
+    end
+  end
+
+  assign result_offered = (fifo_valid[VC_RESULT] || i_push[VC_RESULT]) &&
+      (credit_r[VC_RESULT] != '0) && i_link_ready && i_enable;
+
+  // Inside the packet the next beat loaded is a result beat whenever the
+  // result channel has one and a credit
   a_result_keeps_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_open && eligible[VC_RESULT] && out_free |-> load && load_vc == 1'(VC_RESULT));
+      bus_result_open_nxt && result_offered && (!tvalid_r || o_tx_tvalid && i_tx_tready) |=>
+      tvalid_r && out_r.tuser.vc == 1'(VC_RESULT));
 `endif
 
 endmodule
