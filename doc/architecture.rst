@@ -1031,7 +1031,8 @@ header to the load of its last beat, the result channel is loaded whenever it ha
 contribution channel only in the other cycles, because a contribution beat inside a round's packet would stop
 the round on all of its ports. The packet's open flag is the register per channel that also drops the rest of
 a packet cut by a link drop. Between result packets the channels alternate, and a waiting contribution takes
-the beat that follows a result packet's last beat.
+the beat that follows a result packet's last beat. The port asserts the rule on the packet as it is seen on
+the bus (``a_result_keeps_port``).
 
 That beat leaves the next round's header in the port's result FIFO, which then stays one beat behind the lane
 for the whole round. A second contribution beat at the end of the round would fill the FIFO one cycle into the
@@ -1041,12 +1042,18 @@ not-full flag. The lane holds the following round's header for one cycle while t
 then runs without a gap. The ready is decoded from the lane's output register and the FIFO's count, so that no
 path runs through the push. The port asserts the rule (``a_header_behind_empty``).
 
-``make synth SYN_TOP=kin_egress_port`` gives the port a worst setup slack of 631 ps at 480 MHz. ``make test
-TESTS=egress_result_hold`` (unit) sends 48 multicasts of 4 to 16 beats, each to a port that is sending a
-32-beat send-up and to at least one other port, and then 48 runs of 4 such multicasts back to back. It fails on
-an idle cycle or a contribution beat inside any result packet, and on more idle cycles between rounds on any
-port than the send-up beats sent between them. In the 192 back-to-back rounds the send-up sent 144 beats
-between rounds.
+``make synth SYN_TOP=kin_egress_port`` gives the port a worst setup slack of 631 ps at 480 MHz. In the whole
+block the header flag of the result lane's output register reaches all eight ports, and their result readies
+return into the lane's take. ``make synth SYN_TOP=kin_egress SYN_CROSS="g_port*.port_ready?1?"`` gives the
+worst path through those readies 667 ps of slack, from a port's result FIFO count to the lane's result-beat
+ready into the bank (21 levels, 12 of them buffers). The worst path of the block has 168 ps of slack and runs
+from the job input into the emit FIFO of lane 0.
+
+``make test TESTS=egress_result_hold`` (unit) sends 48 multicasts of 4 to 16 beats, each to a port that is
+sending a 32-beat send-up and to at least one other port, and then 48 runs of 4 such multicasts back to back.
+It fails on an idle cycle or a contribution beat inside any result packet, and on more idle cycles between
+rounds on any port than the send-up beats sent between them. In the 192 back-to-back rounds the send-up sent
+144 beats between rounds.
 
 The emit stage loads a round's header into the lane's output register and holds it there until the bank
 offers the round's first result beat. The header is pushed to the ports in the cycle that beat is loaded
@@ -1091,8 +1098,8 @@ job, and six jobs cover a read latency of up to 8 cycles from the request taken 
 against 2 cycles in the bank's read lane when its head table is free. ``make test TESTS=egress_back_to_back``
 (unit) sends 400 eight-child jobs and 120 jobs of 9 to 32 children back to back, with chunks of 1 to 32 beats
 and runs of one-beat chunks, at read latencies of 5 and 8 cycles, as with a busy head table. After the first job no port and no cycle of
-the result lane is idle. With the emit FIFO of 4 jobs of the previous revision the 8-cycle case left 213 idle
-cycles inside packets on every port. The test lets a bank take 8 requests ahead of its reads, as the read lane
+the result lane is idle. A trial with an emit FIFO of 4 jobs left 213 idle cycles inside packets on every
+port in the 8-cycle case. The test lets a bank take 8 requests ahead of its reads, as the read lane
 does with 4 requests queued and 4 looked up. While the head table holds the lookups back the lane takes only 4,
 and a trial of the test with 4 left 25 idle cycles inside packets over 30 seeds at 8 cycles of latency, and
 none at 7.
@@ -1108,11 +1115,11 @@ With no credit on the port, the port FIFO of 2 beats and the lane's output regis
 three notices are done and the lane waits behind the fourth. With ``tready`` low the port's output register
 holds a fourth header. The lane asserts that a notice takes one port and one beat (``a_notice_one_port``).
 
-A notice takes one cycle of the lane, where a one-beat result takes two. A FIFO of 2 started jobs supplies
-one job per two cycles through the two-cycle context lookup, so a run of notices left the lane idle and drew
-down the lead of the result reads behind it. With 3 jobs the lookup keeps up. The lead of the reads is the
-sending time of the jobs ahead in the emit FIFO, so a notice there, worth one cycle, stood in the place of a
-result worth two or more. The emit FIFO therefore counts only reading jobs against its 6, and a notice takes
+A notice takes one cycle of the lane, where a one-beat result takes two. A FIFO of 2 started jobs would
+supply one job per two cycles through the two-cycle context lookup, so a run of notices would leave the lane
+idle and draw down the lead of the result reads behind it. With 3 jobs the lookup keeps up. The lead of the
+reads is the sending time of the jobs ahead in the emit FIFO, and a notice there, worth one cycle, would
+stand in the place of a result worth two or more. The emit FIFO therefore counts only reading jobs against its 6, and a notice takes
 one of the 4 places beyond them. ``egress_back_to_back`` puts a notice after about 30 percent of 200
 back-to-back eight-child results at a read latency of 5 cycles, and ``egress_notice_slow_read`` does the same
 at 8 cycles. In both the result lane shows no idle cycle, so each notice costs its own beat slot and no more
@@ -1202,10 +1209,10 @@ behind a stalled port, and of an acknowledgement up pushed in the cancel cycle, 
 The tracker's job queue marks its jobs at the edge after a cancel, so a job loaded into its output register in
 the cancel cycle reaches the lane one cycle after the cancel. A running or ended slot that a group cancel finds
 not yet absorbed therefore still absorbs its tracker job in the next cycle, as listed above. An ended slot
-waits that cycle before it is freed.
-``egress_cancel_handover`` sends the tracker's job one cycle after its group's cancel, for send-ups and
-multicasts that have sent their header or their whole packet, and requires one packet and one done for each.
-Before this, the ended slots let the job send its packet a second time.
+waits that cycle before it is freed, because a job that finds no slot is queued and would send its packet a
+second time. ``egress_cancel_handover`` sends the tracker's job one cycle after its group's cancel, for
+send-ups and multicasts that have sent their header or their whole packet, and requires one packet and one
+done for each.
 
 9.3 Served report timing
 ------------------------
