@@ -1399,7 +1399,7 @@ kin_sequencer           956,200    23      122,245     +144     n/m      0      
 kin_datapath            598,573    0       72,679      +607     n/m      0        ``SYN_FLAGS=-GBEAT_W=256``, 32 lanes
 kin_gct                 40,706     160     49,928      +807     n/m      0
 kin_csr                 51,830     0       6,816       +877     n/m      0
-kin_egress              330,630    0       46,584      +374     n/m      0        ``SYN_STAGES`` in the text
+kin_egress              342,975    0       48,680      +168     +612     0        Result channel keeps the port
 kin_bound_ingress_xbar  731,630    512     153,271     +279     +993     0        Eight ports and one bank's block
 kin_bound_alloc_track   494,298    512     206,013     -461     +518     1,139    Chunk charges, see 11.7
 ======================  =========  ======  ==========  =======  =======  =======  =====================================
@@ -1430,7 +1430,7 @@ kin_sequencer           Input ``i_dp_tag``                             Combiner 
 kin_datapath            Level 2 operator, classify stage register      Same operator, add stage register   +607        36 (15)
 kin_gct                 Command copy's read row register               Context RAM write data, copy 0      +807        28 (15)
 kin_csr                 Input ``i_error``                              Error log entry register            +877        13 (6)
-kin_egress              Input ``i_cancel_valid``                       Output ``o_ctx_group``              +374        12 (5)
+kin_egress              Input ``i_job``                                Lane 0 emit FIFO entry              +168        34 (18)
 ======================  =============================================  ==================================  ==========  ==========
 
 The bank failed by 1,189 ps at 5,049 endpoints before the changes of section 7.3. Its worst path ran from the
@@ -1542,19 +1542,14 @@ of a port's contribution FIFO, and they have 885 ps from register to register.
 
 The replicator lane gives its result-beat ready from its own state, without the bank's valid, and any cancel
 holds the head of its job queue for a cycle, so that the cancel's entry compare no longer reaches the context
-lookup output. The row is the run with the emit FIFO of 6 jobs (section 9), which took 556 s. Its worst path
-is the one path from an input to an output that is left, from ``i_cancel_valid`` through the queue head's start
-to ``o_ctx_group``, with 374 ps of slack with the port budgets. The cancel now leaves the chunk control block
-from a register, so this path starts at a register. From register to register the block has 670 ps to spare,
-on a path from the emit FIFO of lane 0 through the end of its job and the choice of the done pulse to the job
-queue's cancel marks. The run was made with ``SYN_STAGES="g_port*.u_port/o_tx_t*"``, and the worst path into
-the egress ports' output registers, which the bypass of section 9 writes straight from the replicator lane,
-arrives at 1,059 ps (964 ps of slack). The run before, with an emit FIFO of 4 jobs, had 323,899 cells and
-385 ps of slack on a path from the tracker's job through the prepared jobs' absorb check into the emit FIFO,
-and the same input-to-output path with 397 ps of slack in a report from inputs to outputs.
+lookup output. The row is the run of the block with the result channel's port hold of section 9, made with
+``SYN_MEMORY=6000 SYN_CORES=2``, which took 761 s. Its worst path runs from the job input through lane 0's
+prepared jobs into the emit FIFO. Each port's result ready depends on the lane's output beat, and the lane's
+take depends on the eight readies, so ``make synth SYN_TOP=kin_egress SYN_CROSS='g_port*.port_ready?1?'``
+reports the worst path through those readies, from a port's result FIFO count to ``o_rbeat_ready``, with
+667 ps of slack (21 levels, 12 of them buffers).
 
-The replicator and its lane were run on their own on commit e30be22 with reset timed, and ``kin_egress`` was
-not run again. The replicator with its two lanes meets by 229 ps, on a path from ``i_arm_entry`` through lane
+The replicator and its lane were run on their own on commit e30be22 with reset timed. The replicator with its two lanes meets by 229 ps, on a path from ``i_arm_entry`` through lane
 1's prepared jobs (``u_prep``) into its emit FIFO (32 levels, 17 of them buffers), and by 697 ps from register
 to register, from lane 1's emit FIFO into the state of its prepared jobs. The run took 330 s, 126 s of them in
 the flow at a peak of 685 MB. A lane alone meets by 227 ps as the contribution lane, on a path from the job
