@@ -789,8 +789,9 @@ pnr-gate:
 # successive commits take successive rows. The copies compile their C++ at
 # MUTANT_OPT_FAST, because a mutant's build is most of its time and its run
 # is short. The optimization level of the C++ does not change the simulated
-# logic.
-MUTANT_UNITS    ?= common ingress track store reduce egress csr
+# logic. The rows of unit top are run against top-level tests, so each copy
+# takes a full-size build, and CI leaves them out.
+MUTANT_UNITS    ?= common ingress track store reduce egress csr top
 MUTANT_JOBS     ?= 3
 MUTANT_TIMEOUT  ?= 2400
 MUTANT_OPT_FAST ?= -O0

@@ -820,7 +820,8 @@ flattened.
 of the same make. A survivor without a waiver, a build error or a time-out fails it. ``MUTANT_SAMPLE=N`` runs N
 consecutive rows of each unit instead of all, from a row set by the commit (``MUTANT_SEED``), so that
 successive commits take successive rows, and the rows taken are printed. CI takes one row of each of its six
-units (``CI_MUTANT_SAMPLE``, ``CI_MUTANT_UNITS``), and ``make mutants`` alone runs the whole table. Mutant
+units (``CI_MUTANT_SAMPLE``, ``CI_MUTANT_UNITS``), and ``make mutants`` alone runs the whole table. The rows
+of unit top are run against top-level tests, so each copy takes a full-size build, and CI leaves them out. Mutant
 copies compile their C++ at -O0 (``MUTANT_OPT_FAST``) for the top-level testbench as well, because a mutant's
 build is most of its cost, and their unit builds have the options of the unmutated builds. For the chunk
 control testbench -O0 took the build from 205 to 141 CPU seconds and the run of ``track_random`` from 0.5 to

@@ -51,9 +51,10 @@ make ci
 `.ci/run` installs the Debian and Python packages it needs and then runs that command. It needs the tools of
 the rtl-flow image: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Yices and Bitwuzla.
 `make ci` runs the checks of `make lint elab test formal coverage` and one mutant row of each unit but the
-reduction block. The engine's full-size build and the top-level tests start first, and the other checks run
-beside them, the longest first. Each unit testbench is built once, with line coverage and the bound
-properties of `make formal`. A build is kept while its inputs are unchanged since it last passed.
+reduction block and the rows of unit top, which are run against top-level tests. The engine's full-size
+build and the top-level tests start first, and the other checks run beside them, the longest first. Each unit
+testbench is built once, with line coverage and the bound properties of `make formal`. A build is kept
+while its inputs are unchanged since it last passed.
 
 | Target | What it runs |
 | --- | --- |
@@ -105,7 +106,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Store acceptance, eight ports at full rate, random bank per packet | 98.6% of beats | at least 95% | `make test TESTS=store_traffic` (unit) |
 | Chunk control and slot allocator unit tests | every `track_*` test and the four allocator tests pass (final design) | every test passes | `make test TESTS="track_* ingress_slot_alloc*"` (unit) |
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
-| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
+| Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`, m117 (row reader ranked above begun result lanes) by `top_result_length_load` and m118 (result paced after one beat) by `store_bank_long`, which `top_result_length_load` does not catch; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +96 ps with the result read grant order, an egress port +631 ps with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
