@@ -488,8 +488,10 @@ one access per cycle, data and link together.
 Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made
 in the cycle it arrives. To follow a chain at one access per cycle, the quarter of the next beat is reserved
 one cycle ahead from the known slot or from the rotation guess, so the link RAM output only drives the
-reserved quarter's address. A guess that proves wrong costs one cycle. The reservations are granted in the
-order below, and each requester takes its quarter only when no requester above it has taken the same one.
+reserved quarter's address. A guess that proves wrong costs one cycle, and a lane whose guess for its last
+beat fails still ranks as begun. The reservations are granted in the
+order below, and each requester takes its quarter only when no requester above it wants the same one, so a
+requester refused by one above still keeps its quarter from those below.
 
 ========  ==========================================  ====================================================
 Priority  Requester                                   Note
@@ -504,8 +506,8 @@ Priority  Requester                                   Note
                                                       output FIFO
 5         Payload write held back by a reservation    Its quarter again in the next cycle
 6         Row reader
-7         Result read lane before its beat 0          The two lanes alternate. Also kept out of the
-                                                      quarter just before a held write's quarter
+7         Result read lane before its beat 0          The two lanes alternate every cycle. Also kept out
+                                                      of the quarter just before a held write's quarter
 8         Landing of a parent's result
 9         Free walker
 ========  ==========================================  ====================================================
@@ -675,12 +677,13 @@ or at the write-back queue, and none is asserted.
 ==========================================  ==========================================================================
 Case                                        How the read catches up or misses
 ==========================================  ==========================================================================
-Write delayed twice after the read begins   The write-back queue holds the direct result while its head waits for
+Write delayed three times during its read   The write-back queue holds the direct result while its head waits for
                                             another bank, a row of the chunk loses its quarter in another bank, or a
                                             combined beat comes between two direct beats. A first such delay leaves a
                                             lead of four, where the next beat meets the read lane's own quarter, or a
                                             quarter the row reader holds, and is buffered, leaving a lead of two. A
-                                            second delay leaves the read one beat short. Delays of the same kinds
+                                            second delay leaves a lead of one, which a buffered write still meets,
+                                            and a third leaves the read one beat short. Delays of the same kinds
                                             before the result is paced only put off the start of its read
 Slot from another quarter's pool            The allocator took the slot of a later beat from another quarter because
                                             the preferred pool was empty. The read's rotation guess fails and costs a

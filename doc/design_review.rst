@@ -258,14 +258,14 @@ overview (Khoper-INA, Known issues).
 ID      Failing case                                    Severity  Fix or reason for none                              Covered by
 ======  ==============================================  ========  ==================================================  ============================
 RR-1    A direct result paced by four writes in         serious   None. Each delay of the write after it is paced     Not yet.
-        consecutive cycles is then delayed twice by               would need a bound in the sequencer's write-back    top_result_length_checked
-        one cycle (two beats of a 32-child result in              queue, in the other banks' row reads and in the     fails on it (listed)
-        the write-back queue, or two refused row                  combined path. The cases that remain are listed in
-        reads). The first delay gives a lead of 4,                Khoper-INA Microarchitecture, section 7.4.
-        where the write meets its own read's quarter
-        and is buffered (lead 2). The second gives
-        lead 1, and the read is held inside the
-        packet.
+        consecutive cycles is then delayed three times            would need a bound in the sequencer's write-back    top_result_length_checked
+        by one cycle (beats of a 32-child result in               queue, in the other banks' row reads and in the     fails on it (listed)
+        the write-back queue, or refused row reads).              combined path. The cases that remain are listed in
+        The first delay gives a lead of 4, where the              Khoper-INA Microarchitecture, section 7.4.
+        write meets its own read's quarter and is
+        buffered (lead 2). The second gives lead 1,
+        which a buffered write still meets, and the
+        third holds the read inside the packet.
 RR-2    A begun lane that pauses on its own ports       serious   A begun lane that is not reading in this cycle and  a_begun_granted in every
         takes the buffered result write's quarter at              holds three beats in its output FIFO ranks below    test (no directed test)
         each resume. After one give-way, two resumes              the buffered result write and the other begun

@@ -252,12 +252,13 @@ module kin_bank
   // and after a buffered result write, because it has beats in hand. The
   // buffered write comes next, so that a read running behind it keeps its lead,
   // then a payload write held back by a reservation, the row reader, the result
-  // lanes before beat 0, the landing and the walker. The two result lanes
-  // otherwise swap priority every cycle. A lane before beat 0 also keeps out of
-  // the quarter just before a held write's, so that its beat 1 does not meet it.
+  // lanes before beat 0, the landing and the walker. Two begun lanes otherwise
+  // swap priority every cycle. Two lanes before beat 0 always do, so that a lane
+  // streaming one-beat results cannot hold off the other's beat 0. A lane before beat 0 also keeps out of the
+  // quarter just before a held write's, so that its beat 1 does not meet it.
   // Each requester is refused when one above it wants the same quarter. A
-  // requester above that is refused leaves its quarter to one further up, so the
-  // wants stand in for the grants and no grant waits on another.
+  // requester above that is refused still keeps the quarter from those below,
+  // so the wants stand in for the grants and no grant waits on another.
   logic                              lane0_first;
   logic [         1:0]               resume;
   logic [ READERS-1:0][QUARTERS-1:0] want;
@@ -315,12 +316,12 @@ module kin_bank
     if (reader_begun[READER_RES0]) begin
       above_lane[0] = urgent | (lane0_first ? '0 : begun1) | (resume[0] ? want_rbuf : '0);
     end else begin
-      above_lane[0] = above_lanes | (lane0_first ? '0 : early1);
+      above_lane[0] = above_lanes | (lane_priority_r ? early1 : '0);
     end
     if (reader_begun[READER_RES1]) begin
       above_lane[1] = urgent | (lane0_first ? begun0 : '0) | (resume[1] ? want_rbuf : '0);
     end else begin
-      above_lane[1] = above_lanes | (lane0_first ? early0 : '0);
+      above_lane[1] = above_lanes | (lane_priority_r ? '0 : early0);
     end
 
     plan_grant              = '0;
@@ -345,7 +346,7 @@ module kin_bank
   // ---------------------------------------------------------------------------
   // Payload writes are decided a cycle ahead and made from registers. The
   // decision sees only registered state, and a write that meets a reservation
-  // waits a cycle.
+  // is held until its quarter is free, at most four cycles.
   logic [QUARTERS-1:0]                reserved;
   logic [QUARTERS-1:0]                written;
   logic [         1:0][QUARTER_W-1:0] lane_quarter;
@@ -377,8 +378,8 @@ module kin_bank
   assign lane_quarter[0] = quarter_of(lane_slot[0]);
   assign lane_quarter[1] = quarter_of(lane_slot[1]);
 
-  // A held write goes next cycle, so new writes keep out of its quarter. They
-  // also keep out of the quarter that the buffered result write asks for,
+  // A held write goes as soon as its quarter is free, so new writes keep out
+  // of its quarter. They also keep out of the quarter that the buffered result write asks for,
   // which is known from registers. A payload write stalled there instead
   // would take the quarter from the result's next beat when both beats share
   // a quarter.

@@ -155,7 +155,7 @@ module kin_bank_read
   assign o_free_slot = target_slot;
   assign o_done = issue && final_read;
   assign o_idle = !active_r;
-  assign o_begun = active_r && (beat_r != '0 || reserved_r) && !(final_read && reserved_r);
+  assign o_begun = active_r && (beat_r != '0 || reserved_r) && !(final_read && issue);
   assign o_in_hand = (occupancy_r >= OCC_W'(DEPTH - 1));
   assign o_plan_beat = beat_r;
   assign o_can_load = !active_r || (issue && final_read);
