@@ -1365,13 +1365,13 @@ timed (section 11.1) and ``SYN_MEMORY=6000 SYN_CORES=2``. The rows of ``kin_chun
 ``kin_replicator`` were measured with the same options on the RTL of this revision, with the owed sweep of
 section 6, the eight contribution landing registers of section 4 and the read lane of section 7.4. The row of
 ``kin_bank`` was measured again with the grant order of section 7.1 and the paced start of section 7.4. It
-meets 480 MHz by 96 ps, on a path from the result read request input through the head table's row compare to
-the output ``o_landed_valid``. The commit queue pops on the table's clear signal, which is its grant without
+meets 480 MHz by 73 ps, on a path from the result buffer's head register through the quarter grant and a
+lane's issue to that lane's output FIFO occupancy (48 levels, 9 of them buffers). The path from the result
+read request input through the head table's row compare to the output ``o_landed_valid`` has 105 ps of
+slack. The commit queue pops on the table's clear signal, which is its grant without
 its own request, so the landed event does not wait for the commit's own request to pass the table's
 arbitration. Without it the bank missed by 46 ps at that output alone, on a path from a walker register
-through the credit merge, the commit's request and the arbitration (38 levels, 15 of them buffers). The same
-path had +12 ps before the grant order changed, although none of its logic did. The path from a link macro
-through the read lane's plan and grant to the lane's output FIFO occupancy has +325 ps. The row
+through the credit merge, the commit's request and the arbitration (38 levels, 15 of them buffers). The row
 of ``kin_xbar_bank`` was also measured with reset timed. The row of ``kin_bound_ingress_xbar`` was measured on
 the RTL of commit 3fc7634 with the same options. The row of ``kin_scheduler`` was measured with reset timed
 and ``SYN_CORES=2`` on the RTL of the early descriptor read of section 8. The row of
@@ -1395,7 +1395,7 @@ kin_lane_op (narrow)    2,695      0       327         +534     n/m      0      
 kin_lane_op (FP8)       2,567      0       309         +540     n/m      0        ``SYN_FLAGS=-GFORMATS=24``
 kin_lane_op (narrow)    2,145      0       259         +481     n/m      0        Widened, ``-GFORMATS=30 -GWIDENED=1``
 kin_lane_op (FP8)       1,668      0       205         +758     n/m      0        Widened, ``-GFORMATS=24 -GWIDENED=1``
-kin_bank                234,382    56      85,373      +96      +458     0        Begun result lanes first, see 7.1
+kin_bank                233,449    56      85,433      +73      +460     0        Begun result lanes first, see 7.1
 kin_xbar_bank           179,632    96      31,028      +98      +460     0        One bank's crossbar block, ``BANK=0``
 kin_scheduler           252,448    128     67,690      +235     +521     0        Early descriptor read, see the text
 kin_sequencer           956,200    23      122,245     +144     n/m      0        Write-back queue in macros
@@ -1426,7 +1426,7 @@ kin_lane_op (narrow)    Input ``i_b``                                  Classify 
 kin_lane_op (FP8)       Input ``i_b``                                  Classify stage register             +540        22 (7)
 kin_lane_op (narrow)    Input ``i_a``, widened                         Classify stage register             +481        24 (5)
 kin_lane_op (FP8)       Input ``i_b``, widened                         Classify stage register             +758        16 (4)
-kin_bank                Input ``i_rread_req`` (result read request)    Output ``o_landed_valid``           +96         19 (7)
+kin_bank                ``rbuf_head_r`` (result buffer head)           Lane 0 output FIFO occupancy        +73         48 (9)
 kin_xbar_bank           Input ``i_upper`` (rotating priority)          Output ``o_grant`` (stream ready)   +98         19 (8)
 kin_scheduler           Input ``i_hold``                               Output ``o_issue``                  +235        17 (8)
 kin_sequencer           Input ``i_dp_tag``                             Combiner operator, classify stage   +144        36 (14)

@@ -110,7 +110,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`, m117 (row reader ranked above begun result lanes) by `top_result_length_load` and m118 (result paced after one beat) by `store_bank_long`, which `top_result_length_load` does not catch; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +96 ps with the result read grant order, an egress port +631 ps and the whole egress block +168 ps (+667 ps through the ports' result readies) with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
+| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +73 ps with the result read grant order, an egress port +631 ps and the whole egress block +168 ps (+667 ps through the ports' result readies) with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
 | `.ci/run` on a clean clone | 2,148 s on the final design: the engine build and top-level tests took 2,137 s (a 934 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,567 s | within 30 minutes | `bash .ci/run` |
 
@@ -169,7 +169,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   beat 9 was written one cycle after its read needed it.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
-  Each block meets 480 MHz against its port budgets (the bank +96 ps, the replicator +196 ps, the ingress port
+  Each block meets 480 MHz against its port budgets (the bank +73 ps, the replicator +196 ps, the ingress port
   +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
   the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
   after that compare was added.
