@@ -379,10 +379,10 @@ module kin_bank
   assign lane_quarter[1] = quarter_of(lane_slot[1]);
 
   // A held write goes as soon as its quarter is free, so new writes keep out
-  // of its quarter. They also keep out of the quarter that the buffered result write asks for,
-  // which is known from registers. A payload write stalled there instead
-  // would take the quarter from the result's next beat when both beats share
-  // a quarter.
+  // of its quarter. They also keep out of the quarter that the buffered result
+  // write asks for, which is known from registers. A payload write stalled
+  // there instead would take the quarter from the result's next beat when both
+  // beats share a quarter.
   logic [QUARTERS-1:0] kept;
 
   always_comb begin
