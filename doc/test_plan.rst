@@ -1397,8 +1397,10 @@ The order of last beats, which the other tests use, let a retransmission whose h
 result be decided before that result, so that its replay was not expected. A received packet is taken only
 once its last beat has left the FIFO and the log has been read at least 32 cycles after its header left,
 and every later event waits for it and for the headers of packets still being sent. A header can be decided
-before it leaves the FIFO, so a sent packet that nothing expects yet is put back once by 40 cycles. The test
-takes it that the engine logs every decision within 32 cycles of the header leaving the FIFO.
+before it leaves the FIFO, so a sent packet that nothing expects yet is put back once by 40 cycles, or until
+a header decided in the meantime makes the model expect it. An acknowledgement goes after the packet that
+caused it. The test takes it that the engine logs every decision within 32 cycles of the header leaving the
+FIFO.
 
 A retransmission of a chunk whose partial the model holds also waits until 40 cycles after its header has
 left the FIFO and until every upward packet of the chunk that began by then has arrived. The model takes an

@@ -1378,9 +1378,16 @@ endfunction
 // acknowledgement that a child sent for such a packet can reach its decision
 // within the hold, so it goes after the packet that caused it, which the
 // model must see first to expect it.
+//
+// The hold ends as soon as a header decided meanwhile makes the model expect
+// the packet. Kept to its full length, it would also hold back the replies,
+// and a later packet from the same FIFO could then be decided ahead of them.
 function automatic longint st_event_key(input int i);
   longint key;
-  if (st_event_out[i]) return st_events[i].first_cycle + st_event_delay[i];
+  if (st_event_out[i]) begin
+    if (st_event_delay[i] != 0 && model.is_expected(st_events[i])) return st_events[i].first_cycle;
+    return st_events[i].first_cycle + st_event_delay[i];
+  end
   key = (st_events[i].header_exit < 0) ? cycle : st_events[i].header_exit;
   if (st_event_cause[i] != null) begin
     foreach (st_events[j]) begin
