@@ -170,14 +170,15 @@ Failing tests are listed with the kind of their failure, the failure line they m
   the packet on its port. The seeds other than the CI seeds were not traced. Raising the pace threshold from
   four beats to five removes the CI seed's long packet but makes `top_latency_phases` reach 49 cycles against
   48.
-* Two result read lanes before their beat 0 go in the order of the lane that read in the cycle before, so a
-  lane that streams one-beat results can hold off the other lane's beat 0 for as long as its heads fall in
-  the quarter the other waits for. A lane whose rotation guess for its last beat fails drops to the rank of a
-  lane before beat 0, below the row reader, inside its packet. Both were found by reading the bank. A change
-  that alternates the two lanes and keeps such a lane begun passed every other CI test, but `top_stress_2`
-  then stopped at an acknowledgement that the reference model called stale and the engine took, not traced,
-  so the change was not taken. A requester refused by one above it still keeps its quarter from those below,
-  so the landing or the walker can be refused a quarter that no one takes.
+* The stress scoreboard orders a sent packet that nothing expects yet 40 cycles after its first beat. Once
+  the model expects it, it goes back to its first-beat place, but a packet that is never expected can still
+  put an acknowledgement it caused behind a later packet of the same receive FIFO. The reference model gives
+  the old entry's outcome as an alternative to a contribution of chunk s - 4 decided before its release
+  reaches the lane, but not to an acknowledgement, result or notice of that chunk, which it predicts as
+  certainly stale. Both were found by reading and not seen failing.
+* A requester of the bank's quarter grant that is refused by one above it still keeps its quarter from those
+  below, so the landing or the walker can be refused a quarter that no one takes (found by reading, a loss of
+  store throughput only).
 * The bank unit tests never hold a payload write for more than one cycle, never refuse a begun or resuming
   lane and never fail a rotation guess (counted with a probe copy of the bank), so `a_urgent_written`, the
   four-cycle case of `a_stall_bounded` and the exceptions of `a_begun_granted` are reached only in top-level
