@@ -97,10 +97,10 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 5 pass on the final design: `top_stress_1` to `top_stress_4`; `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
-| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine (`top_result_length`); among sixteen eight-child groups at full rate 2,487 of 2,488 packets, one shorter packet taking B + 2 (`top_result_length_checked`), and at seeds 2001 to 2012 no long packet at 5 seeds and 8 to 32 long packets at 7, up to 5 cycles above B + 1; every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`), also at seeds 2001 to 2012; every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`), and at seeds 2001 to 2012 1 to 8 long packets at 3 seeds (2006, 2007, 2009), up to 2 cycles above (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_checked top_result_length_load top_result_length_mix top_result_length_mix_3"`; another seed by `top_result_length_checked_SEED=<seed>` and likewise |
+| Result packet length | B + 1 cycles for 1, 3, 8, 9, 16 and 32 children and 1, 2, 8 and 32 payload beats on an idle engine (`top_result_length`); among sixteen eight-child groups at full rate 2,487 of 2,488 packets, one shorter packet taking B + 2 (`top_result_length_checked`), and at seeds 2001 to 2012 no long packet at 5 seeds and long packets at 7, the worst 1 to 5 cycles above B + 1; every one of 354 packets among four loaded groups of 8, 3, 16 and 32 children (`top_result_length_load`), also at seeds 2001 to 2012; every one of about 1,420 packets among root and non-root groups of 1, 2, 9 and 32 children with send-ups on the same ports, at seeds 199 and 3 (`top_result_length_mix`, `top_result_length_mix_3`), and at seeds 2001 to 2012 1 to 8 long packets at 3 seeds (2006, 2007, 2009), up to 2 cycles above (final design) | B + 1 cycles | `make test TESTS="top_result_length top_result_length_checked top_result_length_load top_result_length_mix top_result_length_mix_3"`; another seed by `top_result_length_checked_SEED=<seed>` and likewise |
 | Parent's result 0 to 8 cycles after the partial's last beat | 162 of 162 answers taken, multicast and acknowledged, with 1- and 32-beat partials of three chunks sent back to back (final design) | every answer taken | `make test TESTS=top_result_prompt` |
 | Datapath and combiner against softfloat and ml-dtypes vectors | bit-exact, 3,825 datapath cases | bit-exact | `make test TESTS="datapath datapath_combiner"` (unit) |
-| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92%, 91.74%, 91.33%, 90.70% and 92.37% at seeds 1, 3, 4, 7 and 8 with at most 134 refusals, and 77.29%, 73.94% and 73.50% at seeds 2, 5 and 6 with 8,417 to 9,712 refusals, run directly on the final design, every started chunk answered at each seed (at seed 2 54,955 cycles after the window) | at least 95% | `make test TESTS=top_throughput_ci` |
+| Throughput, 64 eight-child groups, acknowledging hosts, 20,000 cycles | 84.22% of beat slots at the CI seed, with 768 refusals for space (final design); 90.92%, 91.74%, 91.33%, 90.70% and 92.37% at seeds 1, 3, 4, 7 and 8 with at most 134 refusals, and 77.29%, 73.94% and 73.50% at seeds 2, 5 and 6 with 8,417 to 9,712 refusals, run directly as `make test TESTS=top_throughput_ci top_throughput_ci_SEED=<seed>` runs them, on the design before the result lanes before beat 0 alternated every cycle, every started chunk answered at each seed (at seed 2 54,955 cycles after the window) | at least 95% | `make test TESTS=top_throughput_ci` |
 | Throughput, 16 groups of 32 children, 20,000 cycles, drain after it | 45.34% of beat slots in the window with acknowledging hosts (`top_throughput32_ci`); without acknowledgements 20,924 refusals for space and every one of 117 started chunks answered 81,627 cycles after the window (`top_throughput32_drain_ci`) (final design) | at least 75% | `make test TESTS="top_throughput32_ci top_throughput32_drain_ci"` |
 | Skew of 0 to 800 cycles per child, and child 7 of every group 800 cycles late | 23,260 refusals for space and no credit-stalled slot without acknowledgements (`top_skew_drain_ci`); 12,151 refusals and 206 credit-stalled slots with acknowledging hosts (`top_skew_ci`), 12,329 and 2,792 with child 7 late (`top_skew_lag_ci`) (final design); `top_skew_lag_drain_ci` stops at a retry notice the model requires (listed) | no credit stall, no refusal for space | `make test TESTS="top_skew_ci top_skew_drain_ci top_skew_lag_drain_ci top_skew_lag_ci"` |
 | Back-to-back one-beat chunks | 0.12 chunks per cycle (final design); 0.16 over 200,000 cycles on the measurement hosts of an earlier design | 0.25 chunks per cycle | `make test TESTS=top_one_beat_rate_ci`, `make measure` |
@@ -165,7 +165,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   its fourth cycle, and the row of a one-child chunk starved in its result's own bank by the requesters ranked
   above the row reader. None is asserted. `top_result_length_checked` shows one packet of 2,488 taking B + 2
   at its CI seed, traced to the first case, and long packets in whole eight-child rounds at 7 of the seeds 2001
-  to 2012 (8 to 32 packets, up to 5 cycles above B + 1). `top_result_length_mix` shows 1 to 8 long packets at
+  to 2012 (up to 5 cycles above B + 1). `top_result_length_mix` shows 1 to 8 long packets at
   3 of those seeds, up to 2 cycles above, one of them a one-child round with two contribution beats inside
   the packet on its port. The seeds other than the CI seeds were not traced. Raising the pace threshold from
   four beats to five removes the CI seed's long packet but makes `top_latency_phases` reach 49 cycles against
