@@ -253,9 +253,10 @@ module kin_bank
   // buffered write comes next, so that a read running behind it keeps its lead,
   // then a payload write held back by a reservation, the row reader, the result
   // lanes before beat 0, the landing and the walker. Two begun lanes otherwise
-  // swap priority every cycle. Two lanes before beat 0 always do, so that a lane
-  // streaming one-beat results cannot hold off the other's beat 0. A lane before beat 0 also keeps out of the
-  // quarter just before a held write's, so that its beat 1 does not meet it.
+  // swap priority every cycle. Two lanes before beat 0 always do, so that a
+  // lane streaming one-beat results cannot hold off the other's beat 0. A lane
+  // before beat 0 also keeps out of the quarter just before a held write's, so
+  // that its beat 1 does not meet it.
   // Each requester is refused when one above it wants the same quarter. A
   // requester above that is refused still keeps the quarter from those below,
   // so the wants stand in for the grants and no grant waits on another.
