@@ -159,8 +159,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
   charges stay within 256 slots, well below the shared slots. `top_stress_refuse` runs the same traffic with
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
-* A result packet can still take more than B + 1 cycles in four cases the bank cannot foresee, listed in the
-  operand store section of the microarchitecture (Khoper-INA Microarchitecture, section 7.4): a paced write
+* A result packet can still take more than B + 1 cycles in four cases the bank cannot foresee, listed in
+  Khoper-INA Microarchitecture, section 7.4: a paced write
   delayed three times after its read began, a slot taken from another quarter's pool, a held payload write on
   its fourth cycle, and the row of a one-child chunk starved in its result's own bank by the requesters ranked
   above the row reader. None is asserted. `top_result_length_checked` shows one packet of 2,488 taking B + 2
@@ -181,8 +181,9 @@ Failing tests are listed with the kind of their failure, the failure line they m
   store throughput only).
 * The bank unit tests never hold a payload write for more than one cycle, never refuse a begun or resuming
   lane and never fail a rotation guess (counted with a probe copy of the bank), so `a_urgent_written`, the
-  four-cycle case of `a_stall_bounded` and the exceptions of `a_begun_granted` are reached only in top-level
-  tests, and the bound of five cycles on a held write rests on its assertion. `a_begun_granted` is written
+  four-cycle case of `a_stall_bounded` and the exceptions of `a_begun_granted` are not reached at unit level.
+  The top-level tests were not probed for them, and the bound of five cycles on a held write rests on its
+  assertion. `a_begun_granted` is written
   on the bank's own urgent and resume terms.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
