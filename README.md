@@ -160,16 +160,15 @@ Failing tests are listed with the kind of their failure, the failure line they m
   a budget of 1,024 slots, and it stops when an error entry is lost to the full log, so the refusal, notice
   and follower paths of the stress scoreboard are not yet run to an end.
 * A result packet can still take more than B + 1 cycles in four cases the bank cannot foresee, listed in
-  Khoper-INA Microarchitecture, section 7.4: a paced write
-  delayed three times after its read began, a slot taken from another quarter's pool, a held payload write on
-  its fourth cycle, and the row of a one-child chunk starved in its result's own bank by the requesters ranked
-  above the row reader. None is asserted. `top_result_length_checked` shows one packet of 2,488 taking B + 2
-  at its CI seed, traced to the first case, and long packets in whole eight-child rounds at 7 of the seeds 2001
-  to 2012 (up to 5 cycles above B + 1). `top_result_length_mix` shows 1 to 8 long packets at
-  3 of those seeds, up to 2 cycles above, one of them a one-child round with two contribution beats inside
-  the packet on its port. The seeds other than the CI seeds were not traced. Raising the pace threshold from
-  four beats to five removes the CI seed's long packet but makes `top_latency_phases` reach 49 cycles against
-  48.
+  Khoper-INA Microarchitecture, section 7.4: a paced write delayed three times after its read began, a slot
+  taken from another quarter's pool, a held payload write on its fourth cycle, and the row of a one-child
+  chunk starved in its result's own bank by the requesters ranked above the row reader. None is asserted.
+  `top_result_length_checked` shows one packet of 2,488 taking B + 2 at its CI seed, traced to the first case,
+  and long packets in whole eight-child rounds at 7 of the seeds 2001 to 2012 (up to 5 cycles above B + 1).
+  `top_result_length_mix` shows 1 to 8 long packets at 3 of those seeds, up to 2 cycles above, one of them a
+  one-child round with two contribution beats inside the packet on its port. The seeds other than the CI seeds
+  were not traced. Raising the pace threshold from four beats to five removes the CI seed's long packet but
+  makes `top_latency_phases` reach 49 cycles against 48.
 * The stress scoreboard orders a sent packet that nothing expects yet 40 cycles after its first beat. Once
   the model expects it, it goes back to its first-beat place, but a packet that is never expected can still
   put an acknowledgement it caused behind a later packet of the same receive FIFO. The reference model gives
