@@ -93,7 +93,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| Top-level tests against the reference model | 99 of the 108 top-level tests of `make test` pass on the final design, and the 9 that fail are listed with their causes; `top_result_length_checked`, added after that run, fails as listed | every test passes | `make test` |
+| Top-level tests against the reference model | 99 of the 109 top-level tests of `make test` pass on the final design, and the 10 that fail are listed with their causes | every test passes | `make test` |
 | Stress seeds with refusals, notices and faults on root and non-root groups | 4 of 5 pass on the final design: `top_stress_1` to `top_stress_4`; `top_stress_refuse` stops at a full error log | every seed passes | `make test TESTS="top_stress_1 top_stress_2 top_stress_3 top_stress_4 top_stress_refuse"` |
 | Unloaded latency, last contribution beat to first result beat | 47 cycles worst case, eight children sent together on eight ports with 32 beats (46 with 1 beat), at each of 16 offsets of the last beat (`top_latency_phases`); 39 to 40 cycles for a single late child (`top_latency`) | at most 48 cycles | `make test TESTS="top_latency top_latency_phases"` |
 | Back-to-back three-beat contributions on one port | 1.00 beats per cycle and no credit-stall cycle, with the children of the 24 groups in a random order (`top_three_beat_stream`, seed 197, final design; seeds 1 to 6 with a random order and with one child of every group in a row, run directly on the design before the read start at four beats) and with each group's children in a row (`top_three_beat`) | one beat per cycle, no credit stall | `make test TESTS="top_three_beat top_three_beat_stream"` |
@@ -112,7 +112,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +73 ps with the result read grant order, an egress port +631 ps and the whole egress block +168 ps (+667 ps through the ports' result readies) with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
 | Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
-| `.ci/run` on a clean clone | 2,148 s on the final design: the engine build and top-level tests took 2,137 s (a 934 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,567 s | within 30 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone | 1,846 s on the final design: the engine build and top-level tests took 1,842 s (a 640 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,417 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
 
@@ -231,8 +231,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
   `kin_bank` has no slot-count parameter.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 2,148 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
-  934 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,567 s on the
+* `.ci/run` takes 1,846 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
+  640 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,417 s on the
   shared 8 cores.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
