@@ -485,13 +485,13 @@ a 256 x 32-bit link RAM (one 256x32 macro), so a bank has 20 data and link macro
 word holds the next slot of the chain, and also the entry and beat, which only assertions read. A quarter does
 one access per cycle, data and link together.
 
-Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made
-in the cycle it arrives. To follow a chain at one access per cycle, the quarter of the next beat is reserved
-one cycle ahead from the known slot or from the rotation guess, so the link RAM output only drives the
-reserved quarter's address. A guess that proves wrong costs one cycle, and a lane whose guess for its last
-beat fails still ranks as begun. The reservations are granted in the
-order below, and each requester takes its quarter only when no requester above it wants the same one, so a
-requester refused by one above still keeps its quarter from those below.
+Quarter accesses are granted in this order: reserved accesses, payload writes, and last a result write made in
+the cycle it arrives. To follow a chain at one access per cycle, the quarter of the next beat is reserved one
+cycle ahead from the known slot or from the rotation guess, so the link RAM output only drives the reserved
+quarter's address. A guess that proves wrong costs one cycle, and a lane whose guess for its last beat fails
+still ranks as begun. The reservations are granted in the order below, and each requester takes its quarter
+only when no requester above it wants the same one, so a requester refused by one above still keeps its
+quarter from those below.
 
 ========  ==========================================  ====================================================
 Priority  Requester                                   Note
@@ -1115,14 +1115,15 @@ With no credit on the port, the port FIFO of 2 beats and the lane's output regis
 three notices are done and the lane waits behind the fourth. With ``tready`` low the port's output register
 holds a fourth header. The lane asserts that a notice takes one port and one beat (``a_notice_one_port``).
 
-A notice takes one cycle of the lane, where a one-beat result takes two. A FIFO of 2 started jobs would
-supply one job per two cycles through the two-cycle context lookup, so a run of notices would leave the lane
-idle and draw down the lead of the result reads behind it. With 3 jobs the lookup keeps up. The lead of the
-reads is the sending time of the jobs ahead in the emit FIFO, and a notice there, worth one cycle, would
-stand in the place of a result worth two or more. The emit FIFO therefore counts only reading jobs against its 6, and a notice takes
-one of the 4 places beyond them. ``egress_back_to_back`` puts a notice after about 30 percent of 200
-back-to-back eight-child results at a read latency of 5 cycles, and ``egress_notice_slow_read`` does the same
-at 8 cycles. In both the result lane shows no idle cycle, so each notice costs its own beat slot and no more
+A notice takes one cycle of the lane, where a one-beat result takes two. A FIFO of 2 started jobs would supply
+one job per two cycles through the two-cycle context lookup, so a run of notices would leave the lane idle and
+draw down the lead of the result reads behind it. With 3 jobs the lookup keeps up. The lead of the reads is
+the sending time of the jobs ahead in the emit FIFO, and a notice there, worth one cycle, would stand in the
+place of a result worth two or more. The emit FIFO therefore counts only reading jobs against its 6, and a
+notice takes one of the 4 places beyond them. ``egress_back_to_back`` puts a notice after about 30 percent of
+200 back-to-back eight-child results at a read latency of 5 cycles, and ``egress_notice_slow_read`` does the
+same at 8 cycles. In both the result lane shows no idle cycle, so each notice costs its own beat slot and no
+more
 (``make test TESTS="egress_back_to_back egress_notice_slow_read"``). With an emit FIFO of 6 jobs of either
 kind and a table of 8 started jobs, the 8-cycle case left 17 idle lane cycles inside packets for 56 notices.
 A trial with this emit FIFO and a table of 8 left 6, because the table then held back the jobs that

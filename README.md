@@ -182,8 +182,7 @@ Failing tests are listed with the kind of their failure, the failure line they m
   lane and never fail a rotation guess (counted with a probe copy of the bank), so `a_urgent_written`, the
   four-cycle case of `a_stall_bounded` and the exceptions of `a_begun_granted` are not reached at unit level.
   The top-level tests were not probed for them, and the bound of five cycles on a held write rests on its
-  assertion. `a_begun_granted` is written
-  on the bank's own urgent and resume terms.
+  assertion. `a_begun_granted` is written on the bank's own urgent and resume terms.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
   Each block meets 480 MHz against its port budgets (the bank +73 ps, the replicator +196 ps, the ingress port
