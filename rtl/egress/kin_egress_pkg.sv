@@ -80,7 +80,8 @@ package kin_egress_pkg;
     if (by_group) begin
       return job.entry[ENTRY_W-1:3] == entry[ENTRY_W-1:3];
     end
-    return job.entry == entry && !(job.kind inside {JOB_MULTICAST, JOB_UP, JOB_ACK_UP});
+    return job.entry == entry && job.kind != JOB_MULTICAST && job.kind != JOB_UP &&
+           job.kind != JOB_ACK_UP;
   endfunction
 
   // Valid bytes of the last payload beat modulo 128
