@@ -367,7 +367,7 @@ model:
 # The flow and the timing each take the machine's synthesis lock (SYN_LOCK),
 # so one runs at a time, and the flow is stopped above SYN_MEMORY megabytes or
 # after SYN_SECONDS.
-SYN_TOP      ?= kin_top
+SYN_TOP      ?=
 SYN_FILELIST ?= rtl/kin_top.f
 SYN_FLAGS    ?=
 SYN_STAGES   ?=
@@ -377,7 +377,7 @@ SYN_CROSS    ?=
 SYN_CORES    ?= 3
 SYN_MEMORY   ?= 12000
 SYN_SECONDS  ?= 5400
-SYN_LOCK     := /tmp/kin_syn.lock
+SYN_LOCK     ?= /tmp/kin_syn.lock
 SYN_WORK     := $(BUILD)/syn/$(SYN_NAME)
 SYN_RESULTS  := $(SYN_WORK)/results/asap7/$(SYN_TOP)/base
 SYN_REPORTS  := $(SYN_WORK)/reports/asap7/$(SYN_TOP)/base
@@ -392,6 +392,59 @@ ORFS := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
     KIN_TOP=$(SYN_TOP) KIN_FILELIST=$(SYN_FILELIST) KIN_FLAGS='$(SYN_FLAGS)' KIN_KEEP='$(SYN_KEEP)'
 
+# Blocks of make synth alone, one entry each as NAME:TOP, with the block's
+# further options in SYN_OPTIONS_<NAME>. Together they hold every register and
+# gate of the full-size engine: kin_top, kin_ingress, kin_store, kin_reduce and
+# kin_egress only connect their blocks, kin_store holds the crossbar and eight
+# identical banks, and kin_reduce the scheduler, the sequencer and the
+# datapath. The three wrappers of syn/bound time the paths with logic on both
+# sides of a block boundary. SYN_JOBS entries run at once, each under a lock
+# of its own, the longest first.
+SYN_BLOCKS := \
+    xbar:kin_xbar \
+    datapath:kin_datapath \
+    sequencer:kin_sequencer \
+    bound_ingress_xbar:kin_bound_ingress_xbar \
+    ingress:kin_ingress \
+    slot_alloc:kin_slot_alloc \
+    chunk_control:kin_chunk_control \
+    bound_alloc_track:kin_bound_alloc_track \
+    egress:kin_egress \
+    bound_bank:kin_bound_bank \
+    scheduler:kin_scheduler \
+    bank:kin_bank \
+    gct:kin_gct \
+    csr:kin_csr
+SYN_JOBS := 3
+SYN_OPTIONS_datapath := SYN_KEEP=kin_lane_op:FORMATS,WIDENED,CUTS
+SYN_OPTIONS_bound_ingress_xbar := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*grant*,*land_grant* *wr_valid*'
+SYN_OPTIONS_bound_alloc_track := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*charge_ok*,*acct_done*,*acct_zero*,*return_ready* *charge_valid*,*return_valid*,*acct_valid*'
+SYN_OPTIONS_bound_bank := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*bank_valid*,*land_valid* *bank_pop*,*land_pop*'
+SYN_NAMES  := $(foreach entry,$(SYN_BLOCKS),$(firstword $(subst :, ,$(entry))))
+
+define syn_block_rule
+.PHONY: synth-block-$(1)
+synth-block-$(1):
+	@$$(MAKE) --no-print-directory synth SYN_NAME=$(1) SYN_TOP=$(2) SYN_LOCK=$$(SYN_LOCK).$(1) \
+	   $$(SYN_OPTIONS_$(1)) || echo $(1) >> $$(BUILD)/syn/failed.txt
+endef
+$(foreach entry,$(SYN_BLOCKS),$(eval $(call syn_block_rule,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))))))
+
+.PHONY: synth-blocks
+synth-blocks: $(addprefix synth-block-,$(SYN_NAMES))
+
+ifeq ($(SYN_TOP),)
+synth:
+	@mkdir -p $(BUILD)/syn; rm -f $(BUILD)/syn/failed.txt; \
+	 $(MAKE) --no-print-directory -j$(SYN_JOBS) -Otarget synth-blocks; \
+	 if [ -s $(BUILD)/syn/failed.txt ]; then \
+	   echo "synth: failed: $$(sort $(BUILD)/syn/failed.txt | tr '\n' ' ')"; exit 1; \
+	 fi; \
+	 echo "synth: $(words $(SYN_BLOCKS)) blocks synthesized and timed clean"
+else
 synth:
 	@[ -f $(SYN_FILELIST) ] || { echo "synth: $(SYN_FILELIST) not found"; exit 1; }
 	@mkdir -p $(SYN_WORK)
@@ -418,9 +471,10 @@ synth:
 	      "flow $$(grep -m1 -o 'peak [0-9]* MB in [0-9]* s' $(SYN_WORK)/synth.log), paths in $$report"; \
 	 case $$status in \
 	   0) ;; \
-	   2) echo "synth: negative setup slack"; exit 1 ;; \
+	   2) echo "synth $(SYN_NAME): negative setup slack"; exit 1 ;; \
 	   *) echo "synth: report of $(SYN_NAME) incomplete"; exit 1 ;; \
 	 esac
+endif
 
 # Gate-level reset check: the netlist of make synth starts from X in Icarus,
 # is held in reset with idle requests and unknown data, and every control
