@@ -745,17 +745,29 @@ ORFS_PNR := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(if $(PNR_MALLO
     DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
     KIN_TOP=$(PNR_TOP) KIN_FILELIST=$(PNR_FILELIST) KIN_FLAGS='$(PNR_FLAGS)'
 
-.PHONY: pnr-block pnr-gate
+# make pnr alone runs PNR_JOBS entries at once, each under a lock of its own
+PNR_JOBS := 2
+PNR_LOCK ?= /tmp/kin_pnr.lock
+PNR_NAMES := $(foreach entry,$(PNR_BLOCKS),$(firstword $(subst :, ,$(entry))))
+
+define pnr_block_rule
+.PHONY: pnr-entry-$(1)
+pnr-entry-$(1):
+	@$$(MAKE) --no-print-directory pnr PNR_NAME=$(1) PNR_TOP=$(2) PNR_FLAGS="$(subst $(comma), ,$(3))" \
+	   PNR_LOCK=$$(PNR_LOCK).$(1) || echo $(1) >> $$(BUILD)/pnr/failed.txt
+endef
+$(foreach entry,$(PNR_BLOCKS),$(eval $(call pnr_block_rule,$(word 1,$(subst :, ,$(entry))),$(word 2,$(subst :, ,$(entry))),$(word 3,$(subst :, ,$(entry))))))
+
+.PHONY: pnr-blocks pnr-block pnr-gate
+pnr-blocks: $(addprefix pnr-entry-,$(PNR_NAMES))
+
 ifeq ($(PNR_TOP),)
 pnr:
-	@failed=""; \
-	 for entry in $(PNR_BLOCKS); do \
-	   name=$$(echo $$entry | cut -d: -f1); top=$$(echo $$entry | cut -d: -f2); \
-	   flags=$$(echo $$entry | cut -d: -f3 | tr ',' ' '); \
-	   $(MAKE) --no-print-directory pnr PNR_TOP=$$top PNR_NAME=$$name PNR_FLAGS="$$flags" \
-	     || failed="$$failed $$name"; \
-	 done; \
-	 if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	@mkdir -p $(BUILD)/pnr; rm -f $(BUILD)/pnr/failed.txt; \
+	 $(MAKE) --no-print-directory -j$(PNR_JOBS) -Otarget pnr-blocks; \
+	 if [ -s $(BUILD)/pnr/failed.txt ]; then \
+	   echo "pnr: failed: $$(sort $(BUILD)/pnr/failed.txt | tr '\n' ' ')"; exit 1; \
+	 fi; \
 	 echo "pnr: $(words $(PNR_BLOCKS)) blocks routed and timed clean"
 else
 pnr: pnr-block
@@ -770,8 +782,8 @@ pnr-block:
 	   echo "pnr $(PNR_NAME): layout up to date, run time from its own run"; status=0; \
 	 else \
 	   rm -f $(PNR_WORK)/time.txt; \
-	   echo "pnr $(PNR_NAME): waiting for /tmp/kin_pnr.lock"; \
-	   flock /tmp/kin_pnr.lock syn/pnr_guard.sh $(PNR_MEMORY) /usr/bin/time -v -o $(PNR_WORK)/time.txt \
+	   echo "pnr $(PNR_NAME): waiting for $(PNR_LOCK)"; \
+	   flock $(PNR_LOCK) syn/pnr_guard.sh $(PNR_MEMORY) /usr/bin/time -v -o $(PNR_WORK)/time.txt \
 	     $(ORFS_PNR) -C $(PNR_WORK) $(PNR_LOGS)/6_report.log \
 	     > $(PNR_WORK)/flow.log 2>&1; status=$$?; \
 	 fi; \
