@@ -364,6 +364,8 @@ model:
 # names modules mapped once per set of parameter values, as ELAB_KEEP does,
 # and SYN_CROSS lists groups of nets between two blocks of a wrapper whose
 # worst path is reported, each as comma-separated net name patterns.
+# The timing is kept while the netlist, syn/time.tcl, the SDC and the report
+# options are unchanged since it last finished.
 # The flow and the timing each take the machine's synthesis lock (SYN_LOCK),
 # so one runs at a time, and the flow is stopped above SYN_MEMORY megabytes or
 # after SYN_SECONDS.
@@ -460,11 +462,19 @@ synth:
 	     *) echo "synth: flow failed, see $(SYN_WORK)/synth.log" ;; \
 	   esac; exit 1; \
 	 fi; \
-	 report=$(SYN_REPORTS)/timing.rpt; rm -f $$report; \
-	 if ! KIN_LIBS='$(SYN_WC_LIBS)' KIN_BC_LIBS='$(PNR_BC_LIBS)' KIN_ODB=$(SYN_RESULTS)/1_synth.odb KIN_SDC=$(SYN_RESULTS)/1_synth.sdc \
-	      KIN_REPORT=$$report KIN_STAGES='$(SYN_STAGES)' KIN_CROSS='$(SYN_CROSS)' PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
-	      flock $(SYN_LOCK) openroad -no_init -exit syn/time.tcl > $(SYN_WORK)/time.log 2>&1; then \
-	   tail -n 30 $(SYN_WORK)/time.log; echo "synth: timing failed, see $(SYN_WORK)/time.log"; exit 1; \
+	 report=$(SYN_REPORTS)/timing.rpt; stamp=$(SYN_WORK)/time.stamp; \
+	 options="$(SYN_STAGES) | $(SYN_CROSS)"; \
+	 if [ -f $$stamp ] && [ "$$(cat $$stamp)" = "$$options" ] && [ $$stamp -nt $(SYN_RESULTS)/1_synth.odb ] && \
+	    [ $$stamp -nt syn/time.tcl ] && [ $$stamp -nt syn/constraint.sdc ]; then \
+	   echo "synth $(SYN_NAME): netlist and timing up to date"; \
+	 else \
+	   rm -f $$report $$stamp; \
+	   if ! KIN_LIBS='$(SYN_WC_LIBS)' KIN_BC_LIBS='$(PNR_BC_LIBS)' KIN_ODB=$(SYN_RESULTS)/1_synth.odb KIN_SDC=$(SYN_RESULTS)/1_synth.sdc \
+	        KIN_REPORT=$$report KIN_STAGES='$(SYN_STAGES)' KIN_CROSS='$(SYN_CROSS)' PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	        flock $(SYN_LOCK) openroad -no_init -exit syn/time.tcl > $(SYN_WORK)/time.log 2>&1; then \
+	     tail -n 30 $(SYN_WORK)/time.log; echo "synth: timing failed, see $(SYN_WORK)/time.log"; exit 1; \
+	   fi; \
+	   echo "$$options" > $$stamp; \
 	 fi; \
 	 syn/summary.sh $(SYN_TOP) $(SYN_REPORTS)/synth_stat.txt $$report; status=$$?; \
 	 echo "synth $(SYN_NAME): before placement, $$(( $$(date +%s) - start )) s," \
