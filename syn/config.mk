@@ -75,6 +75,17 @@ export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.60
 
+# The egress port's flops and beat multiplexers sit so close together that the
+# detailed router left 6,262 violations after its first pass, 3,372 of them M2
+# end-of-line keep-outs at the cell pins, and passed 9 GB while clearing them,
+# although global routing had no overflow. A site of padding on each side of
+# every cell leaves room for the pin access.
+ifeq ($(KIN_TOP),kin_egress_port)
+export CORE_UTILIZATION   = 30
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
+
 # ------------------------------------------------------------------------------
 # Timing repair
 # ------------------------------------------------------------------------------
