@@ -75,13 +75,14 @@ export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export PLACE_DENSITY      = 0.60
 
-# The egress port's flops and beat multiplexers sit so close together that the
-# detailed router left 6,262 violations after its first pass, 3,372 of them M2
-# end-of-line keep-outs at the cell pins, and passed 9 GB while clearing them,
-# although global routing had no overflow. A site of padding on each side of
-# every cell leaves room for the pin access.
+# The egress port has 3,659 pins for 30,000 cells. At 40 percent utilization
+# its pins fill the die edge at about 0.13 um apart, and the detailed router
+# left 6,262 violations after its first pass, 3,372 of them M2 end-of-line
+# keep-outs, and passed 9 GB while clearing them, although global routing had
+# no overflow. At 30 percent with a site of padding per cell it still passed
+# 9 GB. The core is therefore sized for the pins, at 10 percent.
 ifeq ($(KIN_TOP),kin_egress_port)
-export CORE_UTILIZATION   = 30
+export CORE_UTILIZATION   = 10
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 endif
