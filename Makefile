@@ -504,6 +504,76 @@ synth-reset:
 	 fi; \
 	 echo "synth-reset $(SYN_NAME): $$(grep -m1 '^PASS' $(SYN_WORK)/gate/reset.log)"
 
+# Top-level test on a netlist. The top-level testbench is built as for make
+# test with the netlist of make synth for GATE_TOP_BLOCK in place of its RTL,
+# and GATE_TOP_TEST runs on it on its own seed. An RTL file is left out when
+# the netlist holds a module of its name. Verilator ignores the specify blocks
+# of the cell models, so its warning on them is turned off.
+GATE_TOP_BLOCK   ?= kin_csr
+GATE_TOP_NAME    ?= $(patsubst kin_%,%,$(GATE_TOP_BLOCK))
+GATE_TOP_TEST    ?= top_registers
+GATE_TOP_NETLIST ?= $(BUILD)/syn/$(GATE_TOP_NAME)/results/asap7/$(GATE_TOP_BLOCK)/base/1_2_yosys.v
+GATE_TOP_WORK    ?= $(BUILD)/gate-top/$(GATE_TOP_NAME)
+
+gate_top_rtl = $(foreach token,$(shell sed -e 's|//.*||' $1),\
+  $(if $(filter %.f,$(token)),$(call gate_top_rtl,$(token)),$(filter %.sv %.v,$(token))))
+
+gate_top_TOP       = $($(GATE_TOP_TEST)_TOP)
+gate_top_FILELISTS = $(GATE_TOP_WORK)/rtl.f
+gate_top_SOURCES   = $(abspath $(GATE_TOP_NETLIST)) $(SYN_CELLS_V) $(PNR_MACRO_V) $($(GATE_TOP_TEST)_SOURCES)
+gate_top_VFLAGS    = $($(GATE_TOP_TEST)_VFLAGS) -Wno-SPECIFYIGN
+gate_top_KEY      := gate-top
+
+.PHONY: gate-top
+gate-top:
+	@[ -n '$($(GATE_TOP_TEST)_TOP)' ] || { echo "gate-top: $(GATE_TOP_TEST) is not a registered test"; exit 1; }
+	@netlist=$(abspath $(GATE_TOP_NETLIST)); \
+	 [ -f $$netlist ] || { echo "gate-top: $$netlist missing, run make synth SYN_TOP=$(GATE_TOP_BLOCK) first"; exit 1; }; \
+	 grep -q "^module $(GATE_TOP_BLOCK) *(" $$netlist || { echo "gate-top: no module $(GATE_TOP_BLOCK) in $$netlist"; exit 1; }; \
+	 mkdir -p $(GATE_TOP_WORK); \
+	 modules=" $$(sed -n 's/^module \([A-Za-z_][A-Za-z0-9_]*\) *(.*/\1/p' $$netlist | tr '\n' ' ')"; \
+	 left_out=""; rm -f $(GATE_TOP_WORK)/rtl.f; \
+	 for file in $(call gate_top_rtl,$($(GATE_TOP_TEST)_FILELISTS)); do \
+	   module=$$(basename $$file .sv); \
+	   if [ "$${modules/ $$module /}" != "$$modules" ]; then \
+	     left_out="$$left_out $$file"; \
+	   else \
+	     echo $$file >> $(GATE_TOP_WORK)/rtl.f; \
+	   fi; \
+	 done; \
+	 [ -n "$$left_out" ] || { echo "gate-top: no RTL file of $(GATE_TOP_BLOCK) to leave out"; exit 1; }; \
+	 echo $$left_out | tr ' ' '\n' > $(GATE_TOP_WORK)/left_out.f; \
+	 echo "gate-top: $(GATE_TOP_TEST) on $$netlist, RTL left out:$$left_out"
+
+	@$(call build_env,gate_top) CCACHE_DIR=$(BUILD)/test/ccache \
+	  scripts/run_test.sh build $(GATE_TOP_WORK)/build $(call build_args,gate_top)
+
+	@build=$(GATE_TOP_WORK)/build; netlist=$(abspath $(GATE_TOP_NETLIST)); \
+	 [ "$$(cat $$build/status 2> /dev/null)" = PASS ] || \
+	   { tail -n 20 $$build/build.log; echo "gate-top: $$(cat $$build/status 2> /dev/null)"; exit 1; }; \
+	 files=$$build/obj/V$(gate_top_TOP)__verFiles.dat; \
+	 grep -q "\"$$netlist\"" $$files || { echo "gate-top: the build did not read $$netlist"; exit 1; }; \
+	 for file in $$(cat $(GATE_TOP_WORK)/left_out.f); do \
+	   ! grep -q "\"$$file\"" $$files || { echo "gate-top: the build read $$file"; exit 1; }; \
+	 done; \
+	 flops=$$(grep -c '^ *DFF[A-Za-z0-9]*_ASAP7_75t_R ' $$netlist); \
+	 kept=$$(grep -oh '\b$(gate_top_TOP)__DOT__[A-Za-z0-9_]*__DOT__int_fwire_IQN\?\b' $$build/obj/*.h | sort -u | wc -l); \
+	 [ $$kept -gt 0 ] || { echo "gate-top: no flop of the cell models in the build's hierarchy"; exit 1; }; \
+	 echo "gate-top: the build reads the netlist, $$kept of its $$flops flops in the build's hierarchy"
+
+	@scripts/run_test.sh run $(GATE_TOP_WORK)/run $(GATE_TOP_WORK)/build $($(GATE_TOP_TEST)_SEED) $(TEST_TIMEOUT) \
+	   $($(GATE_TOP_TEST)_PLUSARGS)
+	@run=$(GATE_TOP_WORK)/run; \
+	 if [ "$$(cat $$run/status)" != PASS ] || ! grep -qx "TEST PASSED" $$run/run.log; then \
+	   tail -n 20 $$run/run.log; echo "gate-top $(GATE_TOP_TEST): $$(cat $$run/status)"; exit 1; \
+	 fi; \
+	 cycles=$$(awk -v clock=$(SPEED_CLOCK_NS) '/walltime .* speed .* ns\/s/ { \
+	   for (i = 1; i < NF; i++) { if ($$i == "walltime") wall = $$(i + 1); if ($$i == "speed") rate = $$(i + 1) } \
+	   printf "%.0f", wall * rate / clock }' $$run/run.log); \
+	 [ -n "$$cycles" ] || { echo "gate-top: no simulation report in $$run/run.log"; exit 1; }; \
+	 echo "gate-top $(GATE_TOP_TEST): passed on $(GATE_TOP_BLOCK)'s netlist, seed $($(GATE_TOP_TEST)_SEED)," \
+	      "about $$cycles cycles in $$(cut -d' ' -f1 $$run/seconds) s, build $$(cut -d' ' -f1 $(GATE_TOP_WORK)/build/seconds) s"
+
 # -----------------------------------------------------------------------------
 # Formal proofs
 # -----------------------------------------------------------------------------

@@ -2075,11 +2075,46 @@ The unit testbench of the FIFO checks every output against its queue model in ea
 netlist built with other parameters. A first run whose flags did not reach synthesis, and so built the FIFO
 four entries deep against the bench's five, failed it at cycle 14 on ``o_ready``.
 
-No top-level test ran on a netlist. The engine has not been synthesized (section 11.5). The
-top-level testbench also calls the C reference model through DPI, which Icarus 13 does not accept. Icarus ran
-the FIFO's routed netlist (512 cells) at about 14,700 cycles per second. Scaled by the number of cells, which
-is only an estimate, the datapath alone would run near 3 cycles per second, against the 10,987 cycles of the
-shortest throughput run.
+One block at a time can run as its netlist inside the top-level testbench. ``make gate-top`` builds the
+top-level testbench in Verilator as ``make test`` does, with the netlist of ``make synth`` for
+``GATE_TOP_BLOCK`` (``kin_csr`` by default) in place of the block's RTL and the platform's cell models, and
+runs ``GATE_TOP_TEST`` (``top_registers`` by default) on its own seed. The netlist keeps the block's module
+name, and each RTL file named after a module of the netlist is left out of the build. The target fails when
+the build did not read the netlist, when it read a file that was left out, when no flop of the cell models
+is found in the build's hierarchy, or when the run ends without the test's pass line. The netlist's ports
+are plain vectors where the RTL has packed structs, and Verilator connects them to the structs of
+``kin_top`` at equal widths, so no adapter is needed. The specify blocks of the cell models are ignored by
+Verilator and their warning is turned off.
+
+``top_registers`` is the test for ``kin_csr``, because it reads the identification, capability and control
+registers through the AXI4-Lite port, checks the responses to a read-only register and to a hole and a
+strobed write, and installs and aborts a group through the command registers with the interrupt enabled. It
+therefore passes through the block's read data, responses, command output and interrupt. The run on
+commit fee8abb is listed below. The netlist is that of ``make synth SYN_TOP=kin_csr SYN_NAME=csr SYN_FILELIST=rtl/kin_top.f``, with 44,696 cells before
+buffering, of which 6,104 are flops. Of these, 6,088 were found as cell models in the build's hierarchy.
+The remaining 16 were not looked for by name. The cycles are derived from Verilator's simulated time at the
+2.084 ns clock.
+
+==============  ============================  ========================  ======  =======  =========  ======
+Block           Netlist                       Test                      Cycles  Run (s)  Build (s)  Result
+==============  ============================  ========================  ======  =======  =========  ======
+``kin_csr``     Synthesized, 44,696 cells     ``top_registers``, 117    1,062   3.2      3,108      Passes
+==============  ============================  ========================  ======  =======  =========  ======
+
+The build took 852 s in Verilator, at 3.9 GB, and 2,182 s in the C++ compile with three compilers, on the
+shared machine while synthesis and layout runs held most of its memory.
+
+To show that the check can fail, the output connections of the read data registers of bits 0 and 1 were
+exchanged in a copy of the netlist in the build folder. This is a deliberate test bug and is not part of the
+repository. ``make gate-top GATE_TOP_NETLIST=<copy> GATE_TOP_WORK=<folder> LARGE_BUILD_JOBS=1`` built it
+(5,169 s with one compiler) and the test failed at its first register read, with ``ID 4b494e42`` against
+``4b494e41``, and the target failed.
+
+Only ``kin_csr`` was run this way, and only with ``top_registers``. The whole engine cannot run as one
+netlist, because it has not been synthesized as one (section 11.5). The top-level testbench also calls the C
+reference model through DPI, which Icarus 13 does not accept, so these runs need Verilator. Icarus ran the
+FIFO's routed netlist (512 cells) at about 14,700 cycles per second. Scaled by the number of cells, which is
+only an estimate, the datapath alone would run near 3 cycles per second there.
 
 11.7 Boundary timing
 --------------------

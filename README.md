@@ -67,6 +67,7 @@ while its inputs are unchanged since it last passed.
 | `make mutants`, `make coverage` | Each row of `dv/mutants/mutants.tsv` against its test; line, branch and cover-point coverage |
 | `make measure`, `make model` | The 200,000-cycle windows, and the rumur protocol models, outside CI |
 | `make synth SYN_TOP=<block> SYN_NAME=<name>`, `make pnr` | Synthesis and timing of one block, and place and route of `PNR_BLOCKS`, outside CI |
+| `make gate-top` | One top-level test in Verilator with one block as its synthesized netlist (`kin_csr` with `top_registers` by default), outside CI |
 
 The options of each target are given in the test plan (Khoper-INA Test Plan, section 7).
 
