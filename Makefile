@@ -485,8 +485,10 @@ SYN_CELLS_V := $(SYN_STDCELL)/asap7sc7p5t_AO_RVT_TT_201020.v \
                $(SYN_STDCELL)/asap7sc7p5t_OA_RVT_TT_201020.v \
                $(SYN_STDCELL)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
                $(SYN_STDCELL)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-SYN_MACRO_V := dv/unit/common/fakeregfile_128x64.sv dv/unit/common/fakeram7_64x21.sv
-SYN_GATE_PKG := rtl/kin_pkg.sv rtl/egress/kin_egress_pkg.sv
+SYN_MACRO_V := dv/unit/common/fakeregfile_128x64.sv dv/unit/common/fakeram7_64x21.sv \
+               dv/unit/reduce/fakeregfile_32x46.sv
+SYN_GATE_PKG := rtl/kin_pkg.sv rtl/egress/kin_egress_pkg.sv rtl/store/kin_store_pkg.sv \
+                rtl/track/kin_track_pkg.sv rtl/reduce/kin_reduce_pkg.sv
 
 .PHONY: synth-reset
 synth-reset:
@@ -738,7 +740,7 @@ PNR_GATE := \
 PNR_MALLOC   ?= $(wildcard /usr/lib/x86_64-linux-gnu/libjemalloc.so.2)
 
 # Macro models for the gate-level runs
-PNR_MACRO_V := $(SYN_MACRO_V) dv/unit/reduce/fakeregfile_32x46.sv
+PNR_MACRO_V := $(SYN_MACRO_V)
 
 ORFS_PNR := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp $(if $(PNR_MALLOC),LD_PRELOAD=$(PNR_MALLOC)) \
     make -f $(FLOW_HOME)/Makefile \

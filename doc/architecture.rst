@@ -1853,7 +1853,7 @@ after reset. The slot allocator's bench drives the chunk charge ports, and
 ``make synth-reset SYN_TOP=kin_slot_alloc SYN_NAME=<name>`` passes on the netlists of the second and third runs of section 11.3.
 The same bench with reset never asserted fails on 192 unknown control outputs. ``kin_gct`` passed on an
 earlier revision and was not run again. The egress port passes on the netlist of the synthesis step of its
-layout run (section 11.6), and the check was not run on the other blocks.
+layout run (section 11.6). The other blocks with a reset bench are listed in section 11.6.
 
 11.6 Place and route
 --------------------
@@ -2044,16 +2044,53 @@ block's parameters, which the netlist no longer has, so the copy of the netlist 
 unused, with the values of the build, and the testbench is given the same values. The benches and their
 results are listed below.
 
-======================  ===========================================  ============  =========================
-Block                   Bench                                        Netlist       Result
-======================  ===========================================  ============  =========================
-``kin_fifo`` (16 x 5)   ``syn/gate/tb_reset_kin_fifo.sv``            Routed        Passes
-``kin_fifo`` (16 x 5)   ``dv/unit/common/tb_kin_fifo.sv``            Routed        Passes, 20,000 cycles
-``kin_rr_arb`` (5)      ``dv/unit/common/tb_kin_rr_arb.sv``          Routed        Passes, 20,000 cycles
-``kin_egress_port``     ``syn/gate/tb_reset_kin_egress_port.sv``     Synthesized   Passes
-``kin_egress_port``     ``syn/gate/tb_reset_kin_egress_port.sv``     Global route  Passes
-``kin_ingress_buffer``  ``syn/gate/tb_reset_kin_ingress_buffer.sv``  Synthesized   Passes, 400 cycles
-======================  ===========================================  ============  =========================
+=================================  ===========================================  ============  ==========================
+Block                              Bench                                        Netlist       Result
+=================================  ===========================================  ============  ==========================
+``kin_fifo`` (16 x 5)              ``syn/gate/tb_reset_kin_fifo.sv``            Routed        Passes
+``kin_fifo`` (16 x 5)              ``dv/unit/common/tb_kin_fifo.sv``            Routed        Passes, 20,000 cycles
+``kin_rr_arb`` (5)                 ``dv/unit/common/tb_kin_rr_arb.sv``          Routed        Passes, 20,000 cycles
+``kin_egress_port``                ``syn/gate/tb_reset_kin_egress_port.sv``     Synthesized   Passes
+``kin_egress_port``                ``syn/gate/tb_reset_kin_egress_port.sv``     Global route  Passes
+``kin_ingress_buffer``             ``syn/gate/tb_reset_kin_ingress_buffer.sv``  Synthesized   Passes, 400 cycles
+``kin_rr_arb2`` (32 x 32)          ``syn/gate/tb_reset_kin_rr_arb2.sv``         Synthesized   Passes, also without reset
+``kin_lane_op`` (every type)       ``syn/gate/tb_reset_kin_lane_op.sv``         Synthesized   Passes, also without reset
+``kin_lane_op`` (narrow, widened)  ``syn/gate/tb_reset_kin_lane_op.sv``         Synthesized   Passes, also without reset
+``kin_lane_op`` (FP8, widened)     ``syn/gate/tb_reset_kin_lane_op.sv``         Synthesized   Passes, also without reset
+``kin_csr_axil``                   ``syn/gate/tb_reset_kin_csr_axil.sv``        Synthesized   Passes
+``kin_csr_errlog``                 ``syn/gate/tb_reset_kin_csr_errlog.sv``      Synthesized   Passes
+``kin_csr``                        ``syn/gate/tb_reset_kin_csr.sv``             Synthesized   Passes
+``kin_bypass_fifo`` (46 x 4)       ``syn/gate/tb_reset_kin_bypass_fifo.sv``     Synthesized   Passes
+``kin_seq_queue`` (1,056 x 20)     ``syn/gate/tb_reset_kin_seq_queue.sv``       Synthesized   Passes
+``kin_rep_queue``                  ``syn/gate/tb_reset_kin_rep_queue.sv``       Synthesized   Passes
+``kin_rep_emit`` (lane 0)          ``syn/gate/tb_reset_kin_rep_emit.sv``        Synthesized   Passes
+``kin_rep_prep`` (lane 1)          ``syn/gate/tb_reset_kin_rep_prep.sv``        Synthesized   Passes
+``kin_resend_delay``               ``syn/gate/tb_reset_kin_resend_delay.sv``    Synthesized   Passes
+``kin_release_queue``              ``syn/gate/tb_reset_kin_release_queue.sv``   Synthesized   Passes
+``kin_xbar_select``                ``syn/gate/tb_reset_kin_xbar_select.sv``     Synthesized   Passes, no clock
+``kin_xbar_stage``                 ``syn/gate/tb_reset_kin_xbar_stage.sv``      Synthesized   Passes
+``kin_bank_credit``                ``syn/gate/tb_reset_kin_bank_credit.sv``     Synthesized   Passes, also without reset
+``kin_bank_commit``                ``syn/gate/tb_reset_kin_bank_commit.sv``     Synthesized   Passes
+``kin_bank_alloc``                 ``syn/gate/tb_reset_kin_bank_alloc.sv``      Synthesized   Passes
+``kin_bank_land``                  ``syn/gate/tb_reset_kin_bank_land.sv``       Synthesized   Passes
+``kin_sched_pair`` (88)            ``syn/gate/tb_reset_kin_sched_pair.sv``      Synthesized   Passes, no clock
+``kin_sched_pending``              ``syn/gate/tb_reset_kin_sched_pending.sv``   Synthesized   Passes
+``kin_unpack``                     ``syn/gate/tb_reset_kin_unpack.sv``          Synthesized   Passes
+``kin_pack``                       ``syn/gate/tb_reset_kin_pack.sv``            Synthesized   Passes
+=================================  ===========================================  ============  ==========================
+
+The reset benches of the units below the ingress buffer in the table ran by ``make synth-reset
+SYN_TOP=<unit> SYN_NAME=g_<unit>`` on the netlist of ``make synth SYN_TOP=<unit> SYN_MEMORY=3000
+SYN_CORES=1``, with ``SYN_FLAGS`` set to the unit's parameters in the engine where they differ from the
+defaults (the size in the table). The three kinds of the lane operator share one bench. Outputs that only
+carry data, such as an index, an entry or a beat, are read only with their valid. A query input without a
+valid is held at a known value, because it is read in every cycle. ``kin_xbar_select`` and ``kin_sched_pair``
+have no clock or reset, so their benches only apply idle inputs, and their ``make synth`` runs fail in the
+timing step on the report from register to register. The timing step of ``kin_xbar_select`` took 35 minutes.
+A copy of each bench with reset never asserted fails, except for the units marked "also without reset",
+whose control outputs follow registers loaded from the idle inputs. Their copies with the request or valid
+inputs unknown fail. ``kin_bank_credit`` alone misses setup by 436 ps on its path from ``i_valid`` to
+``o_ready``, which the port budgets do not leave room for. Inside the bank it meets (section 11.2).
 
 The egress port has no routed netlist (see above). Its reset bench was run by ``make synth-reset
 SYN_TOP=kin_egress_port`` on the netlist of the synthesis step of its ``make pnr`` run, the flow step that
