@@ -2084,32 +2084,193 @@ shortest throughput run.
 11.7 Boundary timing
 --------------------
 
-A path with logic on both sides of a block boundary is timed by synthesizing the two blocks together in a
-wrapper under ``syn/bound``. Each wrapper is a thin structural module that instantiates the two blocks and
-connects their boundary as ``kin_top`` or ``kin_xbar`` does, and every other port of the two blocks becomes a
-port of the wrapper with the usual budgets. A wrapper is run by ``make synth SYN_TOP=<wrapper>
-SYN_NAME=<name> SYN_FILELIST=syn/bound/bound.f SYN_CROSS="<nets>"``, where ``SYN_CROSS`` names the boundary
-nets. The wrappers are listed below.
+Each block is timed alone against the port budgets of section 11.1. The budgets hold where a signal leaves a
+register in the driving block or enters one in the receiving block, with a few gates at most on the other
+side. A path with more logic than that on both sides of a boundary is timed by synthesizing the blocks
+together in a wrapper under ``syn/bound``. A wrapper is a thin structural module that instantiates the blocks
+and connects them as ``kin_top``, ``kin_store``, ``kin_xbar``, ``kin_reduce`` or ``kin_egress`` does. Every
+other port of the blocks becomes a port of the wrapper with the usual budgets. Where a block repeats, as the
+ports and the banks do, the wrapper holds one or two of them and the signals of the others are wrapper ports.
+A wrapper is run by ``make synth SYN_TOP=<wrapper> SYN_NAME=<name> SYN_FILELIST=syn/bound/bound.f
+SYN_CROSS="<nets>"``, where ``SYN_CROSS`` names the boundary nets.
 
-==========================  ===============================  ===================================================
-Wrapper                     Blocks                           Boundary
-==========================  ===============================  ===================================================
-``kin_bound_ingress_xbar``  ``kin_ingress`` (eight ports),   The sixteen payload streams drive the bank's block.
-                            ``kin_xbar_bank`` (``BANK=0``)   A port's write ready is the OR of the block's
-                                                             payload and result grants and an input that stands
-                                                             for the other seven banks, as in ``kin_xbar``. The
-                                                             rotating priority mask enters through a register,
-                                                             as it leaves one in ``kin_xbar``
-``kin_bound_alloc_track``   ``kin_slot_alloc``,              Charges and account checks from chunk control, and
-                            ``kin_chunk_control``            the charge answer and account result back, as in
-                                                             ``kin_top``
-``kin_bound_bank``          ``kin_xbar_bank`` (``BANK=0``),  The block's payload and result staging into the
-                            ``kin_bank``                     bank and the pops back, as in ``kin_store``
-==========================  ===============================  ===================================================
+11.7.1 Crossings
+~~~~~~~~~~~~~~~~
+
+The connections between synthesized blocks in ``kin_top``, ``kin_ingress``, ``kin_store``, ``kin_xbar``,
+``kin_reduce`` and ``kin_egress`` were read in the RTL of this revision. The inputs that reach each output
+of a block without passing a flop, a memory or a macro were also listed by ``syn/bound/cone.tcl`` for
+``kin_ingress_port``, ``kin_egress_port``, ``kin_replicator``, ``kin_bank``, ``kin_xbar_bank``,
+``kin_scheduler``, ``kin_sequencer``, ``kin_chunk_control``, ``kin_slot_alloc``, ``kin_gct`` and ``kin_csr``.
+The datapath and the merge of landed events in ``kin_xbar`` were read only. The depth of logic on each side
+was judged from the RTL and not measured.
+
+A connection is a crossing when the driving block's output is combinational from its inputs or lies more than
+a few gates after a register, and the receiving block's input passes more than a few gates before it reaches
+a register or an output. The crossings are listed below with the wrapper that times each.
+
+=====================================================  =====================================  ============================
+Path                                                   Blocks                                 Wrapper
+=====================================================  =====================================  ============================
+A port's payload beat through the crossbar's grant     ``kin_ingress_port``,                  ``kin_bound_ingress_xbar``
+back to the port's write ready                         ``kin_xbar_bank``
+Staged beats into the bank's writes, and the bank's    ``kin_xbar_bank``, ``kin_bank``        ``kin_bound_bank``
+pops back
+Chunk charges, account checks and returns, and their   ``kin_chunk_control``,                 ``kin_bound_alloc_track``
+answers                                                ``kin_slot_alloc``
+Admission request. Its valid is combinational from     ``kin_ingress_port``,                  ``kin_bound_ingress_track``
+the landed event, which shows a landing register       ``kin_chunk_control``
+clear, and admission selects among the requests in
+the same cycle
+Landing registers, whose valid is combinational from   ``kin_ingress_port``,                  ``kin_bound_ingress_track``
+the landed event, into recovery's discard and group    ``kin_chunk_control``
+matches
+Landing registers into the scheduler's pending masks   ``kin_ingress_port``,                  ``kin_bound_ingress_track``
+                                                       ``kin_scheduler``
+The bank's landed event, combinational from the        ``kin_bank``, ``kin_xbar``             ``kin_bound_bank_egress``
+result read request through the head table, through
+the crossbar's merge into its landed registers and
+into the landed ready of the later banks
+Result read data, from the macro through the read      ``kin_bank``, ``kin_replicator``       ``kin_bound_bank_egress``
+lane's bypass, into the replicator lane's output
+register
+Result beat ready, combinational from the egress       ``kin_egress_port``,                   ``kin_bound_bank_egress``
+ports' ready, into the read lane's occupancy and       ``kin_replicator``, ``kin_bank``
+output FIFO
+Job ready, combinational from the job through the      ``kin_replicator``,                    ``kin_bound_bank_egress``
+prepared-job match, into the job queue's output load   ``kin_chunk_control``
+Free walker ready, combinational from the free         ``kin_bank``, ``kin_chunk_control``    ``kin_bound_bank_egress``
+request through the pending-entry match, into
+recovery's free selection
+Issued chunk, combinational from the descriptor RAM    ``kin_scheduler``, ``kin_sequencer``   ``kin_bound_sched_seq``
+and the withdraw and hold inputs, through the
+sequencer's dispatch back to the issue ready and on
+to the row requests
+Result writes, combinational from the datapath's       ``kin_sequencer``, ``kin_bank``        ``kin_bound_seq_bank``
+output registers through the partial select and the
+write-back bypass, into the bank's direct write, and
+the bank's write ready back into the write-back pop
+Row beats through the alignment bypass as operands     ``kin_bank``, ``kin_sequencer``,       ``kin_bound_seq_bank``
+and pass valid into the datapath's unpackers           ``kin_datapath``
+=====================================================  =====================================  ============================
+
+Two of these paths cross two boundaries. The egress ports' ready reaches the bank through the replicator, and
+``kin_bound_bank_egress`` holds all three blocks. The banks' row beats reach the datapath through the
+sequencer, and ``kin_bound_seq_bank`` holds the bank, the sequencer and the datapath's eight unpackers, which
+contain all of the datapath's logic ahead of its first registers. The scheduler's issue also reaches the
+banks through the sequencer, but only into the input of a request FIFO, so ``kin_bound_sched_seq`` times it
+to the sequencer's output with the output budget. The result read data does not continue into the egress
+ports, because the lane's output register takes it and the lane's push waits on the registered early flag.
+The crossbar's landed registers drive the ports' admission requests and landing registers, so the crossbar
+is not needed in ``kin_bound_ingress_track``.
+
+The other connections have a register, or a few gates at most, on one side. They are listed below with that
+side.
+
+==========================================  ==================================================================
+Connection                                  Side with a register or a few gates
+==========================================  ==================================================================
+Decisions to the ports                      A port decode and one multiplexer after the tracker lanes'
+                                            registers
+Stop, withdraw, cancel, free requests and   Registers in recovery
+returns
+Late and final events, drops, link-ready    Registers in the port
+Landed events to the ports                  Registers in ``kin_xbar``
+Candidates to the scheduler                 Registered at the scheduler's input
+Reduction hold                              A state decode and an OR of registers in chunk control
+Reduction idle                              One state condition in recovery. The scheduler's idle is
+                                            combinational from the withdraw and the hold, and the AND of
+                                            ``kin_reduce`` is held in ``kin_bound_ingress_track``
+Prepared jobs and arms                      Registers in the scheduler and in the write-back
+Result read requests                        Registers and a bank decode in the replicator
+Early result flags                          Registered at the replicator's input
+Row requests                                The input of the bank's request FIFO
+Row beats to the sequencer's pass control   The bank's output FIFO, registers with a four-way multiplexer.
+                                            Their path into the datapath is a crossing (above)
+Credits, free counts and free dones         Registers in the bank
+Context lookups and their answers           RAM read enables and stage registers in the GCT, and answers
+                                            from registers. The replicator's lookup valid is combinational
+                                            from the cancel, a register in recovery
+Reservations and their answers              A state decode in the GCT, and a few gates of the GCT's state
+                                            after the allocator's ready. That ready is combinational from
+                                            recovery's registered return valid
+Group operations and commands               Registers and state decodes
+Controls and counters of ``kin_csr``        Registers in ``kin_csr`` and at its counter inputs
+Datapath results to the sequencer           Registers at the datapath's output
+Result starts and dones to chunk control    A register in the write-back. Chunk control does not use the
+                                            result done
+Replicator lanes to the egress ports        Inside ``kin_egress``, which is synthesized whole
+Crossbar bank blocks to the write ready     Inside ``kin_xbar``, a block of ``make synth`` not yet run
+                                            (section 11.5)
+==========================================  ==================================================================
+
+11.7.2 Wrappers
+~~~~~~~~~~~~~~~
+
+The wrappers are listed below. A block named with a number is the instance of that port or bank, and the
+others of its kind are wrapper ports.
+
+============================  ====================================  ========================================================
+Wrapper                       Blocks                                Boundary
+============================  ====================================  ========================================================
+``kin_bound_ingress_xbar``    ``kin_ingress`` (eight ports),        The sixteen payload streams drive the bank's block.
+                              ``kin_xbar_bank`` (``BANK=0``)        A port's write ready is the OR of the block's payload
+                                                                    and result grants and an input that stands for the
+                                                                    other seven banks, as in ``kin_xbar``. The rotating
+                                                                    priority mask enters through a register, as it leaves
+                                                                    one in ``kin_xbar``
+``kin_bound_alloc_track``     ``kin_slot_alloc``,                   Charges and account checks from chunk control, and the
+                              ``kin_chunk_control``                 charge answer and account result back, as in
+                                                                    ``kin_top``
+``kin_bound_bank``            ``kin_xbar_bank`` (``BANK=0``),       The block's payload and result staging into the bank
+                              ``kin_bank``                          and the pops back, as in ``kin_store``
+``kin_bound_ingress_track``   ``kin_ingress_port`` (0 and 1),       Admission requests and decisions, landing registers,
+                              ``kin_chunk_control``,                stop broadcast, late and final events, candidates,
+                              ``kin_scheduler``                     withdraw, hold, issue and idle, as in ``kin_top`` and
+                                                                    ``kin_reduce``
+``kin_bound_bank_egress``     ``kin_chunk_control``,                Result reads and beats, jobs and their dones, served
+                              ``kin_bank`` (0), ``kin_xbar``'s      jobs, cancels, busy queries, free walker requests and
+                              landed merge, ``kin_replicator``,     landed events, as in ``kin_top``, ``kin_store``,
+                              ``kin_egress_port`` (0)               ``kin_xbar`` and ``kin_egress``
+``kin_bound_sched_seq``       ``kin_scheduler``,                    Issue and issue ready, and the AND of the two idle
+                              ``kin_sequencer``                     flags, as in ``kin_reduce``
+``kin_bound_seq_bank``        ``kin_sequencer``, ``kin_bank``       Row requests and beats and result writes, as in
+                              (0), ``kin_unpack`` (eight)           ``kin_top``, and the pass valid, type and operands into
+                                                                    the unpackers, as in ``kin_datapath``
+============================  ====================================  ========================================================
 
 The other seven banks' grants, taken as an input, see the input budget rather than their own logic. Their
 logic is that of bank 0 with another constant in the bank compare, so the path through bank 0 stands for them.
-``kin_bound_bank`` was not run (section 11.5).
+The same holds for the landed events of banks 1 to 7 in ``kin_bound_bank_egress``. ``kin_xbar`` has no module
+of its own for the merge of landed events, so the wrapper holds a copy of it, which must be kept in step with
+``kin_xbar`` by hand. Bank 0 comes first in the merge, so its event passes every later bank's check on its
+way to that bank's ready. The ready of banks 1 to 7 leaves with the output budget, which covers the few gates
+of their landed queue. Both sequencer wrappers hold about 1.2 million cells by the block rows of section 11.2,
+because the sequencer alone has 956,200.
+
+``kin_bound_alloc_track`` left chunk control's issue input unconnected until this revision, and
+``kin_bound_bank`` left the bank's early result flag unconnected. Both are wrapper ports now. The allocator
+wrapper's runs below were made with the issue input undriven and were not run again.
+
+The boundary nets of each wrapper are given to ``SYN_CROSS`` as below. The nets between two blocks carry
+the wrapper's own signal names, and a pattern that also matches a wrapper port only adds paths with the usual
+budgets to its group.
+
+============================  ==============================================================================
+Wrapper                       ``SYN_CROSS``
+============================  ==============================================================================
+``kin_bound_ingress_xbar``    ``*grant*,*land_grant* *wr_valid*``
+``kin_bound_alloc_track``     ``*charge_ok*,*acct_done*,*acct_zero*,*return_ready*
+                              *charge_valid*,*return_valid*,*acct_valid*``
+``kin_bound_bank``            ``*bank_valid*,*land_valid* *bank_pop*,*land_pop*``
+``kin_bound_ingress_track``   ``*adm_valid*,*adm_req* *landing* *reduce_idle* *rsp*``
+``kin_bound_bank_egress``     ``*bank_landed* *rbeat* *rbeat_ready* *job_ready* *free_ready*``
+``kin_bound_sched_seq``       ``*issue* *issue_ready*``
+``kin_bound_seq_bank``        ``*rwrite* *row_valid*,*row_beat* *dp_operand*,*dp_valid*``
+============================  ==============================================================================
+
+11.7.3 Runs
+~~~~~~~~~~~
 
 The runs are listed below, with the flow's own time and peak memory. The allocator wrapper was run on commit
 e30be22, with reset timed, by ``make synth SYN_TOP=kin_bound_alloc_track SYN_NAME=alloc_track
