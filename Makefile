@@ -399,8 +399,8 @@ ORFS := env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 # gate of the full-size engine: kin_top, kin_ingress, kin_store, kin_reduce and
 # kin_egress only connect their blocks, kin_store holds the crossbar and eight
 # identical banks, and kin_reduce the scheduler, the sequencer and the
-# datapath. The three wrappers of syn/bound time the paths with logic on both
-# sides of a block boundary. SYN_JOBS entries run at once, each under a lock
+# datapath. The wrappers of syn/bound time the paths with logic on both sides
+# of a block boundary. SYN_JOBS entries run at once, each under a lock
 # of its own, the longest first.
 SYN_BLOCKS := \
     xbar:kin_xbar \
@@ -413,6 +413,10 @@ SYN_BLOCKS := \
     bound_alloc_track:kin_bound_alloc_track \
     egress:kin_egress \
     bound_bank:kin_bound_bank \
+    bound_ingress_track:kin_bound_ingress_track \
+    bound_bank_egress:kin_bound_bank_egress \
+    bound_sched_seq:kin_bound_sched_seq \
+    bound_seq_bank:kin_bound_seq_bank \
     scheduler:kin_scheduler \
     bank:kin_bank \
     gct:kin_gct \
@@ -425,6 +429,13 @@ SYN_OPTIONS_bound_alloc_track := SYN_FILELIST=syn/bound/bound.f \
     SYN_CROSS='*charge_ok*,*acct_done*,*acct_zero*,*return_ready* *charge_valid*,*return_valid*,*acct_valid*'
 SYN_OPTIONS_bound_bank := SYN_FILELIST=syn/bound/bound.f \
     SYN_CROSS='*bank_valid*,*land_valid* *bank_pop*,*land_pop*'
+SYN_OPTIONS_bound_ingress_track := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*adm_valid*,*adm_req* *landing* *reduce_idle* *rsp*'
+SYN_OPTIONS_bound_bank_egress := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*bank_landed* *rbeat* *rbeat_ready* *job_ready* *free_ready*'
+SYN_OPTIONS_bound_sched_seq := SYN_FILELIST=syn/bound/bound.f SYN_CROSS='*issue* *issue_ready*'
+SYN_OPTIONS_bound_seq_bank := SYN_FILELIST=syn/bound/bound.f \
+    SYN_CROSS='*rwrite* *row_valid*,*row_beat* *dp_operand*,*dp_valid*'
 SYN_NAMES  := $(foreach entry,$(SYN_BLOCKS),$(firstword $(subst :, ,$(entry))))
 
 define syn_block_rule
