@@ -66,7 +66,8 @@ while its inputs are unchanged since it last passed.
 | `make formal` | SymbiYosys proofs of eight blocks, and the same properties in Verilator |
 | `make mutants`, `make coverage` | Each row of `dv/mutants/mutants.tsv` against its test; line, branch and cover-point coverage |
 | `make measure`, `make model` | The 200,000-cycle windows, and the rumur protocol models, outside CI |
-| `make synth SYN_TOP=<block> SYN_NAME=<name>`, `make pnr` | Synthesis and timing of one block, and place and route of `PNR_BLOCKS`, outside CI |
+| `make synth` | Synthesis and timing of every block of the full-size engine and of the boundary wrappers (`SYN_BLOCKS`, three at once), outside CI; `SYN_TOP=<block> SYN_NAME=<name>` runs one |
+| `make pnr` | Place and route of every entry of `PNR_BLOCKS`, two at once, outside CI |
 | `make gate-top` | One top-level test in Verilator with one block as its synthesized netlist (`kin_csr` with `top_registers` by default), outside CI |
 
 The options of each target are given in the test plan (Khoper-INA Test Plan, section 7).
@@ -111,8 +112,8 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Formal proofs | 26 proofs and 14 Verilator runs, 40 of 40 pass (final design) | every proof passes | `make formal` |
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`, m117 (row reader ranked above begun result lanes) by `top_result_length_load` and m118 (result paced after one beat) by `store_bank_long`, which `top_result_length_load` does not catch; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
-| Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +73 ps with the result read grant order, an egress port +631 ps and the whole egress block +168 ps (+667 ps through the ports' result readies) with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
-| Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
+| Synthesis before placement, slow corner | every block at full size on the final design: ingress (eight ports) +415 ps, GCT +807 ps, chunk control +3 ps, bank +73 ps, scheduler +262 ps, sequencer with combiner +144 ps, datapath (2.4 million cells) +538 ps, egress +162 ps, CSR +615 ps; crossbar -96 ps at 15 endpoints and slot allocator -420 ps at 1,215 endpoints (fail); wrappers: eight ingress ports with a crossbar bank block +168 ps, bank with the replicator and chunk control -341 ps at 7 endpoints (fail); the other five wrappers not run | 480 MHz | `make synth` |
+| Place and route at both corners | 18 of the 94 entries of `PNR_BLOCKS` run on the final design: 16 routed with no violation and positive slack, among them FIFOs, arbiters, flop stages, bypass FIFOs, the AXI-Lite slave, the walker, the tracker's free list and a lane operator; `kin_bank_credit` routed clean but misses setup by 260 ps at the slow corner; the egress port stopped above the 9 GB limit in detailed routing; the rest not run | every entry | `make pnr` |
 | `.ci/run` on a clean clone | 1,846 s on the final design: the engine build and top-level tests took 1,842 s (a 640 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,417 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
@@ -186,10 +187,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
   assertion. `a_begun_granted` is written on the bank's own urgent and resume terms.
 * The result read lane's bypasses take the macro's read data into the replicator's output register, and the
   bank's landed event into the crossbar and on into the ingress port's admission request, in the same cycle.
-  Each block meets 480 MHz against its port budgets (the bank +73 ps, the replicator +196 ps, the ingress port
-  +443 ps), but no wrapper times these paths across the block boundaries. The scheduler's early push compares
-  the withdraw input with the drained entry on its worst path to the issue output, and was not synthesized
-  after that compare was added.
+  The wrapper of the bank with the replicator and chunk control fails 480 MHz by 341 ps at 7 endpoints, and
+  the wrapper of the ingress ports, chunk control and the scheduler was not run.
 * A port streams three-beat contributions without a gap while a decision and the landing of the packet eight
   places earlier take at most 22 cycles together. A decision of more than 18 cycles on an idle bank leaves the
   head without a beat for a cycle, and `top_stress_2` saw decisions of up to 44 cycles under its faults.
@@ -219,17 +218,27 @@ Failing tests are listed with the kind of their failure, the failure line they m
   cycle, so the host's loss timeout covers that refusal.
 * Timed-out chunks that find no discard slot wait in a queue of 16 per tracker lane, and a further one is
   freed only at a later sweep visit, up to 32,768 cycles later.
-* The slot allocator fails 480 MHz before placement by 420 ps at 1,215 endpoints, on paths from the share
-  register into the claims, and by 461 ps with chunk control, measured before the spared mark was added.
-* The synthesis figures of the ingress ports with a crossbar block, a bank, the scheduler and the lane
-  operators were measured with reset as a false path, which the synthesis timing no longer sets, and were
-  not run again.
-* The crossbar, a bank with its crossbar block, the combiner, the full-width datapath, the store and the
-  engine were not synthesized, for want of memory and time on the shared machine.
-* `make pnr` fails: the egress port's router needs about 7.5 GB and was killed three times when the machine
-  ran out of memory, and the ingress buffer misses hold by 9 ps at the fast corner after global routing.
-* The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
-  `kin_bank` has no slot-count parameter.
+* `make synth` fails. The slot allocator misses 480 MHz before placement by 420 ps at 1,215 endpoints, on
+  paths from the share register into the claims. A first attempt that formed the share products a stage ahead
+  made it -980 ps at 3,147 endpoints and was not taken. The crossbar misses by 96 ps at 15 endpoints, on the
+  path from a beat's bank field to a port's write ready, which takes both port budgets. The same path from the
+  ingress port's registers has 168 ps of slack in the wrapper of the eight ports with a crossbar bank block.
+  The wrappers of the allocator with chunk control (-461 ps on an earlier design), of a bank with its crossbar
+  block, of the ingress ports with chunk control and the scheduler, of the scheduler with the sequencer and of
+  the sequencer with a bank were not run on the final design.
+* The whole engine in one run (`make synth SYN_TOP=kin_top`) stops at its 5,400 s limit inside Yosys's memory
+  passes. `make synth` therefore times the engine block by block, and each of its blocks but the crossbar and
+  the allocator meets 480 MHz against the port budgets.
+* `make pnr` fails. The egress port's detailed router passes the 9 GB limit in its first pass: at 30 percent
+  utilization with a site of padding per cell it reached 70 percent of the pass with 2,531 violations, and
+  with the core sized for its 3,659 pins at 10 percent it reached 10 percent with no violation and 6.8 GB.
+  `kin_bank_credit` misses setup by 260 ps at the slow corner (436 ps before placement), on a path from a
+  valid input to a ready output, which takes both port budgets. Sub-units with such paths, such as chunk
+  control's admission (-353 ps before placement, from the free count input to an operation output), fail
+  the same way when laid out alone, although the block that contains them meets 480 MHz.
+  76 of the 94 entries were not run, for want of time.
+* The allocator, the tracker lanes, the bank, the scheduler and sequencer and the crossbar are laid out only
+  by their sub-units, and their own glue logic between the sub-units is not laid out.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
 * `.ci/run` takes 1,846 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
   640 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,417 s on the
