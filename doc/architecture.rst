@@ -1310,6 +1310,15 @@ response and value of ``POOL_CHARGED`` against ``avail`` of 0, 1,024 and random 
 11.1 Flow
 ---------
 
+The full-size engine is synthesized block by block. ``make synth`` alone runs every entry of ``SYN_BLOCKS``
+in the Makefile, three at once (``SYN_JOBS``), each under a lock of its own, and fails when any of them
+fails. The entries are the blocks of ``kin_top`` that hold logic (the ingress ports, the GCT, the slot
+allocator, chunk control, the CSR and the egress block), the crossbar and the bank of ``kin_store``, the
+scheduler, the sequencer and the datapath of ``kin_reduce``, and the wrappers of section 11.7. ``kin_top``,
+``kin_ingress``, ``kin_store``, ``kin_reduce`` and ``kin_egress`` only connect their blocks, and the eight
+banks are identical, so the entries hold every register and gate of the engine. The whole engine in one run
+(``make synth SYN_TOP=kin_top``) stopped at the 5,400 s limit inside Yosys's memory passes.
+
 Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<name>
 SYN_FILELIST=rtl/kin_top.f``, which runs the synthesis step of the OpenROAD flow with ``syn/config.mk``
 (slang front end, hierarchy kept) and then times the netlist with ``syn/time.tcl`` at the ASAP7 slow corner
@@ -1355,7 +1364,38 @@ bank keeps beat FIFOs of four 1,042-bit beats in flops.
 11.2 Results
 ------------
 
-The results are listed below. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<name>
+The entries of ``make synth`` on the final design are listed below. Each was run by ``make synth`` (the
+entry's ``synth-block-<name>`` target), three at once on the shared machine. The timing steps of the
+datapath and the crossbar and the crossbar's netlist step were stopped by the kernel when the machine ran
+out of memory and were run again from the same netlist. Cells are counted after buffering, and the slack is
+the worst setup slack before placement at the slow (SS) and fast (FF) corners.
+
+======================  =========  ======  ==========  =======  =======  =======  ================================
+Entry                   Cells      Macros  Area (um2)  SS (ps)  FF (ps)  Failing  Worst path
+======================  =========  ======  ==========  =======  =======  =======  ================================
+kin_ingress             547,575    416     122,071     +415     +612     0        ``i_landed_tag`` to ``o_adm_valid``
+kin_gct                 40,706     160     49,928      +807     +1,130   0        Context read row to a RAM write
+kin_slot_alloc          285,999    384     142,529     -420     +612     1,215    ``share_r`` into the claims
+kin_chunk_control       231,969    128     66,595      +3       +778     0        Tracker jobs into the discard count
+kin_xbar                1,439,173  768     248,483     -96      +373     15       ``i_wr_beat`` to ``o_wr_ready``
+kin_bank                233,449    56      85,433      +73      +460     0        ``rbuf_head_r`` into a lane's count
+kin_scheduler           282,984    128     71,222      +262     +539     0        ``i_hold`` to ``o_issue``
+kin_sequencer           954,928    23      122,033     +144     +508     0        ``i_dp_tag`` into a combiner operator
+kin_datapath            2,408,868  0       291,366     +538     +1,147   0        Inside a level 2 operator
+kin_egress              342,847    0       48,673      +162     +607     0        ``i_arm_entry`` to an emit FIFO
+kin_csr                 51,599     0       6,812       +615     +699     0        Reset to ``o_axil_arready``
+kin_bound_ingress_xbar  734,019    512     153,996     +168     +595     0        Crossbar stage into a port buffer
+kin_bound_bank_egress   595,814    184     169,769     -341     +508     7        Walker to a landed ready output
+======================  =========  ======  ==========  =======  =======  =======  ================================
+
+The slot allocator's row and the wrapper's are from runs of the final design's RTL in other build folders,
+and the bank's and chunk control's rows agree with a second run there. The crossbar fails on the path from a beat's bank field through
+the bank compare and the ranks to a port's write ready, which starts 30 percent into the cycle and must end
+30 percent before its end. In the engine that path starts at the ingress port's beat register, and the
+wrapper of the eight ports with a crossbar bank block times it with 168 ps of slack. The other wrappers of
+section 11.7 were not run on the final design.
+
+The rows below are of earlier designs. Each row was measured by ``make synth SYN_TOP=<block> SYN_NAME=<name>
 SYN_FILELIST=rtl/kin_top.f`` with the block of the row and the flags given in the notes, except the two
 wrappers of section 11.7, which take ``SYN_FILELIST=syn/bound/bound.f``. Cells are counted after buffering,
 and the area includes the macros. Slack is the worst setup slack at the slow (SS) and fast (FF) corners, and
@@ -1802,7 +1842,11 @@ alone is 2,464 cells before buffering and 2,828 after. The combiner's own pack a
 11.5 Not synthesized
 --------------------
 
-The blocks below have not been synthesized on this revision. Runs are made one at a time behind the
+On the final design the crossbar, the full-width datapath and the sequencer were synthesized (section 11.2).
+The whole engine in one run, ``kin_store`` and ``kin_combiner`` on their own, and the wrappers other than
+``kin_bound_ingress_xbar`` and ``kin_bound_bank_egress`` were not. The table below is of an earlier revision.
+
+The blocks below had not been synthesized on that revision. Runs are made one at a time behind the
 synthesis lock. On this revision the synthesis time went first to the slot allocator, whose three runs took 34
 to 40 minutes each, and to chunk control, and then to the wrappers of section 11.7 in the order
 ``kin_bound_alloc_track``, ``kin_bound_ingress_xbar``, ``kin_bound_bank``. The allocator wrapper's flow was
@@ -1860,7 +1904,54 @@ layout run (section 11.6). The other blocks with a reset bench are listed in sec
 
 ``make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<options>`` takes one block through the whole OpenROAD
 flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
-11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
+11.1, and ``make pnr`` alone runs every entry of ``PNR_BLOCKS``, two at once (``PNR_JOBS``), each under a
+lock of its own.
+
+``PNR_BLOCKS`` holds 94 entries, from small to large. A unit under 40,000 cells is an entry at its engine
+parameters, once for each set of parameter values the engine uses where the values change its logic. A larger
+unit is covered by its sub-units and, where a parameter allows, by a reduced size (``kin_pack`` at 512 bits,
+``kin_combiner`` at 64 bits, ``kin_admission`` with four ports, ``kin_sched_pending`` with 48 slots). The
+glue logic of the allocator, the tracker, the bank, the scheduler, the sequencer and the crossbar between
+their sub-units is not laid out by any entry. A sub-unit whose path runs from an input to an output takes
+both port budgets when laid out alone, although its block meets 480 MHz.
+
+On the final design 18 entries were run, listed below with the slow corner (WC) and fast corner (BC) slack
+in ps. Every net was routed and the router left no violation in each of them. ``kin_fifo`` and
+``kin_rr_arb`` also passed their gate-level benches on the routed netlist.
+
+=============================  =====  =================  =================
+Entry                          Cells  WC setup, hold     BC setup, hold
+=============================  =====  =================  =================
+``kin_ffs_8``                  24     +573, +112         +690, +79
+``kin_rr_arb_2``               19     +672, +95          +731, +61
+``kin_rr_arb``                 78     +472, +78          +640, +64
+``kin_fifo_8x2``               124    +1,167, +71        +1,300, +51
+``kin_ffs_51``                 171    +442, +144         +630, +95
+``kin_rr_arb_16``              185    +330, +101         +576, +70
+``kin_rr_arb_19``              241    +280, +82          +555, +66
+``kin_fifo``                   512    +934, +79          +1,197, +52
+``kin_csr_axil``               619    +516, +79          +663, +51
+``kin_bypass_fifo_27x4``       698    +679, +74          +736, +52
+``kin_bank_credit``            753    -260, +100         +300, +59
+``kin_bypass_fifo_46x4``       1,126  +680, +75          +736, +52
+``kin_fifo_13x16``             1,208  +743, +85          +1,113, +52
+``kin_bank_walker``            1,593  +345, +63          +583, +50
+``kin_tracker_free``           1,813  +462, +37          +638, +45
+``kin_fifo_46x8``              2,062  +775, +94          +1,115, +52
+``kin_lane_op_all_widened``    2,411  +473, +59          +987, +37
+=============================  =====  =================  =================
+
+``kin_bank_credit`` fails setup on a path from a valid input to a ready output. The egress port did not
+finish (below). The other 76 entries were not run, for want of time on the shared machine.
+
+The egress port has 3,659 pins for about 30,000 cells. Run by ``make pnr PNR_TOP=kin_egress_port
+PNR_NAME=kin_egress_port`` at the default floorplan, its detailed router left 6,262 violations after the
+first pass, 3,372 of them M2 end-of-line keep-outs, with no overflow in global routing, and was stopped above
+the 9,000 MB limit in the second pass. With the core sized for 30 percent and a site of padding on each side
+of every cell it reached 70 percent of the first pass with 2,531 violations before passing the limit, and with
+the core sized for 10 percent, which ``syn/config.mk`` now sets for this block, it reached 10 percent of the
+first pass with no violation at 6.8 GB after 21 minutes before passing the limit. The router's memory
+therefore grows with the batch rather than with the violations, and the port has no routed layout. ``make pnr`` is not part of
 CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The flow
 repairs setup and hold at both corners after clock tree synthesis and again after global routing. Hold is
 repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because detailed
