@@ -826,17 +826,18 @@ copies compile their C++ at -O0 (``MUTANT_OPT_FAST``) for the top-level testbenc
 build is most of its cost, and their unit builds have the options of the unmutated builds. For the chunk
 control testbench -O0 took the build from 205 to 141 CPU seconds and the run of ``track_random`` from 0.5 to
 7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine).
-``make model`` runs the rumur models and
-``make synth SYN_TOP=<block> SYN_NAME=<block>`` synthesizes and times one block, both outside CI.
+``make model`` runs the rumur models outside CI. ``make synth`` synthesizes and times every block of the
+full-size engine and the boundary wrappers of ``SYN_BLOCKS``, three at once, and fails on a negative setup
+slack at the slow corner or an incomplete report of any of them. ``make synth SYN_TOP=<block>
+SYN_NAME=<name>`` runs one block. Both are outside CI.
 
 ``make pnr`` places and routes blocks at 480 MHz with the stock OpenROAD flow for ASAP7, from the one
-configuration and the one constraint file in syn/, also outside CI. `make pnr PNR_TOP=<block>
-PNR_NAME=<name> PNR_FLAGS="<-G options>"`` runs one block, and ``make pnr` alone runs the blocks of
-``PNR_BLOCKS`` in the Makefile one after another: the FIFO and the round-robin arbiter at the sizes of their
-unit tests, the two-level arbiter at its full 32 by 32, the egress port, the five kinds of lane operator, and
-one virtual channel's ingress buffer with its 26 RAM macros. A block fails on an unrouted net, a router
-violation, a negative setup or hold slack at the slow or fast corner, a missing figure or a run above 6 GB.
-After routing, Icarus runs the block's gate-level benches on its routed netlist. The Place and route section
+configuration and the one constraint file in syn/, also outside CI. ``make pnr PNR_TOP=<block>
+PNR_NAME=<name> PNR_FLAGS="<-G options>"`` runs one block, and ``make pnr`` alone runs the entries of
+``PNR_BLOCKS`` in the Makefile, two at once: every unit under 40,000 cells at its engine parameters, and the
+larger units by their sub-units or at a reduced size. A block fails on an unrouted net, a router violation, a
+negative setup or hold slack at the slow or fast corner, a missing figure or a run above 9 GB. After routing,
+Icarus runs the block's gate-level benches on its routed netlist. The Place and route section
 of the microarchitecture gives the flow, the figures and the blocks that were not run.
 
 ``make formal`` runs SymbiYosys on the blocks below and then runs the same properties in Verilator, bound into
