@@ -421,7 +421,7 @@ SYN_BLOCKS := \
     bank:kin_bank \
     gct:kin_gct \
     csr:kin_csr
-SYN_JOBS := 3
+SYN_JOBS := 2
 SYN_OPTIONS_datapath := SYN_KEEP=kin_lane_op:FORMATS,WIDENED,CUTS
 SYN_OPTIONS_bound_ingress_xbar := SYN_FILELIST=syn/bound/bound.f \
     SYN_CROSS='*grant*,*land_grant* *wr_valid*'

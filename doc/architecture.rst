@@ -1311,13 +1311,14 @@ response and value of ``POOL_CHARGED`` against ``avail`` of 0, 1,024 and random 
 ---------
 
 The full-size engine is synthesized block by block. ``make synth`` alone runs every entry of ``SYN_BLOCKS``
-in the Makefile, three at once (``SYN_JOBS``), each under a lock of its own, and fails when any of them
+in the Makefile, two at once (``SYN_JOBS``), each under a lock of its own, and fails when any of them
 fails. The entries are the blocks of ``kin_top`` that hold logic (the ingress ports, the GCT, the slot
 allocator, chunk control, the CSR and the egress block), the crossbar and the bank of ``kin_store``, the
 scheduler, the sequencer and the datapath of ``kin_reduce``, and the wrappers of section 11.7. ``kin_top``,
 ``kin_ingress``, ``kin_store``, ``kin_reduce`` and ``kin_egress`` only connect their blocks, and the eight
 banks are identical, so the entries hold every register and gate of the engine. The whole engine in one run
-(``make synth SYN_TOP=kin_top``) stopped at the 5,400 s limit inside Yosys's memory passes.
+(``make synth SYN_TOP=kin_top``) stopped at the 5,400 s limit inside Yosys's memory passes on the previous
+design, and was not run again.
 
 Each block is synthesized on its own by ``make synth SYN_TOP=<block> SYN_NAME=<name>
 SYN_FILELIST=rtl/kin_top.f``, which runs the synthesis step of the OpenROAD flow with ``syn/config.mk``
@@ -1365,7 +1366,7 @@ bank keeps beat FIFOs of four 1,042-bit beats in flops.
 ------------
 
 The entries of ``make synth`` on the final design are listed below. Each was run by ``make synth`` (the
-entry's ``synth-block-<name>`` target), three at once on the shared machine. The timing steps of the
+entry's ``synth-block-<name>`` target), two or three at once on the shared machine. The timing steps of the
 datapath and the crossbar and the crossbar's netlist step were stopped by the kernel when the machine ran
 out of memory and were run again from the same netlist. Cells are counted after buffering, and the slack is
 the worst setup slack before placement at the slow (SS) and fast (FF) corners.

@@ -827,7 +827,7 @@ build is most of its cost, and their unit builds have the options of the unmutat
 control testbench -O0 took the build from 205 to 141 CPU seconds and the run of ``track_random`` from 0.5 to
 7.3 s (``make test TESTS="track_charge track_random"`` at -O1 and -O0, on the loaded machine).
 ``make model`` runs the rumur models outside CI. ``make synth`` synthesizes and times every block of the
-full-size engine and the boundary wrappers of ``SYN_BLOCKS``, three at once, and fails on a negative setup
+full-size engine and the boundary wrappers of ``SYN_BLOCKS``, two at once, and fails on a negative setup
 slack at the slow corner or an incomplete report of any of them. ``make synth SYN_TOP=<block>
 SYN_NAME=<name>`` runs one block. Both are outside CI.
 

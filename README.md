@@ -66,7 +66,7 @@ while its inputs are unchanged since it last passed.
 | `make formal` | SymbiYosys proofs of eight blocks, and the same properties in Verilator |
 | `make mutants`, `make coverage` | Each row of `dv/mutants/mutants.tsv` against its test; line, branch and cover-point coverage |
 | `make measure`, `make model` | The 200,000-cycle windows, and the rumur protocol models, outside CI |
-| `make synth` | Synthesis and timing of every block of the full-size engine and of the boundary wrappers (`SYN_BLOCKS`, three at once), outside CI; `SYN_TOP=<block> SYN_NAME=<name>` runs one |
+| `make synth` | Synthesis and timing of every block of the full-size engine and of the boundary wrappers (`SYN_BLOCKS`, two at once), outside CI; `SYN_TOP=<block> SYN_NAME=<name>` runs one |
 | `make pnr` | Place and route of every entry of `PNR_BLOCKS`, two at once, outside CI |
 | `make gate-top` | One top-level test in Verilator with one block as its synthesized netlist (`kin_csr` with `top_registers` by default), outside CI |
 
@@ -226,8 +226,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
   The wrappers of the allocator with chunk control (-461 ps on an earlier design), of a bank with its crossbar
   block, of the ingress ports with chunk control and the scheduler, of the scheduler with the sequencer and of
   the sequencer with a bank were not run on the final design.
-* The whole engine in one run (`make synth SYN_TOP=kin_top`) stops at its 5,400 s limit inside Yosys's memory
-  passes. `make synth` therefore times the engine block by block, and each of its blocks but the crossbar and
+* The whole engine in one run (`make synth SYN_TOP=kin_top`) stopped at its 5,400 s limit inside Yosys's
+  memory passes on the previous design, and was not run again. `make synth` therefore times the engine block by block, and each of its blocks but the crossbar and
   the allocator meets 480 MHz against the port budgets.
 * `make pnr` fails. The egress port's detailed router passes the 9 GB limit in its first pass: at 30 percent
   utilization with a site of padding per cell it reached 70 percent of the pass with 2,531 violations, and
