@@ -227,8 +227,8 @@ Failing tests are listed with the kind of their failure, the failure line they m
   block, of the ingress ports with chunk control and the scheduler, of the scheduler with the sequencer and of
   the sequencer with a bank were not run on the final design.
 * The whole engine in one run (`make synth SYN_TOP=kin_top`) stopped at its 5,400 s limit inside Yosys's
-  memory passes on the previous design, and was not run again. `make synth` therefore times the engine block by block, and each of its blocks but the crossbar and
-  the allocator meets 480 MHz against the port budgets.
+  memory passes on the previous design, and was not run again. `make synth` therefore times the engine block
+  by block, and each of its blocks but the crossbar and the allocator meets 480 MHz against the port budgets.
 * `make pnr` fails. The egress port's detailed router passes the 9 GB limit in its first pass: at 30 percent
   utilization with a site of padding per cell it reached 70 percent of the pass with 2,531 violations, and
   with the core sized for its 3,659 pins at 10 percent it reached 10 percent with no violation and 6.8 GB.
