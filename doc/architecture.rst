@@ -2075,8 +2075,8 @@ Block                              Bench                                        
 ``kin_bank_land``                  ``syn/gate/tb_reset_kin_bank_land.sv``       Synthesized   Passes
 ``kin_sched_pair`` (88)            ``syn/gate/tb_reset_kin_sched_pair.sv``      Synthesized   Passes, no clock
 ``kin_sched_pending``              ``syn/gate/tb_reset_kin_sched_pending.sv``   Synthesized   Passes
-``kin_unpack``                     ``syn/gate/tb_reset_kin_unpack.sv``          Synthesized   Passes
-``kin_pack``                       ``syn/gate/tb_reset_kin_pack.sv``            Synthesized   Passes
+``kin_unpack``                     ``syn/gate/tb_reset_kin_unpack.sv``          Synthesized   Passes, also without reset
+``kin_pack``                       ``syn/gate/tb_reset_kin_pack.sv``            Synthesized   Passes, also without reset
 =================================  ===========================================  ============  ==========================
 
 The reset benches of the units below the ingress buffer in the table ran by ``make synth-reset
