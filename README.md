@@ -239,6 +239,11 @@ Failing tests are listed with the kind of their failure, the failure line they m
   76 of the 94 entries were not run, for want of time.
 * The allocator, the tracker lanes, the bank, the scheduler and sequencer and the crossbar are laid out only
   by their sub-units, and their own glue logic between the sub-units is not laid out.
+* The reset benches of `kin_rr_arb2`, the three lane operator kinds, `kin_bank_credit`, `kin_unpack` and
+  `kin_pack` also pass with reset never asserted, because their control outputs come from registers loaded
+  from the idle inputs. Each fails with its valid or request input unknown (copies outside the repository).
+* `make synth` of a unit without registers (`kin_xbar_select`, `kin_sched_pair`) stops in its timing step at
+  the register-to-register report (STA-0511), after writing the netlist.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
 * `.ci/run` takes 1,846 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
   640 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,417 s on the
