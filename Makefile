@@ -709,18 +709,104 @@ PNR_BC_LIBS  := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
                 $(ELAB_LIBS)
 
 # Blocks of make pnr, one entry each as NAME:TOP or NAME:TOP:FLAGS, where
-# FLAGS is a comma-separated list of -G options
+# FLAGS is a comma-separated list of -G options, small to large. A unit under
+# 40,000 cells is an entry at its engine parameters, and a larger one is
+# covered by its sub-units and, where a parameter allows, by a reduced size.
 PNR_BLOCKS := \
-    kin_fifo:kin_fifo:-GWIDTH=16,-GDEPTH=5 \
+    kin_bank_quarter:kin_bank_quarter \
+    kin_rr_arb_2:kin_rr_arb:-GN=2 \
+    kin_ffs_8:kin_ffs:-GN=8 \
     kin_rr_arb:kin_rr_arb:-GN=5 \
-    kin_rr_arb2:kin_rr_arb2:-GBLOCKS=32,-GPER_BLOCK=32 \
-    kin_egress_port:kin_egress_port \
-    kin_lane_op_all:kin_lane_op:-GFORMATS=63 \
-    kin_lane_op_narrow:kin_lane_op:-GFORMATS=30 \
-    kin_lane_op_fp8:kin_lane_op:-GFORMATS=24 \
-    kin_lane_op_narrow_widened:kin_lane_op:-GFORMATS=30,-GWIDENED=1 \
+    kin_fifo_8x2:kin_fifo:-GWIDTH=8,-GDEPTH=2 \
+    kin_ffs_51:kin_ffs:-GN=51 \
+    kin_rr_arb_16:kin_rr_arb:-GN=16 \
+    kin_rr_arb_19:kin_rr_arb:-GN=19 \
+    kin_sched_pair:kin_sched_pair:-GN=88 \
+    kin_csr_axil:kin_csr_axil \
+    kin_bank_credit:kin_bank_credit \
+    kin_fifo:kin_fifo:-GWIDTH=16,-GDEPTH=5 \
+    kin_bypass_fifo_27x4:kin_bypass_fifo:-GWIDTH=27,-GDEPTH=4 \
+    kin_bypass_fifo_46x4:kin_bypass_fifo:-GWIDTH=46,-GDEPTH=4 \
+    kin_fifo_13x16:kin_fifo:-GWIDTH=13,-GDEPTH=16 \
+    kin_bank_commit:kin_bank_commit \
+    kin_bank_walker:kin_bank_walker \
     kin_lane_op_fp8_widened:kin_lane_op:-GFORMATS=24,-GWIDENED=1 \
-    kin_ingress_buffer:kin_ingress_buffer:-GWIDTH=1155,-GDEPTH=32,-GRAM_DEPTH=32
+    kin_tracker_free:kin_tracker_free \
+    kin_rr_arb2:kin_rr_arb2:-GBLOCKS=32,-GPER_BLOCK=32 \
+    kin_lane_op_narrow_widened:kin_lane_op:-GFORMATS=30,-GWIDENED=1 \
+    kin_fifo_46x8:kin_fifo:-GWIDTH=46,-GDEPTH=8 \
+    kin_lane_op_fp8:kin_lane_op:-GFORMATS=24 \
+    kin_lane_op_narrow:kin_lane_op:-GFORMATS=30 \
+    kin_bank_rowctl:kin_bank_rowctl \
+    kin_lane_op_all_widened:kin_lane_op:-GFORMATS=63,-GWIDENED=1 \
+    kin_slot_lane_acct_0:kin_slot_lane_acct:-GTAKEN=0 \
+    kin_lane_op_all:kin_lane_op:-GFORMATS=63 \
+    kin_slot_claims:kin_slot_claims \
+    kin_slot_lane_acct_1:kin_slot_lane_acct:-GTAKEN=1 \
+    kin_rep_queue:kin_rep_queue \
+    kin_slot_totals:kin_slot_totals \
+    kin_bank_table:kin_bank_table \
+    kin_release_queue:kin_release_queue \
+    kin_fifo_291x3:kin_fifo:-GWIDTH=291,-GDEPTH=3 \
+    kin_slot_event_acct_3:kin_slot_event_acct:-GOWN=3 \
+    kin_slot_event_acct_2:kin_slot_event_acct:-GOWN=2 \
+    kin_fifo_13x64:kin_fifo:-GWIDTH=13,-GDEPTH=64 \
+    kin_csr_errlog:kin_csr_errlog \
+    kin_sched_slice:kin_sched_slice \
+    kin_rep_prep_0:kin_rep_prep:-GLANE=0 \
+    kin_rep_prep_1:kin_rep_prep:-GLANE=1 \
+    kin_ram_1r1w_8192x47:kin_ram_1r1w:-GDEPTH=8192,-GWIDTH=47 \
+    kin_slot_maint:kin_slot_maint \
+    kin_resend_delay:kin_resend_delay \
+    kin_bank_alloc:kin_bank_alloc \
+    kin_xbar_select:kin_xbar_select \
+    kin_ingress_buffer:kin_ingress_buffer:-GWIDTH=1155,-GDEPTH=32,-GRAM_DEPTH=32 \
+    kin_rep_emit_1:kin_rep_emit:-GLANE=1 \
+    kin_rep_emit_0:kin_rep_emit:-GLANE=0 \
+    kin_fifo_294x10:kin_fifo:-GWIDTH=294,-GDEPTH=10 \
+    kin_tracker_lane:kin_tracker_lane \
+    kin_fifo_1066x3:kin_fifo:-GWIDTH=1066,-GDEPTH=3 \
+    kin_bank_land:kin_bank_land \
+    kin_slot_ram:kin_slot_ram:-GCOUNTERS=4,-GBANKS=8,-GCOPIES=4,-GROWS=256,-GWIDTH=48 \
+    kin_recovery:kin_recovery \
+    kin_tracker_jobs:kin_tracker_jobs \
+    kin_unpack:kin_unpack \
+    kin_seq_writeback:kin_seq_writeback \
+    kin_bypass_fifo_1042x4:kin_bypass_fifo:-GWIDTH=1042,-GDEPTH=4 \
+    kin_ingress_vc_0_1:kin_ingress_vc:-GPORT=0,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_1_1:kin_ingress_vc:-GPORT=1,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_2_1:kin_ingress_vc:-GPORT=2,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_3_1:kin_ingress_vc:-GPORT=3,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_4_1:kin_ingress_vc:-GPORT=4,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_5_1:kin_ingress_vc:-GPORT=5,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_6_1:kin_ingress_vc:-GPORT=6,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_ingress_vc_7_1:kin_ingress_vc:-GPORT=7,-GVC=1,-GDEPTH=16,-GSLOTS=2 \
+    kin_pack_512:kin_pack:-GBEAT_W=512,-GTAG_W=49 \
+    kin_egress_port:kin_egress_port \
+    kin_egress_port_1:kin_egress_port:-GPORT=1 \
+    kin_egress_port_2:kin_egress_port:-GPORT=2 \
+    kin_egress_port_3:kin_egress_port:-GPORT=3 \
+    kin_egress_port_4:kin_egress_port:-GPORT=4 \
+    kin_egress_port_5:kin_egress_port:-GPORT=5 \
+    kin_egress_port_6:kin_egress_port:-GPORT=6 \
+    kin_egress_port_7:kin_egress_port:-GPORT=7 \
+    kin_bank_read:kin_bank_read:-GCHAINS=4,-GDEPTH=4,-GMETA_W=2 \
+    kin_gct:kin_gct \
+    kin_ingress_vc_0_0:kin_ingress_vc:-GPORT=0,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_1_0:kin_ingress_vc:-GPORT=1,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_2_0:kin_ingress_vc:-GPORT=2,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_3_0:kin_ingress_vc:-GPORT=3,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_4_0:kin_ingress_vc:-GPORT=4,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_5_0:kin_ingress_vc:-GPORT=5,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_6_0:kin_ingress_vc:-GPORT=6,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_ingress_vc_7_0:kin_ingress_vc:-GPORT=7,-GVC=0,-GDEPTH=32,-GSLOTS=8 \
+    kin_bank_rlane_1:kin_bank_rlane:-GLANE=1 \
+    kin_bank_rlane_0:kin_bank_rlane:-GLANE=0 \
+    kin_xbar_stage_460:kin_xbar_stage:-GWIDTH=460,-GPUSHES=3,-GCOLUMNS=4,-GCOL_DEPTH=32,-GHEAD=8 \
+    kin_combiner_64:kin_combiner:-GBEAT_W=64,-GTAG_W=49 \
+    kin_admission_4:kin_admission:-GP=4,-GV=2 \
+    kin_sched_pending_48:kin_sched_pending:-GSLOTS=48 \
+    kin_bank_write:kin_bank_write
 
 # Gate-level runs on the routed netlist, as NAME:BENCH:MODULE. A reset bench
 # starts the netlist from X and needs every control output known after reset,

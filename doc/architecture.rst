@@ -1860,7 +1860,7 @@ layout run (section 11.6), and the check was not run on the other blocks.
 
 ``make pnr PNR_TOP=<block> PNR_NAME=<name> PNR_FLAGS=<options>`` takes one block through the whole OpenROAD
 flow, from synthesis to the routed and extracted layout, with the configuration and constraints of section
-11.1, and ``make pnr`` alone runs every block of ``PNR_BLOCKS`` one after another. ``make pnr`` is not part of
+11.1, and ``make pnr`` alone runs every entry of ``PNR_BLOCKS``, two at a time. ``make pnr`` is not part of
 CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The flow
 repairs setup and hold at both corners after clock tree synthesis and again after global routing. Hold is
 repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because detailed
@@ -2005,35 +2005,170 @@ without a violation, 30 percent after 12 with 1,739 violations and 40 percent af
 because it could not end before the results had to be written up. The violations left after routing and the
 hold slack after routing are therefore not known.
 
-The other blocks were not placed and routed. They are listed below with the reason.
+The layout set covers the hierarchy of the engine as slang elaborates it under ``kin_top``. A unit of fewer
+than 40,000 cells is an entry of ``PNR_BLOCKS`` at its engine parameters, and its layout holds every module
+inside it. A unit of 40,000 cells or more is laid out by its sub-units, and by an entry at a reduced size where
+a parameter of its own brings it under 40,000 cells. The cells are the Yosys cells of the flow's synthesis step,
+before buffering, read from ``synth_stat.txt`` of ``make synth SYN_TOP=<unit>`` or of the block that holds the
+unit, or of the unit's own ``make pnr`` run. ``kin_gct`` has 31,627 such cells and 40,706 after the buffering of
+``syn/time.tcl``, and is taken whole. Every port and channel of the ingress and egress has an entry of its own,
+because ``PORT`` and ``VC`` make separate elaborations, although they only change constants and the bits picked
+from a beat. The entries are listed below, small to large.
 
-===================================  ============================================================================
-Block                                Reason
-===================================  ============================================================================
-``kin_scheduler``                    239,452 cells (section 11.2), more than seven times the egress port, which
-                                     did not route. Its parameters (``ARB_BLOCKS``, ``ISSUE_DEPTH``) do not
-                                     reduce the ready array, which takes its size from the package
-``kin_sequencer`` with combiner      956,200 cells (section 11.2). The combiner's width comes from the package,
-                                     so there is no reduced size
-``kin_bank``, reduced slot count     ``kin_bank`` has no parameter. Its slot count is ``BANK_SLOTS`` of the
-                                     package, so no reduced bank can be built from the top of ``kin_bank``.
-                                     The parameter was not added on this revision, because no layout time
-                                     was left to route the bank
-``kin_chunk_control``                190,324 cells (section 11.2). Its parameters (``P``, ``V``, ``K``) set
-                                     its port, channel and bank counts, and its tables take their sizes from
-                                     the package
-``kin_slot_alloc``                   79,706 cells (section 11.2), sized by the package. It fails timing before
-                                     placement and would be routed only for its figures, but at more than
-                                     twice the cells of the egress port it would need well over the
-                                     9,000 MB limit, so it was not run
-``kin_csr``, ``kin_gct``,            More than 40,000 cells each (section 11.2), with sizes from the package
-``kin_ingress_port``, ``kin_xbar``,
-``kin_egress``
-``kin_datapath``                     ``BEAT_W`` reduces it, but at 32 bits, four lanes, it would be about
-                                     75,000 cells by the quarter-width run of section 11.4
-``kin_lane_op`` (narrow, widened),   In ``PNR_BLOCKS`` but not run on this revision, because the place and
-``kin_rr_arb2`` (32 by 32)           route lock went to the egress port and the ingress buffer
-===================================  ============================================================================
+============================================  ===================  ==========================================================  ======  ====================================
+Entry                                         Module               Parameters                                                  Cells   Engine instances
+============================================  ===================  ==========================================================  ======  ====================================
+``kin_bank_quarter``                          kin_bank_quarter     engine                                                      5       32 (bank), five RAM macros
+``kin_rr_arb_2``                              kin_rr_arb           N=2                                                         12      1 (replicator)
+``kin_ffs_8``                                 kin_ffs              N=8                                                         15      3 (tracker, scheduler)
+``kin_rr_arb``                                kin_rr_arb           N=5 (test size)                                             78      test size of its unit testbench
+``kin_fifo_8x2``                              kin_fifo             WIDTH=8 DEPTH=2                                             102     8 (bank)
+``kin_ffs_51``                                kin_ffs              N=51                                                        122     4 (tracker)
+``kin_rr_arb_16``                             kin_rr_arb           N=16                                                        151     10 (admission, crossbar bank blocks)
+``kin_rr_arb_19``                             kin_rr_arb           N=19                                                        207     2 (admission)
+``kin_sched_pair``                            kin_sched_pair       N=88                                                        355     2 (scheduler pending slots)
+``kin_csr_axil``                              kin_csr_axil         engine                                                      417     1 (register block)
+``kin_bank_credit``                           kin_bank_credit      engine                                                      487     8 (bank)
+``kin_fifo``                                  kin_fifo             WIDTH=16 DEPTH=5 (test size)                                512     test size of its unit testbench
+``kin_bypass_fifo_27x4``                      kin_bypass_fifo      WIDTH=27 DEPTH=4                                            651     8 (sequencer)
+``kin_bypass_fifo_46x4``                      kin_bypass_fifo      WIDTH=46 DEPTH=4                                            1,072   1 (scheduler)
+``kin_fifo_13x16``                            kin_fifo             WIDTH=13 DEPTH=16                                           1,219   16 (admission)
+``kin_bank_commit``                           kin_bank_commit      engine                                                      1,251   8 (bank)
+``kin_bank_walker``                           kin_bank_walker      engine                                                      1,503   8 (bank)
+``kin_lane_op_fp8_widened``                   kin_lane_op          FORMATS=24 WIDENED=1                                        1,548   256 (tree level 1)
+``kin_tracker_free``                          kin_tracker_free     engine                                                      1,775   1 (tracker)
+``kin_rr_arb2``                               kin_rr_arb2          BLOCKS=32 PER_BLOCK=32                                      1,898   1 (scheduler)
+``kin_lane_op_narrow_widened``                kin_lane_op          FORMATS=30 WIDENED=1                                        1,943   128 (tree level 1)
+``kin_fifo_46x8``                             kin_fifo             WIDTH=46 DEPTH=8                                            2,084   1 (sequencer)
+``kin_lane_op_fp8``                           kin_lane_op          FORMATS=24                                                  2,206   192 (tree levels 2 and 3)
+``kin_lane_op_narrow``                        kin_lane_op          FORMATS=30                                                  2,421   192 (tree, combiner)
+``kin_bank_rowctl``                           kin_bank_rowctl      engine                                                      2,447   8 (bank)
+``kin_lane_op_all_widened``                   kin_lane_op          FORMATS=63 WIDENED=1                                        2,464   128 (tree level 1)
+``kin_slot_lane_acct_0``                      kin_slot_lane_acct   TAKEN=0                                                     2,476   8 (slot allocator)
+``kin_lane_op_all``                           kin_lane_op          FORMATS=63                                                  2,506   192 (tree, combiner)
+``kin_slot_claims``                           kin_slot_claims      engine                                                      2,655   1 (slot allocator)
+``kin_slot_lane_acct_1``                      kin_slot_lane_acct   TAKEN=1                                                     3,480   8 (slot allocator)
+``kin_rep_queue``                             kin_rep_queue        engine                                                      3,622   2 (replicator lanes)
+``kin_slot_totals``                           kin_slot_totals      engine                                                      4,236   1 (slot allocator)
+``kin_bank_table``                            kin_bank_table       engine                                                      4,361   8 (bank)
+``kin_release_queue``                         kin_release_queue    engine                                                      4,437   2 (admission)
+``kin_fifo_291x3``                            kin_fifo             WIDTH=291 DEPTH=3                                           4,442   2 (replicator lanes)
+``kin_slot_event_acct_3``                     kin_slot_event_acct  OWN=3                                                       4,445   8 (slot allocator)
+``kin_slot_event_acct_2``                     kin_slot_event_acct  OWN=2                                                       4,652   8 (slot allocator)
+``kin_fifo_13x64``                            kin_fifo             WIDTH=13 DEPTH=64                                           4,754   2 (admission)
+``kin_csr_errlog``                            kin_csr_errlog       engine                                                      4,787   1 (register block)
+``kin_sched_slice``                           kin_sched_slice      engine                                                      5,146   32 (scheduler)
+``kin_rep_prep_0``                            kin_rep_prep         LANE=0                                                      5,955   1 (replicator lane 0)
+``kin_rep_prep_1``                            kin_rep_prep         LANE=1                                                      5,989   1 (replicator lane 1)
+``kin_ram_1r1w_8192x47``                      kin_ram_1r1w         DEPTH=8192 WIDTH=47                                         6,596   2 (scheduler)
+``kin_slot_maint``                            kin_slot_maint       engine                                                      9,053   1 (slot allocator)
+``kin_resend_delay``                          kin_resend_delay     engine                                                      9,768   1 (chunk control)
+``kin_bank_alloc``                            kin_bank_alloc       engine                                                      11,276  8 (bank)
+``kin_xbar_select``                           kin_xbar_select      engine                                                      12,548  40 (crossbar bank blocks)
+``kin_ingress_buffer``                        kin_ingress_buffer   WIDTH=1155 DEPTH=32 RAM_DEPTH=32                            13,271  8 (VC 0 of each ingress port)
+``kin_rep_emit_1``                            kin_rep_emit         LANE=1                                                      14,630  1 (replicator lane 1)
+``kin_rep_emit_0``                            kin_rep_emit         LANE=0                                                      14,852  1 (replicator lane 0)
+``kin_fifo_294x10``                           kin_fifo             WIDTH=294 DEPTH=10                                          14,992  2 (replicator lanes)
+``kin_tracker_lane``                          kin_tracker_lane     engine                                                      16,017  2 (tracker)
+``kin_fifo_1066x3``                           kin_fifo             WIDTH=1066 DEPTH=3                                          16,152  8 (crossbar bank blocks)
+``kin_bank_land``                             kin_bank_land        engine                                                      16,442  8 (bank)
+``kin_slot_ram``                              kin_slot_ram         COUNTERS=4 BANKS=8 COPIES=4 ROWS=256 WIDTH=48               16,549  1 (slot allocator)
+``kin_recovery``                              kin_recovery         engine                                                      18,289  1 (chunk control)
+``kin_tracker_jobs``                          kin_tracker_jobs     engine                                                      19,043  2 (tracker)
+``kin_unpack``                                kin_unpack           engine                                                      19,232  8 (datapath)
+``kin_seq_writeback``                         kin_seq_writeback    engine                                                      21,843  1 (sequencer)
+``kin_bypass_fifo_1042x4``                    kin_bypass_fifo      WIDTH=1042 DEPTH=4                                          23,918  8 (sequencer)
+``kin_ingress_vc_<p>_1``                      kin_ingress_vc       PORT 0 to 7, VC=1 DEPTH=16 SLOTS=2                          26,128  8 (one entry each)
+``kin_pack_512``                              kin_pack             BEAT_W=512 TAG_W=49 (reduced)                               27,246  reduced, 2 at 1,024 bits (54,317)
+``kin_egress_port``, ``kin_egress_port_<p>``  kin_egress_port      PORT 0 to 7                                                 28,298  8 (one entry each)
+``kin_bank_read``                             kin_bank_read        CHAINS=4 DEPTH=4 META_W=2                                   29,273  8 (bank row reader)
+``kin_gct``                                   kin_gct              engine                                                      31,627  1
+``kin_ingress_vc_<p>_0``                      kin_ingress_vc       PORT 0 to 7, VC=0 DEPTH=32 SLOTS=8                          32,896  8 (one entry each)
+``kin_bank_rlane_1``                          kin_bank_rlane       LANE=1                                                      34,302  8 (bank result lane)
+``kin_bank_rlane_0``                          kin_bank_rlane       LANE=0                                                      34,308  8 (bank contribution lane)
+``kin_xbar_stage_460``                        kin_xbar_stage       WIDTH=460 PUSHES=3 COLUMNS=4 COL_DEPTH=32 HEAD=8 (reduced)  35,034  reduced, 8 at 1,066 bits (81,322)
+``kin_combiner_64``                           kin_combiner         BEAT_W=64 TAG_W=49 (reduced)                                35,158  reduced, 1 at 1,024 bits (553,203)
+``kin_admission_4``                           kin_admission        P=4 V=2 (reduced)                                           35,624  reduced, 1 at eight ports (51,973)
+``kin_sched_pending_48``                      kin_sched_pending    SLOTS=48 (reduced)                                          38,150  reduced, 1 at 88 slots (63,169)
+``kin_bank_write``                            kin_bank_write       engine                                                      39,075  8 (bank)
+============================================  ===================  ==========================================================  ======  ====================================
+
+Three modules have no entry. ``kin_lane_check`` is a simulation checker and is not synthesized, and the RAM
+tiles (``kin_ram_tile_1r1w``, ``kin_ram_tile_1rw``) hold one macro each and are placed inside their wrappers.
+The widened operator of every type has the same logic as the unwidened one, because its widest format is
+already 32 bits.
+
+The units of 40,000 cells or more are listed below. The own cells are those of the unit itself together with
+the small sub-units that the flow merged into it. The own logic of a unit without a reduced entry is not laid
+out.
+
+=========================  =========  =========  ========================  ====================================
+Unit                       Cells      Own cells  Laid out by               Own logic
+=========================  =========  =========  ========================  ====================================
+``kin_top``                n/a        0          Its blocks                Wiring only
+``kin_ingress``            n/a        0          Eight ingress ports       Wiring only
+``kin_ingress_port`` (x8)  60,409     1,385      Its two VCs               Not laid out, no size parameter
+``kin_slot_alloc``         244,891    94,824     Its sub-units             Not laid out, sizes from the package
+``kin_chunk_control``      204,325    244        Its four blocks           Not laid out
+``kin_tracker``            124,051    53,984     Its sub-units             Not laid out, sizes from the package
+``kin_admission``          51,973     33,321     Its sub-units             ``kin_admission_4`` (P=4)
+``kin_store``              n/a        0          Crossbar and banks        Wiring only
+``kin_xbar``               1,293,745  1,164      Eight bank blocks         Not laid out
+``kin_xbar_bank`` (x8)     161,646    1,448      Its sub-units             Not laid out, width from the package
+``kin_xbar_stage`` (x8)    81,322     81,226     No sub-unit but RAM       ``kin_xbar_stage_460`` (WIDTH=460)
+``kin_bank`` (x8)          208,162    35,153     Its sub-units             Not laid out, no parameter
+``kin_reduce``             n/a        1          Its three blocks          One gate, not laid out
+``kin_scheduler``          244,782    3,411      Its sub-units             Not laid out
+``kin_sched_pending``      63,169     63,169     Its two pair units        ``kin_sched_pending_48`` (SLOTS=48)
+``kin_sequencer``          847,261    14,483     Its sub-units             Not laid out
+``kin_seq_partial``        627,018    73,815     The combiner              Not laid out, no parameter
+``kin_combiner``           553,203    29,062     Operators and pack        ``kin_combiner_64`` (BEAT_W=64)
+``kin_pack`` (x2)          54,317     54,317     No sub-unit               ``kin_pack_512`` (BEAT_W=512)
+``kin_datapath``           2,082,386  12,911     Unpack, operators, pack   Not laid out, see below
+``kin_egress``             n/a        0          Ports and replicator      Wiring only
+``kin_replicator``         92,051     332        Lanes and arbiter         Not laid out
+``kin_rep_lane`` (x2)      45,931     6,575      Its sub-units             Not laid out, no size parameter
+``kin_csr``                44,696     39,909     Bus interface, error log  Not laid out, no parameter
+=========================  =========  =========  ========================  ====================================
+
+The datapath's own cells include the tree's registers, which the flow merged into it. The smallest beat that
+keeps every lane kind is 32 bits (four lanes, 28 operators), about 60,000 cells by the operator counts, so no
+reduced datapath or tree is in the set. ``kin_admission_4`` fails setup before placement by 353 ps at 249
+endpoints, on a path from ``i_free_count`` to ``o_op`` (32 levels, 17 of them buffers) that takes both port
+budgets, and ``kin_bank_credit`` fails by 436 ps from ``i_valid`` to ``o_ready`` through its arbiter (30
+levels). Inside chunk control and the bank these paths do not meet a port, so the two entries fail for their
+port budgets. They were measured by ``make synth SYN_TOP=kin_admission SYN_FLAGS=-GP=4`` and ``make synth
+SYN_TOP=kin_bank_credit``.
+
+The entries below were laid out on this revision, one at a time, by ``make pnr PNR_TOP=<module>
+PNR_NAME=<entry> PNR_FLAGS=<flags> PNR_CORES=2 PNR_MEMORY=6000`` on the shared machine. Cells and area leave
+out fillers and tap cells, slack is in ps, the flow time is the sum of its steps and the call time that of the
+whole target. No run left a router violation, and none passed 2.1 GB.
+
+===========================  =====  ==========  =========  ==============  ========  =======  ========  =======  ========  ========
+Entry                        Cells  Area (um2)  Util. (%)  Nets routed     Setup SS  Hold SS  Setup FF  Hold FF  Flow (s)  Call (s)
+===========================  =====  ==========  =========  ==============  ========  =======  ========  =======  ========  ========
+``kin_rr_arb_2``             19     2           62.6       24 of 24        672       95       731       61       335       666
+``kin_ffs_8``                24     2           68.7       32 of 32        573       112      690       79       106       329
+``kin_fifo_8x2``             124    16          45.2       135 of 135      1,167     71       1,300     51       120       260
+``kin_ffs_51``               171    14          56.9       222 of 222      442       144      630       95       107       306
+``kin_rr_arb_16``            185    18          48.4       204 of 204      330       101      576       70       140       345
+``kin_rr_arb_19``            241    23          43.5       262 of 262      280       82       555       66       137       294
+``kin_csr_axil``             619    83          49.0       723 of 723      516       79       663       51       202       358
+``kin_bypass_fifo_27x4``     698    97          42.2       715 of 715      679       74       736       52       212       337
+``kin_bank_credit``          753    79          55.2       805 of 805      -260      100      300       59       217       370
+``kin_bypass_fifo_46x4``     1,126  157         42.1       1,162 of 1,162  680       75       736       52       274       413
+``kin_fifo_13x16``           1,208  174         40.7       1,206 of 1,206  743       85       1,113     52       518       725
+``kin_bank_walker``          1,593  221         42.6       1,682 of 1,682  345       63       583       50       405       571
+``kin_tracker_free``         1,813  217         41.9       1,847 of 1,847  462       37       638       45       509       636
+``kin_fifo_46x8``            2,062  291         40.6       2,094 of 2,094  775       94       1,115     52       624       793
+``kin_lane_op_all_widened``  2,411  302         40.4       2,468 of 2,468  473       59       987       37       785       933
+===========================  =====  ==========  =========  ==============  ========  =======  ========  =======  ========  ========
+
+``kin_bank_credit`` misses setup by 260 ps at one endpoint at the slow corner, on its port-to-port path through
+the arbiter (see above), so the entry fails. The other entries of ``PNR_BLOCKS`` were not laid out on this
+revision, for want of time. The entries of 15,000 cells or more need the memory and time of the egress port
+(section above) or more.
 
 After a block is routed, ``make pnr`` runs its gate-level benches (``PNR_GATE``) in Icarus on the routed
 netlist, which holds the clock tree, the hold buffers and the resized cells, with the platform's cell models,

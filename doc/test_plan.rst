@@ -832,9 +832,9 @@ control testbench -O0 took the build from 205 to 141 CPU seconds and the run of 
 ``make pnr`` places and routes blocks at 480 MHz with the stock OpenROAD flow for ASAP7, from the one
 configuration and the one constraint file in syn/, also outside CI. `make pnr PNR_TOP=<block>
 PNR_NAME=<name> PNR_FLAGS="<-G options>"`` runs one block, and ``make pnr` alone runs the blocks of
-``PNR_BLOCKS`` in the Makefile one after another: the FIFO and the round-robin arbiter at the sizes of their
-unit tests, the two-level arbiter at its full 32 by 32, the egress port, the five kinds of lane operator, and
-one virtual channel's ingress buffer with its 26 RAM macros. A block fails on an unrouted net, a router
+``PNR_BLOCKS`` in the Makefile two at a time: every unit of the engine under 40,000 cells at its engine
+parameters, the larger units by their sub-units and five of them at reduced sizes, and the FIFO and the
+round-robin arbiter at the sizes of their unit tests. A block fails on an unrouted net, a router
 violation, a negative setup or hold slack at the slow or fast corner, a missing figure or a run above 6 GB.
 After routing, Icarus runs the block's gate-level benches on its routed netlist. The Place and route section
 of the microarchitecture gives the flow, the figures and the blocks that were not run.

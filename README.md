@@ -111,7 +111,7 @@ size on the 8-core machine and run by `.ci/run` on a clean clone. Unit-test figu
 | Mutants | CI runs one row per unit; m38 is killed by `track_timeout_wait_late` and no row is waived; the new rows m107 and m108 (owed sweep) are killed by `track_sweep_phase` and `track_sweep_load`, m109 (early landed event) by `store_bank_long`, m110 to m114 (served view, replacing m37, m102 and m106, whose lines are gone) by their track and egress tests, and m115 and m116 (egress channel choice and header room) by `egress_result_hold`, m117 (row reader ranked above begun result lanes) by `top_result_length_load` and m118 (result paced after one beat) by `store_bank_long`, which `top_result_length_load` does not catch; m26 of the reduction block killed, m11, m12 and m27 not run | every row killed | `make mutants`, `scripts/mutants_run.sh m38` |
 | Protocol models, two verifier threads | message model in 247 s, pipeline model in 61 s, non-root model 809,169 states in 41 s, no error, liveness holds | no error within 5 minutes each | `make model` |
 | Synthesis before placement, slow corner | final design with reset timed: chunk control +23 ps, a bank +73 ps with the result read grant order, an egress port +631 ps and the whole egress block +168 ps (+667 ps through the ports' result readies) with the result channel keeping the port, the tracker +114 ps with the served view, the replicator +196 ps with the served view before its slots were kept shown until their done (not run again), the scheduler +235 ps before the withdraw check of its early push was added, the ingress port with eight contribution landing registers +443 ps; the slot allocator -420 ps (1,215 endpoints), and -461 ps with chunk control (1,139), on earlier designs; a bank's crossbar block +98 ps with reset timed and eight ingress ports with a crossbar block +279 ps with reset untimed, on earlier designs | 480 MHz | `make synth SYN_TOP=<block> SYN_NAME=<name>` |
-| Place and route at both corners | FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route | every listed block | `make pnr` |
+| Place and route at both corners | 14 of the 94 entries of `PNR_BLOCKS` routed clean on the final design (the small arbiters, FIFOs, bus interface, walker, free list and a lane operator), `kin_bank_credit` misses setup by 260 ps on a port-to-port path; the FIFO, arbiter and four lane operators routed clean on earlier designs; the egress port and the ingress buffer did not route; the rest not run | every unit laid out | `make pnr` |
 | `.ci/run` on a clean clone | 1,846 s on the final design: the engine build and top-level tests took 1,842 s (a 640 s build, and `top_charge_claim_off` at its 1,200 s limit), and the other checks beside them 1,417 s | within 30 minutes | `bash .ci/run` |
 
 ## Known issues
@@ -227,8 +227,11 @@ Failing tests are listed with the kind of their failure, the failure line they m
   engine were not synthesized, for want of memory and time on the shared machine.
 * `make pnr` fails: the egress port's router needs about 7.5 GB and was killed three times when the machine
   ran out of memory, and the ingress buffer misses hold by 9 ps at the fast corner after global routing.
-* The scheduler, sequencer with combiner, chunk control and allocator are too large to route here, and
-  `kin_bank` has no slot-count parameter.
+* `make pnr` lays out every unit of the engine under 40,000 cells whole, and a larger unit by its sub-units
+  and, where a parameter allows, at a reduced size (microarchitecture, section 11.6). The own logic of the
+  slot allocator, tracker, bank, register block, sequencer's partial stage and smaller joining logic is past
+  40,000 cells or has no sub-unit, and is not laid out. Reduced admission and the bank's credit unit fail
+  setup on port-to-port paths that stay inside their blocks in the engine.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
 * `.ci/run` takes 1,846 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
   640 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,417 s on the
