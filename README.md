@@ -237,8 +237,10 @@ Failing tests are listed with the kind of their failure, the failure line they m
   control's admission (-353 ps before placement, from the free count input to an operation output), fail
   the same way when laid out alone, although the block that contains them meets 480 MHz.
   76 of the 94 entries were not run, for want of time.
-* The allocator, the tracker lanes, the bank, the scheduler and sequencer and the crossbar are laid out only
-  by their sub-units, and their own glue logic between the sub-units is not laid out.
+* `make pnr` lays out every unit of the engine under 40,000 cells whole, and a larger unit by its sub-units
+  and, where a parameter allows, at a reduced size (microarchitecture, section 11.6). The own logic of the
+  slot allocator, tracker, bank, register block, sequencer's partial stage and smaller joining logic is past
+  40,000 cells or has no sub-unit, and is not laid out.
 * The reset benches of `kin_rr_arb2`, the three lane operator kinds, `kin_bank_credit`, `kin_unpack` and
   `kin_pack` also pass with reset never asserted, because their control outputs come from registers loaded
   from the idle inputs. Each fails with its valid or request input unknown (copies outside the repository).
