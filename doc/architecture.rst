@@ -1916,12 +1916,23 @@ glue logic of the allocator, the tracker, the bank, the scheduler, the sequencer
 their sub-units is not laid out by any entry. A sub-unit whose path runs from an input to an output takes
 both port budgets when laid out alone, although its block meets 480 MHz.
 
-On the final design 18 entries were run, listed below with the slow corner (WC) and fast corner (BC) slack
-in ps. Every net was routed and the router left no violation in each of them. ``kin_fifo`` and
-``kin_rr_arb`` also passed their gate-level benches on the routed netlist.
+On the final design 18 entries were run. ``kin_fifo`` and ``kin_rr_arb`` routed with the figures of the table
+of earlier designs below and passed their gate-level benches on the routed netlist, the 15 entries of the
+results table at the end of this section were run, and the egress port did not finish (below). The other 76
+entries were not run, for want of time on the shared machine.
 
-=============================  =====  =================  ==========CI. The floorplan is sized for 40 percent utilization and global placement aims at a density of 0.60. The flow
-repairs setup and hold at both corners after clock tree synthesis and again after global routing. Hold is
+The egress port has 3,659 pins for about 30,000 cells. Run by ``make pnr PNR_TOP=kin_egress_port
+PNR_NAME=kin_egress_port`` at the default floorplan, its detailed router left 6,262 violations after the
+first pass, 3,372 of them M2 end-of-line keep-outs, with no overflow in global routing, and was stopped above
+the 9,000 MB limit in the second pass. With the core sized for 30 percent and a site of padding on each side
+of every cell it reached 70 percent of the first pass with 2,531 violations before passing the limit, and with
+the core sized for 10 percent, which ``syn/config.mk`` now sets for this block, it reached 10 percent of the
+first pass with no violation at 6.8 GB after 21 minutes before passing the limit. The router's memory
+therefore grows with the batch rather than with the violations, and the port has no routed layout.
+
+``make pnr`` is not part of CI. The floorplan is sized for 40 percent utilization and global placement aims
+at a density of 0.60. The flow repairs setup and hold at both corners after clock tree synthesis and again
+after global routing. Hold is
 repaired to 5 ps of slack (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``) rather than to zero, because detailed
 placement moves the hold buffers after each repair and the ingress buffer lost 7 ps at the fast corner that way
 (see below). Every port, reset included, is timed with its minimum and maximum delays, and no false path or
