@@ -247,9 +247,10 @@ Failing tests are listed with the kind of their failure, the failure line they m
 * `make synth` of a unit without registers (`kin_xbar_select`, `kin_sched_pair`) stops in its timing step at
   the register-to-register report (STA-0511), after writing the netlist.
 * CI runs one mutant row of each unit per commit, and the reduction block's rows m11, m12 and m27 were not run.
-* `.ci/run` takes 1,846 s against 30 minutes. `top_charge_claim_off` runs to its 1,200 s limit after the
-  640 s engine build, and the unit tests, formal proofs, coverage and mutants beside them took 1,417 s on the
-  shared 8 cores.
+* `.ci/run` takes 1,846 s against 30 minutes on an idle machine, and took 2,726 s on the final design while
+  a synthesis and test builds of another branch shared the 8 cores for its first half hour.
+  `top_charge_claim_off` runs to its 1,200 s limit after the 640 s engine build, and the unit tests, formal
+  proofs, coverage and mutants beside them took 1,417 s on the idle machine.
 * `store_walker_rate` meets one freed slot per cycle for some random sequences only (0.978 with one seed).
 * A multicast round moves only when every port of the round has FIFO room, so one port without credits stalls
   the round on every port.
